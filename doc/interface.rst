@@ -119,8 +119,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - Level interrupt. See the known-issues list in the README for its
-       present state.
+     - Level interrupt (see Error status and interrupt).
 
 Frame format
 ------------
@@ -510,6 +509,51 @@ Drops are counted by the first failing check in the order listed above.
 A segment that passes them can still be dropped for its sequence number,
 for FIFO space or for the session's state.
 
+Receive drop reasons:
+
+.. list-table::
+   :header-rows: 1
+
+   * - r
+     - Name
+     - Dropped for
+   * - 1
+     - ``DROP_MAC_ERROR``
+     - MAC error flag (``tuser``)
+   * - 2
+     - ``DROP_DEST_MAC``
+     - destination MAC
+   * - 3
+     - ``DROP_ETHERTYPE``
+     - EtherType
+   * - 4
+     - ``DROP_IP_HEADER``
+     - IPv4 version, IHL, fragment or protocol
+   * - 5
+     - ``DROP_DEST_IP``
+     - destination IP
+   * - 6
+     - ``DROP_IP_CHECKSUM``
+     - IPv4 checksum
+   * - 7
+     - ``DROP_LENGTH``
+     - IPv4 or TCP length
+   * - 8
+     - ``DROP_TCP_CHECKSUM``
+     - TCP checksum
+   * - 9
+     - ``DROP_NO_SESSION``
+     - no enabled session matches, or it is CLOSED
+   * - 10
+     - ``DROP_SEQUENCE``
+     - sequence number (out of order or old, or an unacceptable RST or ACK)
+   * - 11
+     - ``DROP_FIFO_FULL``
+     - receive FIFO space (payload only, the ACK is still processed)
+   * - 12
+     - ``DROP_STATE``
+     - the session's state
+
 In SYN_SENT:
 
 - A segment with ACK set and SEG.ACK other than ISN + 1 is answered, if
@@ -558,23 +602,284 @@ The receive FIFO holds 4 KiB of payload shared by all sessions, counted
 in 4-byte words per packet, and at most 32 packets. Packets leave on
 ``m_axis_host`` in arrival order.
 
-Retransmission, timers and close
---------------------------------
+Retransmission
+--------------
 
-The retransmit builder, the timer wheel, close, the counters and the error
-status are not built in this release, so a lost frame is not sent again and
-a session leaves TIME_WAIT only by an abort. The rules below are fixed now
-because the built units already depend on them:
+Every committed byte stays in the session's ring until the peer
+acknowledges it. The engine resends from the ring when the retransmission
+timer expires (go-back) or when the third duplicate ACK arrives (fast
+retransmit). Retransmitted bytes are always the bytes first committed at
+those sequence numbers.
 
-- A FIN takes one byte of sequence space. After a close, SND.NXT is
-  advanced for the FIN only when the session has no order in flight and a
-  credit of at least 1, so the FIN is never sent into a closed window.
-- The zero-window probe runs whenever nothing is outstanding and the credit
-  is below the effective MSS, or after a trigger is refused for credit,
-  until the credit reaches the effective MSS. A small window left by a lost
-  window update therefore cannot block a session.
-- Retransmitted data ends at SND.NXT - 1 once the FIN has been sent, and
-  the FIN follows the resent data.
+A retransmitted data segment carries flags ACK and PSH, the session's
+RCV.NXT and advertised window as read when the segment is built, and at
+most ``min(effective MSS, BG_CAP - 58)`` payload bytes. It is built
+complete, checksums included, before it is offered to the line, so it
+never delays an order by more than the rest of one frame.
+
+Go-back
+~~~~~~~
+
+When the retransmission timer of a session expires and the retry limit is
+not reached, the engine records ``E = SND.NXT`` and resends the bytes of
+``[SND.UNA, E)`` in segments, starting at SND.UNA. The resend point is
+read as ``max(resend point, SND.UNA)``, so an ACK that arrives during the
+go-back skips what it covers. Once the FIN has been sent, data ends at
+SND.NXT - 1, and the FIN is sent again (``FIN``, ``ACK`` at SND.NXT - 1)
+after the data before it. If only the FIN is outstanding, only the FIN is
+sent. In SYN_SENT only the SYN is sent again. A second expiry during a
+go-back starts it again from SND.UNA.
+
+An ACK that covers a segment while it is being read from the ring
+discards that segment, and the go-back continues at the new SND.UNA,
+because the freed ring words can already hold a newer order. A segment
+that was completely built is sent even if an ACK covers it in the
+meantime.
+
+Fast retransmit
+~~~~~~~~~~~~~~~
+
+When a duplicate ACK brings the duplicate count to 3 and SND.UNA is above
+the recovery point, the engine resends one segment starting at SND.UNA
+and sets the recovery point to SND.NXT. No further fast retransmit is
+taken until SND.UNA passes the recovery point. The recovery point is
+SND.UNA at open.
+
+Timers
+------
+
+Time is kept in microseconds. A phase accumulator adds ``TICK_INCREMENT``
+every cycle and, when it reaches ``TICK_MODULUS``, subtracts the modulus
+and advances the microsecond counter ``TIME_NOW`` by one. The reset values
+64 and 20625 give exactly 1 us on average at 322.265625 MHz. Every timer
+expires at the first wheel visit at or after its deadline, which is at
+most 2 us late while no more than 64 timers are due in one microsecond.
+
+Each session has a transmit timer and an ACK timer. The transmit timer is
+used, in this order of precedence, for:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Runs while
+     - At expiry
+   * - TIME_WAIT
+     - the session is in TIME_WAIT, from the moment it enters it
+     - the session becomes CLOSED without sending anything
+   * - Retransmission (RTO)
+     - SND.UNA differs from SND.NXT (data, SYN or FIN outstanding)
+     - go-back as above, the RTO doubles (up to ``RTO_MAX``), and the
+       retry count is incremented; at a retry count of ``RETRY_LIMIT``
+       the session gives up instead
+   * - Zero-window probe
+     - ESTABLISHED or CLOSE_WAIT, nothing outstanding, and either the
+       credit is below the effective MSS or a trigger of the session was
+       refused with ``REFUSED_CREDIT`` since the credit last reached the
+       effective MSS
+     - a probe is sent and the interval doubles, up to ``RTO_MAX``,
+       without limit of count
+   * - Keepalive
+     - ``KEEPALIVE_IDLE`` is not zero, ESTABLISHED or CLOSE_WAIT, nothing
+       outstanding, no probe due
+     - a keepalive is sent, first after ``KEEPALIVE_IDLE`` without a
+       received segment and then every ``KEEPALIVE_INTERVAL``; after
+       ``KEEPALIVE_COUNT`` keepalives with no segment received, the
+       session gives up
+
+A probe and a keepalive are the same frame: ``ACK`` with sequence number
+SND.NXT - 1, no data, and the session's RCV.NXT and window. The peer
+answers it with an ACK carrying its window. A received segment of the
+session (one that passes the checks up to the session lookup) restarts
+the keepalive idle time and clears the keepalive count.
+
+Retransmission timeout
+~~~~~~~~~~~~~~~~~~~~~~
+
+The RTO follows RFC 6298 with a clock granularity of 1 us. It starts at
+``RTO_INITIAL``. The first RTT sample R sets SRTT = R and RTTVAR = R / 2,
+and later ones update RTTVAR += (|SRTT - R| - RTTVAR) / 4 and SRTT +=
+(R - SRTT) / 8. Then RTO = SRTT + max(1, 4 RTTVAR), clamped to
+``RTO_MIN`` and ``RTO_MAX``. At most one sample is timed at a time,
+starting when a data segment, SYN or FIN advances SND.NXT and ending when
+an ACK covers its last sequence number. Karn's rule applies: a sample is
+dropped when any retransmission of the session happens while it is timed.
+
+The RTO is armed when SND.NXT advances with nothing outstanding, and
+restarted (deadline now + RTO, backoff cleared, retry count zero) by
+every ACK that advances SND.UNA while data stays outstanding. An ACK that
+leaves nothing outstanding stops it. At expiry the backoff doubles the
+RTO for the next expiry, up to ``RTO_MAX``. Giving up sends an RST (with
+ACK, at SND.NXT), closes the session and reports a retransmission give-up
+(see Error status).
+
+Delayed ACK
+~~~~~~~~~~~
+
+A segment that delivers new in-order payload without a FIN arms the ACK
+timer for ``DELACK_TIME`` microseconds instead of sending an ACK at once.
+The ACK is sent at once instead when ``DELACK_TIME`` is zero, or when this
+is the second segment of at least the session's MSS (``OPEN_MSS``) since
+the last ACK sent. Every frame that carries an acknowledgment at or above
+the RCV.NXT to be acknowledged cancels the pending ACK: an order, a
+retransmitted segment, an ACK, a probe, a keepalive, a FIN or an RST with
+ACK. Segments that are out of order, old, or carry a FIN, and challenge
+ACKs, are answered at once as described in The receive path.
+
+Closing a session
+-----------------
+
+Close (command 2) is accepted in ESTABLISHED and CLOSE_WAIT, and answered
+with result 5 (wrong state) in any other state except CLOSED, which
+answers 2. It sets the closing flag, so further triggers are refused with
+``REFUSED_CLOSING``. Once the session has no order in flight and a credit
+of at least 1, SND.NXT advances by one for the FIN, the FIN is sent, and
+the state becomes FIN_WAIT_1 (from ESTABLISHED) or LAST_ACK (from
+CLOSE_WAIT). The command itself completes at once, so a FIN that waits for
+a window never holds the configuration port. A host abort cancels a FIN
+that has not been sent. The connection then follows RFC 9293:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Event
+     - Next state
+   * - ESTABLISHED
+     - FIN received
+     - CLOSE_WAIT
+   * - FIN_WAIT_1
+     - our FIN acknowledged
+     - FIN_WAIT_2
+   * - FIN_WAIT_1
+     - FIN received (our FIN not yet acknowledged)
+     - CLOSING
+   * - FIN_WAIT_1
+     - FIN received that also acknowledges our FIN
+     - TIME_WAIT
+   * - FIN_WAIT_2
+     - FIN received
+     - TIME_WAIT
+   * - CLOSING
+     - our FIN acknowledged
+     - TIME_WAIT
+   * - LAST_ACK
+     - our FIN acknowledged
+     - CLOSED
+   * - TIME_WAIT
+     - ``TIME_WAIT_TIME`` expired
+     - CLOSED
+   * - any but CLOSED
+     - RST accepted, host abort, retransmission or keepalive give-up
+     - CLOSED
+
+A FIN received in TIME_WAIT is acknowledged again. Entering CLOSED for
+any reason disables the receive lookup key and stops every timer of the
+session. Only an RST accepted from the peer and a host abort force-abort
+in-flight orders and drop pending control frames; a give-up does the same
+and then sends an RST.
+
+Counters
+--------
+
+Each session has 16 counter words, of which 13 are used. Counters are 32
+bits, wrap at 2^32, and are not cleared by open or by reset. A write of
+any value to a counter address clears that counter. Counting never stops
+or loses an event, also while a counter is being read or cleared. A read
+returns a value at most a few cycles old. A clear and an increment of the
+same counter in one cycle leave the counter at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - ``0x00``
+     - ``ORDERS_LAUNCHED``
+     - final results ``COMMITTED`` and ``ABORTED``
+   * - ``0x04``
+     - ``ORDERS_COMMITTED``
+     - final results ``COMMITTED``
+   * - ``0x08``
+     - ``ORDERS_ABORTED``
+     - final results ``ABORTED`` of orders without a forced abort
+   * - ``0x0C``
+     - ``ORDERS_FORCED``
+     - forced-abort results (codes 8 to 14)
+   * - ``0x10``
+     - ``ORDERS_REFUSED``
+     - refusals (codes 2 to 6)
+   * - ``0x14``
+     - ``BYTES_COMMITTED``
+     - the lengths of ``COMMITTED`` orders
+   * - ``0x18``
+     - ``SEGMENTS_RETRANSMITTED``
+     - retransmitted data segments sent on the line
+   * - ``0x1C``
+     - ``RTO_TIMEOUTS``
+     - retransmission timer expiries, give-ups included
+   * - ``0x20``
+     - ``FAST_RETRANSMITS``
+     - fast retransmits taken
+   * - ``0x24``
+     - ``DUP_ACKS``
+     - segments counted as duplicate ACKs
+   * - ``0x28``
+     - ``SEGMENTS_RECEIVED``
+     - segments that passed the checks up to the session lookup
+   * - ``0x2C``
+     - ``BYTES_DELIVERED``
+     - payload bytes written to the host stream
+   * - ``0x30``
+     - ``SEGMENTS_DROPPED``
+     - segments of the session dropped for any reason from
+       ``DROP_TCP_CHECKSUM`` on
+
+The global drop counters count every dropped frame by its reason, whether
+or not it matched a session, and wrap. ``FIELD_DROPS`` and
+``DECISION_DROPS`` are global counters as well. A write of any value to a
+global counter clears it.
+
+Error status and interrupt
+--------------------------
+
+``ERROR_STATUS`` holds sticky bits that are set by events and cleared by
+writing 1 to them. Each session also has a sticky ``SESSION_EVENTS``
+register, cleared in the same way, and a ``SESSION_LAST_ERROR`` code that
+holds the most recent error of the session until the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - ``ERROR_STATUS``
+     - ``SESSION_EVENTS``
+   * - 0
+     - a session gave up retransmitting
+     - ESTABLISHED reached
+   * - 1
+     - a session gave up on keepalive
+     - peer FIN received
+   * - 2
+     - an RST was accepted from a peer
+     - RST accepted from the peer
+   * - 3
+     - a segment was dropped for receive FIFO space
+     - session became CLOSED
+   * - 4
+     - a forced abort was reported
+     - retransmission or keepalive give-up
+   * - 5
+     - a late field or decision was dropped with no open order
+     -
+
+``SESSION_LAST_ERROR`` codes: 0 none, 1 RST received, 2 retransmission
+give-up, 3 keepalive give-up, 4 host abort. ``irq`` is high while any bit
+of ``ERROR_STATUS & ERROR_ENABLE`` is set or any session has a bit of
+``SESSION_EVENTS & EVENT_ENABLE`` set. ``EVENT_SESSIONS_LO`` and
+``EVENT_SESSIONS_HI`` show which sessions have such an enabled event bit
+set. ``irq`` follows a change of status or enable within 3 cycles.
 
 Register map
 ------------
@@ -622,26 +927,91 @@ an undefined sequence number.
      - RW
      - [10:0] background frame cap in bytes, 64 to 1518 (reset 1518);
        other values are clamped
-   * - ``0x000024`` to ``0x00007C``
-     - timer configuration
-     - reserved
-     - for the timer wheel
-   * - ``0x000080`` to ``0x0000BC``
-     - error status and interrupt
-     - reserved
-     - for error status and the interrupt
+   * - ``0x000024``
+     - ``TICK_INCREMENT``
+     - RW
+     - [15:0] phase added per cycle (reset 64)
+   * - ``0x000028``
+     - ``TICK_MODULUS``
+     - RW
+     - [15:0] phase of one microsecond (reset 20625); must be above ``TICK_INCREMENT``, and at most one microsecond passes per cycle
+   * - ``0x00002C``
+     - ``RTO_MIN``
+     - RW
+     - [19:0] minimum RTO in us (reset 1000)
+   * - ``0x000030``
+     - ``RTO_MAX``
+     - RW
+     - [19:0] maximum RTO in us (reset 1000000); where it is below ``RTO_MIN`` it wins
+   * - ``0x000034``
+     - ``RTO_INITIAL``
+     - RW
+     - [19:0] RTO before the first RTT sample, in us (reset 1000000)
+   * - ``0x000038``
+     - ``RETRY_LIMIT``
+     - RW
+     - [7:0] retransmission timer expiries before giving up (reset 8)
+   * - ``0x00003C``
+     - ``DELACK_TIME``
+     - RW
+     - [15:0] delayed ACK time in us, 0 for no delay (reset 200)
+   * - ``0x000040``
+     - ``KEEPALIVE_IDLE``
+     - RW
+     - idle time before the first keepalive in us, 0 for no keepalive (reset 0)
+   * - ``0x000044``
+     - ``KEEPALIVE_INTERVAL``
+     - RW
+     - time between keepalives in us, 0 taken as 1 (reset 1000000)
+   * - ``0x000048``
+     - ``KEEPALIVE_COUNT``
+     - RW
+     - [7:0] unanswered keepalives before giving up, 0 taken as 1 (reset 5)
+   * - ``0x00004C``
+     - ``TIME_WAIT_TIME``
+     - RW
+     - time in TIME_WAIT in us (reset 1000000)
+   * - ``0x000050``
+     - ``TIME_NOW``
+     - RO
+     - microsecond counter, wrapping
+   * - ``0x000080``
+     - ``ERROR_STATUS``
+     - RW1C
+     - [5:0] sticky error bits (see Error status and interrupt)
+   * - ``0x000084``
+     - ``ERROR_ENABLE``
+     - RW
+     - [5:0] error bits that raise ``irq`` (reset 0)
+   * - ``0x000088``
+     - ``EVENT_ENABLE``
+     - RW
+     - [4:0] session event bits that raise ``irq`` (reset 0)
+   * - ``0x00008C``
+     - ``IRQ_STATUS``
+     - RO
+     - [0] an enabled error bit is set, [1] an enabled session event bit is set
+   * - ``0x000090``
+     - ``EVENT_SESSIONS_LO``
+     - RO
+     - bit s: session s has an enabled event bit set (sessions 0 to 31)
+   * - ``0x000094``
+     - ``EVENT_SESSIONS_HI``
+     - RO
+     - the same for sessions 32 to 63
    * - ``0x0000C0``
      - ``FIELD_DROPS``
-     - RO
+     - RO, write clears
      - late fields with no open order, wrapping
    * - ``0x0000C4``
      - ``DECISION_DROPS``
-     - RO
+     - RO, write clears
      - decisions with no open order, wrapping
-   * - ``0x0000C8`` to ``0x0000FC``
-     - global drop counters
-     - reserved
-     -
+   * - ``0x0000C8 + 4 (r - 1)``
+     - ``DROP_COUNT``
+     - RO, write clears
+     - frames dropped for receive drop reason r (1 to 12, see Receive drop
+       reasons), wrapping
    * - ``0x000100``
      - ``OPEN_REMOTE_MAC_LO``
      - RW
@@ -710,10 +1080,18 @@ an undefined sequence number.
      - ``SESSION_CREDIT``
      - RO
      - [13:0] credit
-   * - ``0x020000 + 64 s``
-     - session counters
-     - reserved
-     - for the per-session counters
+   * - ``+ 0x1C``
+     - ``SESSION_EVENTS``
+     - RW1C
+     - [4:0] sticky session events (see Error status and interrupt)
+   * - ``+ 0x20``
+     - ``SESSION_LAST_ERROR``
+     - RO
+     - [3:0] last error code of the session
+   * - ``0x020000 + 64 s + 4 c``
+     - session counter c
+     - RO, write clears
+     - see Counters
    * - ``0x040000 + 256 s + 8 t``
      - ``DESC``
      - RW
@@ -739,7 +1117,8 @@ Session states in ``SESSION_STATE``: 0 CLOSED, 1 SYN_SENT, 2 ESTABLISHED,
 Command results in ``COMMAND_STATUS``: 0 done, 1 session not CLOSED (open
 refused), 2 session CLOSED (close or abort refused), 3 bad parameter
 (MSS or scale out of range, or a session the build does not have, checked
-first), 4 command not supported in this release or unknown. While busy,
+first), 4 unknown command, 5 close refused because the session is not
+ESTABLISHED or CLOSE_WAIT. While busy,
 ``COMMAND_STATUS`` keeps the previous command's result.
 
 Opening a session
@@ -759,7 +1138,7 @@ open, so they must not be written while busy.
 Abort (command 3) closes the session at once: the state becomes CLOSED,
 every in-flight order of the session is force-aborted, the receive lookup
 key is disabled, and in the next cycle an RST (with ACK, at SND.NXT) is
-requested. Close (command 2) is not built yet and answers result 4.
+requested. Close (command 2) is described in Closing a session.
 
 Where requests meet
 -------------------

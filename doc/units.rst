@@ -73,6 +73,10 @@ Writes:
      - retransmission
      - retransmit pointer and recovery point
 
+The retransmit builder and the timer wheel have read ports that carry
+only the fields they use, named ``rtx_rd_<field>`` and ``tmr_rd_<field>``
+with the same timing as the entry ports.
+
 RE and credit are recomputed in the cycle that ``rx_wr_re_en`` or
 ``nxt_wr_valid`` writes the session (or ``init_valid``), from the values
 being written combined with the stored ones:
@@ -108,6 +112,9 @@ descriptor valid bits (reset flops) and the template sum engine.
        ``arb_rd_grant`` (combinational, low in a cycle where launch reads
        the header memory or an accepted header write waits for it); data
        in the cycle after the grant
+   * - ``rtx_hdr_rd_*``
+     - retransmit builder header read, same contract as ``arb_rd_*``;
+       when both wait, ``arb_rd_*`` is granted first
    * - ``hdr_wr_*``
      - control writes header words at open, valid/ready
    * - ``host_*``
@@ -195,6 +202,9 @@ block's trigger, field, decision and result ports.
      - the two order slots, for control's open and close waits
    * - ``field_drop``, ``decision_drop``
      - pulses for a field or decision with no open order
+   * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
+     - pulse in the cycle of the ``nxt_wr_*`` write of an order end, with
+       the acknowledgment number the frame carried
 
 Retransmission
 --------------
@@ -203,12 +213,100 @@ Retransmission
 ``{session, sequence[RING_WIDTH-1:2]}``. From the tap it rotates message
 bytes to ring alignment and writes whole words, merging the first word of
 an order with its copy of the session's partly filled last word. It
-updates that copy only from a frame whose ``tap_commit`` is set. Host
-reads (``host_*``, valid/ready with one response each) take idle cycles
-of the memory. Tap writes always win the memory port. The retransmit
-stream ``m_rtx_*`` and the ``st_rd_*`` and ``rtx_wr_*`` ports belong to
-retransmission, which is not built yet: the stream is idle and no write
-is made.
+updates that copy only from a frame whose ``tap_commit`` is set. Tap writes
+always win the memory port; host reads (``host_*``, valid/ready with one
+response each) and the builder's reads take the other cycles.
+
+The builder keeps its own per-session go-back state (resend point, end
+point, recovery point and FIN and SYN flags) and owns the retransmit
+stream. Its ports besides the tap and host reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``st_*``
+     - session table read port ``rtx_rd_*`` (state, SND.UNA, SND.NXT,
+       FIN_SENT, effective MSS, RCV.NXT, RCV_WND, SYN_WND, WS_OK, IP_SUM,
+       TCP_SUM)
+   * - ``rto_valid``, ``rto_session``
+     - from the timer wheel: go back to SND.UNA (or request the SYN or
+       FIN, see the interface specification)
+   * - ``seg_valid``, ``seg_session``, ``seg_una_en``, ``seg_una``,
+       ``seg_dup_third``
+     - from the parser: SND.UNA moved (discard rule), third duplicate ACK
+       (fast retransmit)
+   * - ``init_valid``, ``init_session``, ``init_isn``
+     - control's open: clears the session's go-back state, recovery
+       point ISN
+   * - ``reset_valid``, ``reset_session``
+     - session reset: drops the session's go-back state and any segment
+       of it not yet on the line
+   * - ``cfg_bg_cap``
+     - background frame cap in bytes
+   * - ``hdr_rd_*``
+     - header template reads through the template store's second arbiter
+       port, same contract as the arbiter's
+   * - ``m_rtx_*``
+     - retransmitted frames; ``tvalid`` rises only when a whole frame is
+       built, and stays high to its last beat
+   * - ``req_valid``, ``req_session``, ``req_type``
+     - ``REQUEST_SYN`` or ``REQUEST_FIN`` to the arbiter, one-cycle pulse
+   * - ``sent_valid``, ``sent_session``
+     - pulse when the first beat of a retransmitted data segment is
+       transferred (counters, Karn's rule)
+   * - ``fast_valid``, ``fast_session``
+     - pulse when a fast retransmit is taken (counters)
+   * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
+     - pulse with the first beat's transfer, carrying the segment's
+       acknowledgment number (delayed ACK cancel)
+
+Timer wheel
+-----------
+
+``coa_timer_wheel`` owns the microsecond tick, the per-session deadlines
+and wheel slots, RTT and RTO state, backoff and retry counts, the
+keepalive count and the delayed ACK state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``cfg_*``
+     - timer configuration registers from control, as in the register map
+   * - ``time_now``
+     - ``TIME_NOW``, registered
+   * - ``st_*``
+     - session table read port ``tmr_rd_*`` (state, SND.UNA, SND.NXT,
+       credit, effective MSS, FIN_SENT)
+   * - ``init_valid``, ``init_session``
+     - snoop of control's open: clears the session's timers, RTO =
+       ``RTO_INITIAL``, arms the RTO for the SYN
+   * - ``state_wr_valid``, ``state_wr_session``, ``state_wr_state``
+     - snoop of control's state writes: TIME_WAIT arms the TIME_WAIT
+       timer, CLOSED stops both timers
+   * - ``nxt_wr_valid``, ``nxt_wr_session``, ``nxt_wr_value``
+     - snoop of launch's SND.NXT writes: arms the RTO if nothing was
+       outstanding, starts an RTT sample if none is running
+   * - ``seg_*``
+     - from the parser (see Receive parser)
+   * - ``rtx_sent_valid``, ``rtx_sent_session``
+     - retransmission sent: drops the session's RTT sample
+   * - ``launch_ack_*``, ``arb_ack_*``, ``rtx_ack_*``
+     - ``valid``, ``session``, ``value``: a frame carrying that
+       acknowledgment left; cancels a pending ACK at or below it
+   * - ``result_valid``, ``result_code``, ``result_session``
+     - snoop of launch's results: ``REFUSED_CREDIT`` starts the probe
+   * - ``rto_valid``, ``rto_session``
+     - pulse at an RTO expiry that does not give up
+   * - ``req_valid``, ``req_session``, ``req_type``
+     - ``REQUEST_ACK``, ``REQUEST_PROBE`` or ``REQUEST_KEEPALIVE`` to the
+       arbiter, one-cycle pulse
+   * - ``expire_valid``, ``expire_session``, ``expire_code``
+     - ``EXPIRE_TIME_WAIT``, ``EXPIRE_RTX_GIVE_UP`` or
+       ``EXPIRE_KEEPALIVE_GIVE_UP`` to control, one-cycle pulse
 
 Transmit arbiter
 ----------------
@@ -232,6 +330,18 @@ start with a same-cycle ``nxt_wr_*`` forwarded.
      - parser: ``REQUEST_ACK`` (also challenge ACKs), or
        ``REQUEST_RST`` with ``rx_req_seq_valid`` and ``rx_req_seq``
        (RST without ACK at that sequence number)
+   * - ``tmr_req_*``
+     - timer wheel: ``REQUEST_ACK``, ``REQUEST_PROBE``,
+       ``REQUEST_KEEPALIVE``; a probe and a keepalive are one frame kind
+       (ACK at SND.NXT - 1) in the ACK class
+   * - ``rtx_req_*``
+     - retransmit builder: ``REQUEST_SYN``, ``REQUEST_FIN``
+   * - ``s_rtx_*``
+     - retransmitted frames, started only at a frame boundary with no
+       order waiting and no control frame ready
+   * - ``ack_sent_*``
+     - pulse when a control frame with the ACK flag starts on the line,
+       with its acknowledgment number
    * - ``reset_*``
      - clears every pending request of the session
    * - ``pending``
@@ -255,6 +365,19 @@ reports) come 11 cycles after its last beat. Each ``rx_wr_*_en`` field
 enable is asserted only in a cycle with ``rx_wr_valid``.
 ``drop_session_valid`` is set
 when a session matched and the reason is ``DROP_TCP_CHECKSUM`` or later.
+The parser also reports every segment that passed the checks up to the
+session lookup on ``seg_*``, in the cycle of its ``rx_wr_*`` write:
+``seg_session``, ``seg_una_en`` and ``seg_una`` (SND.UNA advanced, new
+value), ``seg_dup`` (counted as a duplicate ACK), ``seg_dup_third`` (the
+duplicate count reached 3 with this segment), ``seg_ack_delay`` (new
+in-order payload without FIN was accepted and wants a delayed ACK instead
+of a ``req_*`` ACK), ``seg_ack_full`` (that payload was at least LOC_MSS
+bytes), ``seg_rcv_nxt`` (RCV.NXT after the segment) and
+``seg_delivered`` (payload bytes written to the receive FIFO). The parser
+forwards launch's ``nxt_wr_*`` writes into its acceptability check for
+the session it holds, so an ACK of bytes whose frame ended while the
+segment was in the parser is taken.
+
 ``EVENT_FIN_ACKED`` is sent when FIN_SENT is set and SEG.ACK = SND.NXT; a
 segment that acknowledges our FIN and carries the peer's FIN sends
 ``EVENT_FIN_ACKED`` and then ``EVENT_FIN`` in the next cycle.

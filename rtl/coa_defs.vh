@@ -46,6 +46,48 @@ localparam [2:0] REQUEST_RST       = 3'd3;
 localparam [2:0] REQUEST_PROBE     = 3'd4;
 localparam [2:0] REQUEST_KEEPALIVE = 3'd5;
 
+// Timer expiries to control
+localparam [1:0] EXPIRE_TIME_WAIT         = 2'd1;
+localparam [1:0] EXPIRE_RTX_GIVE_UP       = 2'd2;
+localparam [1:0] EXPIRE_KEEPALIVE_GIVE_UP = 2'd3;
+
+// Per-session counters, by word index
+localparam [3:0] COUNT_ORDERS_LAUNCHED  = 4'd0;
+localparam [3:0] COUNT_ORDERS_COMMITTED = 4'd1;
+localparam [3:0] COUNT_ORDERS_ABORTED   = 4'd2;
+localparam [3:0] COUNT_ORDERS_FORCED    = 4'd3;
+localparam [3:0] COUNT_ORDERS_REFUSED   = 4'd4;
+localparam [3:0] COUNT_BYTES_COMMITTED  = 4'd5;
+localparam [3:0] COUNT_RETRANSMITTED    = 4'd6;
+localparam [3:0] COUNT_RTO_TIMEOUTS     = 4'd7;
+localparam [3:0] COUNT_FAST_RETRANSMITS = 4'd8;
+localparam [3:0] COUNT_DUP_ACKS         = 4'd9;
+localparam [3:0] COUNT_SEGMENTS_RECEIVED = 4'd10;
+localparam [3:0] COUNT_BYTES_DELIVERED  = 4'd11;
+localparam [3:0] COUNT_SEGMENTS_DROPPED = 4'd12;
+
+// Error status bits
+localparam ERROR_RTX_GIVE_UP       = 0;
+localparam ERROR_KEEPALIVE_GIVE_UP = 1;
+localparam ERROR_RST_RECEIVED      = 2;
+localparam ERROR_FIFO_DROP         = 3;
+localparam ERROR_FORCED_ABORT      = 4;
+localparam ERROR_STRATEGY_DROP     = 5;
+
+// Session event bits
+localparam SESSION_EVENT_ESTABLISHED = 0;
+localparam SESSION_EVENT_PEER_FIN    = 1;
+localparam SESSION_EVENT_RST         = 2;
+localparam SESSION_EVENT_CLOSED      = 3;
+localparam SESSION_EVENT_GIVE_UP     = 4;
+
+// Session last-error codes
+localparam [3:0] LAST_ERROR_NONE          = 4'd0;
+localparam [3:0] LAST_ERROR_RST           = 4'd1;
+localparam [3:0] LAST_ERROR_RTX_GIVE_UP   = 4'd2;
+localparam [3:0] LAST_ERROR_KEEPALIVE     = 4'd3;
+localparam [3:0] LAST_ERROR_HOST_ABORT    = 4'd4;
+
 // Receive drop reasons
 localparam [3:0] DROP_MAC_ERROR    = 4'd1;
 localparam [3:0] DROP_DEST_MAC     = 4'd2;
