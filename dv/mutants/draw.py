@@ -111,11 +111,15 @@ def main():
     # Count the timer wheel at its expected share until its RTL lands
     expected_total = sum(lines.values()) + (0 if "timer_wheel" in lines else 700)
     source = random_bytes()
-    next_id = len(rows) + 1
+    # Number after the highest id, because removed rows leave gaps
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for unit, files in unit_files.items():
         if unit in drawn_units:
             continue
         share = max(1, round(TOTAL * lines[unit] / expected_total))
+        # The last unit to land takes the rows that bring the table to its total
+        if all(u in drawn_units or u == unit for u in UNITS):
+            share = max(share, TOTAL - len(rows))
         pool = candidates(files)
         picks = []
         # Keep the whole table half control: an odd share's extra row goes to the class behind
