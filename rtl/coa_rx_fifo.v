@@ -87,6 +87,7 @@ module coa_rx_fifo #(
     reg [3:0] inflight_keep_reg;
     reg [SESSION_WIDTH-1:0] inflight_dest_reg;
     reg [10:0] free_words_reg;
+    reg [PACKET_ADDR_WIDTH:0] held_count_reg;
     reg packet_room_reg;
 
     // Output buffer
@@ -320,6 +321,19 @@ module coa_rx_fifo #(
     // Free a word once the host takes it
     // Words waiting in the output buffer still count, so the payload held never exceeds 4 KiB.
     wire [PTR_WIDTH-1:0] used_words = commit_ptr_reg - free_ptr_reg;
+    wire packet_done = out_pop && m_axis_host_tlast;
+
+    // Count a packet as held until its last beat leaves
+    // The packet being read has left the queue already, so the queue count alone would admit 33.
+    always @(posedge clk) begin
+        if (rst) begin
+            held_count_reg <= {(PACKET_ADDR_WIDTH + 1) {1'b0}};
+        end else if (commit_valid && !packet_done) begin
+            held_count_reg <= held_count_reg + 1'b1;
+        end else if (packet_done && !commit_valid) begin
+            held_count_reg <= held_count_reg - 1'b1;
+        end
+    end
 
     always @(posedge clk) begin
         if (rst) begin
@@ -331,7 +345,7 @@ module coa_rx_fifo #(
                 free_ptr_reg <= free_ptr_reg + 1'b1;
             end
             free_words_reg  <= CAPACITY - used_words;
-            packet_room_reg <= packet_count_reg < PACKET_LIMIT;
+            packet_room_reg <= held_count_reg < PACKET_LIMIT;
         end
     end
 

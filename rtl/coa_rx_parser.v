@@ -59,6 +59,12 @@ module coa_rx_parser #(
     output wire [              3:0] rx_wr_peer_scale,
     output wire                     rx_wr_ws_ok,
 
+    // SND.NXT writes from launch
+    input wire                     nxt_wr_valid,
+    input wire [SESSION_WIDTH-1:0] nxt_wr_session,
+    input wire [             31:0] nxt_wr_value,
+    input wire                     nxt_wr_fin,
+
     // Events, requests and drops
     output wire                     ev_valid,
     output wire [SESSION_WIDTH-1:0] ev_session,
@@ -71,7 +77,19 @@ module coa_rx_parser #(
     output wire                     drop_valid,
     output wire [              3:0] drop_reason,
     output wire                     drop_session_valid,
-    output wire [SESSION_WIDTH-1:0] drop_session
+    output wire [SESSION_WIDTH-1:0] drop_session,
+
+    // Segment report
+    output wire                     seg_valid,
+    output wire [SESSION_WIDTH-1:0] seg_session,
+    output wire                     seg_una_en,
+    output wire [             31:0] seg_una,
+    output wire                     seg_dup,
+    output wire                     seg_dup_third,
+    output wire                     seg_ack_delay,
+    output wire                     seg_ack_full,
+    output wire [             31:0] seg_rcv_nxt,
+    output wire [             10:0] seg_delivered
 );
 
     `include "coa_defs.vh"
@@ -276,6 +294,10 @@ module coa_rx_parser #(
         .front_seq_equal   (seq_equal_reg),
         .front_delivered   (delivered_reg),
         .front_fit         (fit_reg),
+        .nxt_wr_valid      (nxt_wr_valid),
+        .nxt_wr_session    (nxt_wr_session),
+        .nxt_wr_value      (nxt_wr_value),
+        .nxt_wr_fin        (nxt_wr_fin),
         .rx_wr_valid       (rx_wr_valid),
         .rx_wr_session     (rx_wr_session),
         .rx_wr_una_en      (rx_wr_una_en),
@@ -306,6 +328,16 @@ module coa_rx_parser #(
         .drop_reason       (drop_reason),
         .drop_session_valid(drop_session_valid),
         .drop_session      (drop_session),
+        .seg_valid         (seg_valid),
+        .seg_session       (seg_session),
+        .seg_una_en        (seg_una_en),
+        .seg_una           (seg_una),
+        .seg_dup           (seg_dup),
+        .seg_dup_third     (seg_dup_third),
+        .seg_ack_delay     (seg_ack_delay),
+        .seg_ack_full      (seg_ack_full),
+        .seg_rcv_nxt       (seg_rcv_nxt),
+        .seg_delivered     (seg_delivered),
         .commit_valid      (commit_valid),
         .commit_session    (commit_session),
         .commit_bytes      (commit_bytes),

@@ -35,6 +35,21 @@ module coa_rx_parser_checker #(
     input wire drop_valid,
     input wire ev_valid,
     input wire segment_start,
+    input wire [SESSION_WIDTH-1:0] rx_wr_session,
+    input wire [             31:0] rx_wr_una,
+    input wire [             31:0] rx_wr_rcv_nxt,
+
+    // Segment report
+    input wire                     seg_valid,
+    input wire [SESSION_WIDTH-1:0] seg_session,
+    input wire                     seg_una_en,
+    input wire [             31:0] seg_una,
+    input wire                     seg_dup,
+    input wire                     seg_dup_third,
+    input wire                     seg_ack_delay,
+    input wire                     seg_ack_full,
+    input wire [             31:0] seg_rcv_nxt,
+    input wire [             10:0] seg_delivered,
 
     // Payload FIFO internals
     input wire        fifo_wr_en,
@@ -49,7 +64,9 @@ module coa_rx_parser_checker #(
     input wire [ 1:0] fifo_out_count,
     input wire        fifo_inflight,
     input wire        commit_valid,
-    input wire [ 8:0] commit_words
+    input wire [ 8:0] commit_words,
+    input wire [10:0] commit_bytes,
+    input wire [ 5:0] fifo_held_count
 );
 
     // Ready low in reset and in the cycle after it
@@ -97,6 +114,8 @@ module coa_rx_parser_checker #(
     assert property (@(posedge clk) disable iff (rst)
         (fifo_commit_ptr - fifo_rd_ptr) <= used_words);
     assert property (@(posedge clk) disable iff (rst) fifo_packet_count <= 6'd32);
+    assert property (@(posedge clk) disable iff (rst) fifo_held_count <= 6'd32);
+    assert property (@(posedge clk) disable iff (rst) fifo_packet_count <= fifo_held_count);
     assert property (@(posedge clk) disable iff (rst)
         {1'b0, fifo_out_count} + {2'd0, fifo_inflight} <= 3'd3);
 
@@ -173,6 +192,27 @@ module coa_rx_parser_checker #(
         segment_start, 7
     ));
 
+    // Report every segment with its table write
+    assert property (@(posedge clk) disable iff (rst) seg_valid |-> $past(segment_start, 6));
+    assert property (@(posedge clk) disable iff (rst)
+        rx_wr_valid |-> seg_valid && seg_session == rx_wr_session);
+    assert property (@(posedge clk) disable iff (rst) commit_valid |-> seg_valid);
+    assert property (@(posedge clk) disable iff (rst) seg_valid |-> seg_una_en == rx_wr_una_en);
+    assert property (@(posedge clk) disable iff (rst) seg_una_en |-> seg_una == rx_wr_una);
+    assert property (@(posedge clk) disable iff (rst)
+        rx_wr_rcv_nxt_en |-> seg_rcv_nxt == rx_wr_rcv_nxt);
+    assert property (@(posedge clk) disable iff (rst) seg_dup |-> seg_valid && rx_wr_dup_en);
+    assert property (@(posedge clk) disable iff (rst) seg_dup_third |-> seg_dup);
+    assert property (@(posedge clk) disable iff (rst)
+        seg_valid |-> (seg_delivered != 11'd0) == commit_valid);
+    assert property (@(posedge clk) disable iff (rst) commit_valid |-> commit_bytes == seg_delivered);
+
+    // Delay the ACK only for delivered data, and never also request one
+    assert property (@(posedge clk) disable iff (rst)
+        seg_ack_delay |-> seg_valid && rx_wr_rcv_nxt_en && seg_delivered != 11'd0);
+    assert property (@(posedge clk) disable iff (rst) seg_ack_delay |-> !req_valid);
+    assert property (@(posedge clk) disable iff (rst) seg_ack_full |-> seg_ack_delay);
+
     // A valid segment is at least 14 beats, so its writes are that far apart
     assert property (@(posedge clk) disable iff (rst) rx_wr_valid |=> !rx_wr_valid [* 13]);
     assert property (@(posedge clk) disable iff (rst) req_valid |=> !req_valid [* 13]);
@@ -206,6 +246,19 @@ bind coa_rx_parser coa_rx_parser_checker #(
     .drop_valid        (drop_valid),
     .ev_valid          (ev_valid),
     .segment_start     (frame_start),
+    .rx_wr_session     (rx_wr_session),
+    .rx_wr_una         (rx_wr_una),
+    .rx_wr_rcv_nxt     (rx_wr_rcv_nxt),
+    .seg_valid         (seg_valid),
+    .seg_session       (seg_session),
+    .seg_una_en        (seg_una_en),
+    .seg_una           (seg_una),
+    .seg_dup           (seg_dup),
+    .seg_dup_third     (seg_dup_third),
+    .seg_ack_delay     (seg_ack_delay),
+    .seg_ack_full      (seg_ack_full),
+    .seg_rcv_nxt       (seg_rcv_nxt),
+    .seg_delivered     (seg_delivered),
     .fifo_wr_en        (u_fifo.wr_en),
     .fifo_wr_addr      (u_fifo.wr_addr),
     .fifo_rd_en        (u_fifo.rd_en),
@@ -218,5 +271,7 @@ bind coa_rx_parser coa_rx_parser_checker #(
     .fifo_out_count    (u_fifo.out_count_reg),
     .fifo_inflight     (u_fifo.inflight_reg),
     .commit_valid      (u_fifo.commit_valid),
-    .commit_words      (u_fifo.commit_words)
+    .commit_words      (u_fifo.commit_words),
+    .commit_bytes      (u_fifo.commit_bytes),
+    .fifo_held_count   (u_fifo.held_count_reg)
 );

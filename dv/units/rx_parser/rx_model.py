@@ -45,6 +45,7 @@ DROP_FIFO_FULL = 11
 DROP_STATE = 12
 
 FIFO_WORDS = 1024
+FIFO_PACKETS = 32
 DEFAULT_MSS = 536
 MAX_SCALE = 14
 
@@ -143,10 +144,24 @@ class Effects:
     requests: list = field(default_factory=list)
     drops: list = field(default_factory=list)
     packets: list = field(default_factory=list)
+    segments: list = field(default_factory=list)
 
     def extend(self, other):
-        for name in ("writes", "events", "requests", "drops", "packets"):
+        for name in ("writes", "events", "requests", "drops", "packets", "segments"):
             getattr(self, name).extend(getattr(other, name))
+
+
+@dataclass
+class Report:
+    """One seg_* report: what a segment that reached its session did."""
+    session: int
+    una: object = None
+    dup: bool = False
+    dup_third: bool = False
+    ack_delay: bool = False
+    ack_full: bool = False
+    rcv_nxt: int = 0
+    delivered: int = 0
 
 
 @dataclass
@@ -166,6 +181,7 @@ class RxModel:
         self.table = {s: Entry() for s in range(sessions)}
         self.keys = {}
         self.fifo_words = 0
+        self.fifo_packets = 0
 
     def right_edge(self, una, wnd):
         return seq_min(seq_add(una, wnd), seq_add(una & ~3 & MASK32, self.ring_bytes))
@@ -230,7 +246,7 @@ class RxModel:
             i += length
         return mss, scale
 
-    def receive(self, frame, tuser=False, fifo_free_words=None):
+    def receive(self, frame, tuser=False, fifo_free_words=None, fifo_free_packets=None):
         """Process one frame at its last beat, update the model and return its effects."""
         out = Effects()
         reason, key = self.validate(frame, tuser)
@@ -244,6 +260,8 @@ class RxModel:
 
         if fifo_free_words is None:
             fifo_free_words = FIFO_WORDS - self.fifo_words
+        if fifo_free_packets is None:
+            fifo_free_packets = FIFO_PACKETS - self.fifo_packets
         st = self.table[session]
         total = int.from_bytes(frame[16:18], "big")
         offset = frame[46] >> 4
@@ -253,6 +271,7 @@ class RxModel:
         window = int.from_bytes(frame[48:50], "big")
         payload = frame[34 + 4 * offset:14 + total]
         write = {"session": session}
+        report = Report(session)
 
         def drop(code):
             out.drops.append((code, session))
@@ -317,6 +336,8 @@ class RxModel:
                 write["re"] = self.right_edge(una, wnd)
             if not payload and not flags & FIN and ack == st.una and scaled == st.wnd and st.una != st.nxt:
                 write["dup"] = min(st.dup + 1, 3)
+                report.dup = True
+                report.dup_third = st.dup == 2
             if st.fin_sent and seq_lt(st.una, ack) and ack == st.nxt:
                 out.events.append((session, EVENT_FIN_ACKED))
 
@@ -333,17 +354,27 @@ class RxModel:
                 else:
                     new = payload[(st.rcv_nxt - seq) & MASK32:]
                     words = (len(new) + 3) // 4
-                    if words > fifo_free_words:
+                    if words > fifo_free_words or (new and fifo_free_packets < 1):
                         drop(DROP_FIFO_FULL)
                     else:
                         if new:
                             out.packets.append((session, bytes(new)))
                             self.fifo_words += words
+                            self.fifo_packets += 1
+                            report.delivered = len(new)
                         write["rcv_nxt"] = seq_add(seq, len(payload) + (1 if flags & FIN else 0))
-                        request()
-                        if flags & FIN:
-                            out.events.append((session, EVENT_FIN))
 
+                        # New data alone waits for the delayed ACK, a FIN is answered at once
+                        if flags & FIN:
+                            request()
+                            out.events.append((session, EVENT_FIN))
+                        else:
+                            report.ack_delay = True
+                            report.ack_full = len(new) >= st.loc_mss
+
+        report.una = write.get("una")
+        report.rcv_nxt = write.get("rcv_nxt", st.rcv_nxt)
+        out.segments.append(report)
         if len(write) > 1:
             out.writes.append(write)
             st.apply(write)

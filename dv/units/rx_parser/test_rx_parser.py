@@ -90,6 +90,10 @@ class Harness:
         self.cycle = 0
         self.valid_gap_rate = 0.0
         self.accepted_frames = 0
+        self.last_beat_cycle = None
+        self.after_last = []
+        self.nxt_writes = []
+        self.result_cycles = []
 
     async def start(self):
         dut = self.dut
@@ -110,6 +114,10 @@ class Harness:
         dut.cam_wr_remote_port.value = 0
         dut.cam_wr_local_port.value = 0
         dut.st_rd_entry.value = 0
+        dut.nxt_wr_valid.value = 0
+        dut.nxt_wr_session.value = 0
+        dut.nxt_wr_value.value = 0
+        dut.nxt_wr_fin.value = 0
         for _ in range(4):
             await FallingEdge(dut.clk)
             assert to_int(dut.s_axis_rx_tready) == 0, "rx tready high in reset"
@@ -126,6 +134,8 @@ class Harness:
         dut.rst.value = 1
         self.pending.clear()
         self.beat = None
+        self.after_last.clear()
+        self.nxt_writes.clear()
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             assert to_int(dut.s_axis_rx_tready) == 0, "rx tready high in reset"
@@ -135,6 +145,7 @@ class Harness:
         self.got = m.Effects()
         self.want = m.Effects()
         self.model.fifo_words = 0
+        self.model.fifo_packets = 0
         if after is not None:
             after()
         assert to_int(dut.s_axis_rx_tready) == 0, "rx tready high in the first cycle after reset"
@@ -162,7 +173,7 @@ class Harness:
             for name, value in fields.items():
                 setattr(target, name, value)
 
-    def send(self, frame, tuser=False, gap=1, fifo_free_words=m.FIFO_WORDS):
+    def send(self, frame, tuser=False, gap=1, fifo_free_words=m.FIFO_WORDS, fifo_free_packets=m.FIFO_PACKETS):
         """Queue a frame followed by idle cycles and predict what it causes."""
         for i in range(0, len(frame), 4):
             chunk = frame[i:i + 4]
@@ -170,7 +181,11 @@ class Harness:
             self.pending.append((int.from_bytes(chunk.ljust(4, b"\x00"), "little"), (1 << len(chunk)) - 1,
                                  last, tuser and last))
         self.pending.extend([None] * gap)
-        self.want.extend(self.model.receive(frame, tuser, fifo_free_words))
+        self.want.extend(self.model.receive(frame, tuser, fifo_free_words, fifo_free_packets))
+
+    def write_nxt_after_last(self, cycles, session, value, fin=False):
+        """Drive a launch SND.NXT write a number of cycles after the next accepted last beat."""
+        self.after_last.append((cycles, session, value, fin))
 
     async def run(self):
         dut = self.dut
@@ -210,6 +225,11 @@ class Harness:
             if to_int(dut.drop_valid):
                 shown = to_int(dut.drop_session) if to_int(dut.drop_session_valid) else None
                 self.got.drops.append((to_int(dut.drop_reason), shown))
+            if to_int(dut.seg_valid):
+                self.got.segments.append(self.seg_report())
+            if to_int(dut.rx_wr_valid) or to_int(dut.req_valid) or to_int(dut.drop_valid) or \
+                    to_int(dut.seg_valid):
+                self.result_cycles.append(self.cycle)
 
             # Choose the host ready for the next edge and take the beat it accepts
             ready = not self.host_stalled and self.rng.random() < self.host_ready_rate
@@ -217,8 +237,38 @@ class Harness:
             if ready and to_int(dut.m_axis_host_tvalid):
                 self.take_host_beat()
 
-            # Drive the MAC side
+            # Drive the MAC side, then any launch write due in this cycle
             self.drive()
+            self.drive_nxt()
+
+    def seg_report(self):
+        dut = self.dut
+        return m.Report(
+            session=to_int(dut.seg_session),
+            una=to_int(dut.seg_una) if to_int(dut.seg_una_en) else None,
+            dup=bool(to_int(dut.seg_dup)),
+            dup_third=bool(to_int(dut.seg_dup_third)),
+            ack_delay=bool(to_int(dut.seg_ack_delay)),
+            ack_full=bool(to_int(dut.seg_ack_full)),
+            rcv_nxt=to_int(dut.seg_rcv_nxt),
+            delivered=to_int(dut.seg_delivered))
+
+    def drive_nxt(self):
+        """Drive the launch write of this cycle; the table takes it at the next edge."""
+        dut = self.dut
+        due = [w for w in self.nxt_writes if w[0] == self.cycle]
+        self.nxt_writes = [w for w in self.nxt_writes if w[0] > self.cycle]
+        assert len(due) <= 1, "two launch writes in one cycle"
+        dut.nxt_wr_valid.value = int(bool(due))
+        if not due:
+            return
+        _, session, value, fin = due[0]
+        dut.nxt_wr_session.value = session
+        dut.nxt_wr_value.value = value
+        dut.nxt_wr_fin.value = int(fin)
+        self.table[session].nxt = value
+        if fin:
+            self.table[session].fin_sent = 1
 
     def take_host_beat(self):
         dut = self.dut
@@ -230,6 +280,7 @@ class Harness:
             self.host_beats.clear()
             self.got.packets.append((to_int(dut.m_axis_host_tdest), packet))
             self.model.fifo_words -= (len(packet) + 3) // 4
+            self.model.fifo_packets -= 1
 
     def drive(self):
         dut = self.dut
@@ -252,6 +303,13 @@ class Harness:
         dut.s_axis_rx_tuser.value = int(user)
         self.beat_ready = bool(to_int(dut.s_axis_rx_tready))
 
+        # Place launch writes that wait for this last beat
+        if last and self.beat_ready:
+            self.last_beat_cycle = self.cycle
+            for cycles, session, value, fin in self.after_last:
+                self.nxt_writes.append((self.cycle + cycles, session, value, fin))
+            self.after_last.clear()
+
     async def drain(self, cycles=40):
         """Wait until every queued frame has been sent and processed and the host stream is idle."""
         while self.pending or self.beat is not None:
@@ -265,13 +323,13 @@ class Harness:
 
     def check(self, label):
         """Compare collected results against the model, then clear both."""
-        for name in ("drops", "writes", "events", "requests", "packets"):
+        for name in ("drops", "writes", "events", "requests", "packets", "segments"):
             got = getattr(self.got, name)
             want = getattr(self.want, name)
             assert got == want, f"{label}: {name} differ\n got  {got}\n want {want}"
-        self.dut._log.info("%s: %d drops, %d writes, %d events, %d requests, %d packets match", label,
-                           len(self.got.drops), len(self.got.writes), len(self.got.events),
-                           len(self.got.requests), len(self.got.packets))
+        self.dut._log.info("%s: %d drops, %d writes, %d events, %d requests, %d packets, %d reports match",
+                           label, len(self.got.drops), len(self.got.writes), len(self.got.events),
+                           len(self.got.requests), len(self.got.packets), len(self.got.segments))
         self.got = m.Effects()
         self.want = m.Effects()
 
@@ -677,6 +735,176 @@ async def test_reset_mid_traffic(dut):
     h.send(p.frame(h.table[p.session].rcv_nxt, h.table[p.session].una, m.ACK, payload=b"again"))
     await h.drain()
     h.check("after reset with key")
+
+
+# Cycles from a segment's last beat to its table write and reports
+RESULT_DELAY = 11
+
+
+async def ack_with_launch_write(h, peer, cycles, value, fin=False, payload=b"", other=None):
+    """Send an ACK of value while launch writes SND.NXT = value a number of cycles after its last beat."""
+    session = peer.session
+    st = h.model.table[session]
+    seen = cycles < RESULT_DELAY and other is None
+    if seen:
+        st.nxt = value
+        st.fin_sent = st.fin_sent or int(fin)
+    if other is not None:
+        h.write_nxt_after_last(cycles, other.session, m.seq_add(h.model.table[other.session].nxt, 5000))
+        h.model.table[other.session].nxt = m.seq_add(h.model.table[other.session].nxt, 5000)
+    else:
+        h.write_nxt_after_last(cycles, session, value, fin)
+    h.result_cycles.clear()
+    h.send(peer.frame(st.rcv_nxt, value, m.ACK | (m.PSH if payload else 0), window=st.wnd, payload=payload), gap=20)
+    if not seen and other is None:
+        st.nxt = value
+        st.fin_sent = st.fin_sent or int(fin)
+    await h.drain()
+
+    # Expect every result of the segment in one cycle, RESULT_DELAY after its last beat
+    assert set(h.result_cycles) == {h.last_beat_cycle + RESULT_DELAY}, \
+        f"results in cycles {sorted(set(h.result_cycles))}, last beat in {h.last_beat_cycle}"
+    return seen
+
+
+@cocotb.test(**WATCHDOG)
+async def test_nxt_forwarding(dut):
+    """An ACK of bytes whose SND.NXT write lands in each cycle of the pipeline is taken."""
+    h = Harness(dut, 11)
+    await h.start()
+    peers = await open_sessions(h)
+    p, q = peers[1], peers[2]
+
+    for cycles in range(RESULT_DELAY + 3):
+        st = h.model.table[p.session]
+        payload = payload_bytes(h.rng, 8) if cycles % 2 else b""
+        value = m.seq_add(st.nxt, 64 + cycles)
+        seen = await ack_with_launch_write(h, p, cycles, value, payload=payload)
+        dut._log.info("write %d cycles after the last beat, %s", cycles, "forwarded" if seen else "after the segment")
+        if seen:
+            assert h.got.segments and h.got.segments[0].una == value, f"SND.UNA not advanced: {h.got.segments}"
+            assert h.got.requests == [], f"ACK requested for an acceptable ACK: {h.got.requests}"
+        else:
+            assert h.got.drops == [(m.DROP_SEQUENCE, p.session)], f"late write taken: {h.got.drops}"
+        h.check(f"ack with write at {cycles}")
+
+    dut._log.info("a write of another session is not forwarded")
+    for cycles in (5, 8, 10):
+        st = h.model.table[p.session]
+        value = m.seq_add(st.nxt, 1)
+        st.nxt = value
+        h.set_entry(p.session, nxt=value)
+        await ack_with_launch_write(h, p, cycles, m.seq_add(value, 1), other=q)
+        assert h.got.drops == [(m.DROP_SEQUENCE, p.session)], f"other session forwarded: {h.got.drops}"
+        h.check(f"other session at {cycles}")
+
+    dut._log.info("FIN acknowledged while its SND.NXT write is in the pipeline")
+    for cycles in (4, 5, 6, 8, 10, 11):
+        st = h.model.table[p.session]
+        h.set_entry(p.session, fin_sent=0, una=st.nxt)
+        seen = await ack_with_launch_write(h, p, cycles, m.seq_add(st.nxt, 1), fin=True)
+        assert ((p.session, m.EVENT_FIN_ACKED) in h.got.events) == seen, f"events {h.got.events}"
+        h.check(f"fin acked with write at {cycles}")
+        h.set_entry(p.session, fin_sent=0)
+
+    dut._log.info("duplicate ACK once data becomes outstanding in the pipeline")
+    for cycles in (5, 7, 9, 10, 11, 12):
+        st = h.model.table[p.session]
+        h.set_entry(p.session, nxt=st.una, dup=0)
+        value = m.seq_add(st.una, 100)
+        seen = cycles < RESULT_DELAY
+        if seen:
+            st.nxt = value
+        h.write_nxt_after_last(cycles, p.session, value)
+        h.send(p.frame(st.rcv_nxt, st.una, m.ACK, window=st.wnd), gap=20)
+        st.nxt = value
+        await h.drain()
+        assert bool(h.got.segments and h.got.segments[0].dup) == seen, f"reports {h.got.segments}"
+        h.check(f"duplicate with write at {cycles}")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_delayed_ack(dut):
+    """New in-order data waits for the delayed ACK, other segments are answered at once."""
+    h = Harness(dut, 12)
+    await h.start()
+    peers = await open_sessions(h)
+    p = peers[2]
+    mss = 100
+    h.set_entry(p.session, loc_mss=mss)
+
+    dut._log.info("in-order data of several sizes, some overlapping RCV.NXT")
+    cases = ((1, 0), (99, 0), (100, 0), (101, 0), (300, 0), (150, 60), (160, 60), (100, 1))
+    for length, overlap in cases:
+        st = h.model.table[p.session]
+        h.send(p.frame(m.seq_add(st.rcv_nxt, -overlap), st.una, m.ACK | m.PSH, payload=payload_bytes(h.rng, length)),
+               gap=20)
+    await h.drain()
+    assert h.got.requests == [], f"data alone requested an ACK: {h.got.requests}"
+    delays = [(r.ack_delay, r.ack_full, r.delivered) for r in h.got.segments]
+    expected = [(True, length - overlap >= mss, length - overlap) for length, overlap in cases]
+    assert delays == expected, f"delayed ACK reports {delays}, expected {expected}"
+    h.check("delayed data")
+
+    dut._log.info("FIN, out of order, old and challenge cases are answered at once")
+    st = h.model.table[p.session]
+    h.send(p.frame(m.seq_add(st.rcv_nxt, 500), st.una, m.ACK, payload=b"ahead"), gap=20)
+    h.send(p.frame(m.seq_add(st.rcv_nxt, -40), st.una, m.ACK, payload=b"old" * 10), gap=20)
+    h.send(p.frame(m.seq_add(st.rcv_nxt, 1), st.una, m.RST), gap=20)
+    h.send(p.frame(st.rcv_nxt, m.seq_add(st.nxt, 9), m.ACK, payload=b"above"), gap=20)
+    h.send(p.frame(st.rcv_nxt, st.una, m.ACK | m.FIN, payload=b"bye"), gap=20)
+    await h.drain()
+    assert len(h.got.requests) == 5, f"immediate ACKs {h.got.requests}"
+    assert not any(r.ack_delay for r in h.got.segments), f"reports {h.got.segments}"
+    h.check("immediate answers")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_packet_limit(dut):
+    """Short segments reach the 32-packet limit first; the 33rd is dropped until the host drains."""
+    h = Harness(dut, 13)
+    await h.start()
+    peers = await open_sessions(h)
+    p = peers[0]
+    h.host_stalled = True
+
+    def send_next(ack_step, window):
+        st = h.model.table[p.session]
+        frame = p.frame(st.rcv_nxt, m.seq_add(st.una, ack_step), m.ACK | m.PSH, window=window,
+                        payload=payload_bytes(h.rng, h.rng.randint(1, 3)))
+        h.send(frame, fifo_free_words=m.FIFO_WORDS - h.model.fifo_words,
+               fifo_free_packets=m.FIFO_PACKETS - h.model.fifo_packets, gap=h.rng.choice((1, 2, 5)))
+        return frame
+
+    dut._log.info("fill 32 packets with a stalled host")
+    for _ in range(m.FIFO_PACKETS):
+        send_next(1, 8192)
+    await h.drain()
+    assert h.model.fifo_packets == m.FIFO_PACKETS
+
+    dut._log.info("the 33rd loses its payload and keeps its ACK and window")
+    st = h.model.table[p.session]
+    frame = send_next(3, 6000)
+    await h.drain()
+    assert h.got.drops == [(m.DROP_FIFO_FULL, p.session)], f"drops {h.got.drops}"
+    assert h.got.requests == [], f"a dropped segment was answered: {h.got.requests}"
+    assert h.table[p.session].una == st.una, "ACK of the dropped segment not taken"
+    h.want.drops.clear()
+    h.got.drops.clear()
+
+    dut._log.info("the peer resends it while the host is still stalled")
+    h.send(frame, fifo_free_words=m.FIFO_WORDS - h.model.fifo_words, fifo_free_packets=0)
+    await h.drain(100)
+    assert h.got.packets == []
+
+    dut._log.info("the host drains and the resent segment is delivered")
+    h.host_stalled = False
+    h.host_ready_rate = 0.6
+    await h.drain(300)
+    assert h.model.fifo_packets == 0
+    h.send(frame)
+    await h.drain(300)
+    h.check("packet limit")
 
 
 def shared_key_pairs(harness):
