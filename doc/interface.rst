@@ -578,15 +578,17 @@ In every other state except CLOSED:
 - A segment without ACK is dropped.
 - An ACK with SND.UNA < SEG.ACK <= SND.NXT advances SND.UNA and clears the
   duplicate count. One above SND.NXT draws an ACK and the segment is
-  dropped. The window is taken when SND.UNA <= SEG.ACK <= SND.NXT and
+  dropped. SND.NXT is taken as it stands when the segment takes effect,
+  so an ACK of a frame that ended while the segment was being parsed is
+  accepted. The window is taken when SND.UNA <= SEG.ACK <= SND.NXT and
   either WL1 < SEG.SEQ, or WL1 = SEG.SEQ and WL2 <= SEG.ACK.
 - A segment with no payload, no SYN or FIN, SEG.ACK = SND.UNA, the same
   window and data outstanding counts as a duplicate ACK (saturating at 3).
 - In ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2, a segment whose first new
   byte is at RCV.NXT (SEG.SEQ <= RCV.NXT < SEG.SEQ + payload length, or
   a FIN with SEG.SEQ = RCV.NXT) delivers its bytes from RCV.NXT onwards,
-  advances
-  RCV.NXT and draws an ACK. A FIN that then sits at RCV.NXT is taken,
+  advances RCV.NXT and draws an ACK. Without a FIN that ACK is delayed
+  (see Delayed ACK). A FIN that then sits at RCV.NXT is taken,
   advances RCV.NXT by one and moves the connection on (ESTABLISHED to
   CLOSE_WAIT).
 - A segment whose new bytes (after the front trim) would not fit in the
@@ -599,8 +601,10 @@ In every other state except CLOSED:
   delivered and draws an ACK.
 
 The receive FIFO holds 4 KiB of payload shared by all sessions, counted
-in 4-byte words per packet, and at most 32 packets. Packets leave on
-``m_axis_host`` in arrival order.
+in 4-byte words per packet, and at most 32 packets. A packet is held from
+the end of its segment until the host takes its last beat. A segment whose
+new bytes would need a 33rd packet is treated like one whose bytes do not
+fit. Packets leave on ``m_axis_host`` in arrival order.
 
 Retransmission
 --------------
@@ -1176,6 +1180,14 @@ Where requests meet
        accepted order waits
    * - parser events and host commands in one cycle
      - control applies one state change per cycle, parser events first
+   * - SND.NXT write and a received segment of the same session
+     - the segment sees every write made up to the cycle before it takes
+       effect (11 cycles after its last beat); a write in that cycle
+       counts as later
+   * - host stream transfers and a segment's FIFO room
+     - the room is judged 6 cycles after the segment's beat 11 is
+       received, and counts the words and packets the host has taken up
+       to 2 cycles before that
 
 Reset
 -----

@@ -359,28 +359,77 @@ Receive parser
 session lookup (``coa_rx_cam``: ``cam_wr_*`` loads or disables a
 session's key of remote IP, remote port and local port), the segment
 rules (``coa_rx_segment``) and the receive FIFO (``coa_rx_fifo``). The
-effects of a segment (``rx_wr_*`` table writes, ``ev_*`` events to
-control, ``req_*`` frame requests to the arbiter and ``drop_*`` drop
-reports) come 11 cycles after its last beat. Each ``rx_wr_*_en`` field
-enable is asserted only in a cycle with ``rx_wr_valid``.
-``drop_session_valid`` is set
-when a session matched and the reason is ``DROP_TCP_CHECKSUM`` or later.
-The parser also reports every segment that passed the checks up to the
-session lookup on ``seg_*``, in the cycle of its ``rx_wr_*`` write:
-``seg_session``, ``seg_una_en`` and ``seg_una`` (SND.UNA advanced, new
-value), ``seg_dup`` (counted as a duplicate ACK), ``seg_dup_third`` (the
-duplicate count reached 3 with this segment), ``seg_ack_delay`` (new
-in-order payload without FIN was accepted and wants a delayed ACK instead
-of a ``req_*`` ACK), ``seg_ack_full`` (that payload was at least LOC_MSS
-bytes), ``seg_rcv_nxt`` (RCV.NXT after the segment) and
-``seg_delivered`` (payload bytes written to the receive FIFO). The parser
-forwards launch's ``nxt_wr_*`` writes into its acceptability check for
-the session it holds, so an ACK of bytes whose frame ended while the
-segment was in the parser is taken.
+segment rules read the session entry 5 cycles after the segment's last
+beat, and every effect of the segment comes 11 cycles after that beat, in
+one cycle.
 
-``EVENT_FIN_ACKED`` is sent when FIN_SENT is set and SEG.ACK = SND.NXT; a
-segment that acknowledges our FIN and carries the peer's FIN sends
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``nxt_wr_*``
+     - launch's SND.NXT writes (``valid``, ``session``, ``value``,
+       ``fin``), the same port the session table takes
+   * - ``rx_wr_*``
+     - session table write; each field enable is asserted only with
+       ``rx_wr_valid``
+   * - ``ev_*``
+     - events to control
+   * - ``req_*``
+     - frame requests to the arbiter
+   * - ``drop_*``
+     - drop reports; ``drop_session_valid`` is set when a session matched
+       and the reason is ``DROP_TCP_CHECKSUM`` or later
+   * - ``seg_*``
+     - the segment report below, in the cycle of the ``rx_wr_*`` write
+
+You get ``seg_valid`` for every segment that passed the checks up to the
+session lookup, also for one that is then dropped for its sequence
+number, FIFO space or state. The other fields are valid with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``seg_session``
+     - the session
+   * - ``seg_una_en``, ``seg_una``
+     - SND.UNA advanced, and its new value
+   * - ``seg_dup``
+     - the segment counted as a duplicate ACK, also when the count stays
+       at 3
+   * - ``seg_dup_third``
+     - the duplicate count went from 2 to 3 with this segment
+   * - ``seg_ack_delay``
+     - new in-order payload without FIN was accepted, and it wants a
+       delayed ACK instead of a ``req_*`` ACK
+   * - ``seg_ack_full``
+     - with ``seg_ack_delay``, the new bytes were at least LOC_MSS
+   * - ``seg_rcv_nxt``
+     - RCV.NXT after the segment
+   * - ``seg_delivered``
+     - payload bytes written to the receive FIFO, zero when none
+
+A FIN, an out-of-order or old segment, an ACK above SND.NXT, a challenge
+ACK and a SYN-ACK still send a ``req_*`` ACK at once.
+
+The parser takes the ``nxt_wr_*`` writes of the session it holds into its
+SND.NXT and FIN_SENT, so every test against SND.NXT (acceptable ACK,
+window update, data outstanding for a duplicate ACK, FIN acknowledged and
+the SYN_SENT ACK check) sees every write up to the cycle before
+``rx_wr_valid``. A write in the same cycle as ``rx_wr_valid`` counts as
+later than the segment. This lets an ACK be taken for bytes whose frame
+ended while the segment was in the parser.
+
+``EVENT_FIN_ACKED`` is sent when FIN_SENT is set and SEG.ACK = SND.NXT. A
+segment that acknowledges the engine's FIN and carries the peer's FIN sends
 ``EVENT_FIN_ACKED`` and then ``EVENT_FIN`` in the next cycle.
+
+The receive FIFO counts a packet from its commit until the host takes its
+last beat. It holds at most 32 packets, so a segment whose new bytes
+would need a 33rd is treated like one that does not fit in the 4 KiB.
 
 Control
 -------
