@@ -94,6 +94,9 @@ class Harness:
         self.after_last = []
         self.nxt_writes = []
         self.result_cycles = []
+        self.frame_beats = 0
+        self.after_beat_11 = []
+        self.host_ready_cycles = set()
 
     async def start(self):
         dut = self.dut
@@ -136,6 +139,7 @@ class Harness:
         self.beat = None
         self.after_last.clear()
         self.nxt_writes.clear()
+        self.frame_beats = 0
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             assert to_int(dut.s_axis_rx_tready) == 0, "rx tready high in reset"
@@ -232,7 +236,8 @@ class Harness:
                 self.result_cycles.append(self.cycle)
 
             # Choose the host ready for the next edge and take the beat it accepts
-            ready = not self.host_stalled and self.rng.random() < self.host_ready_rate
+            ready = self.cycle in self.host_ready_cycles or \
+                (not self.host_stalled and self.rng.random() < self.host_ready_rate)
             dut.m_axis_host_tready.value = int(ready)
             if ready and to_int(dut.m_axis_host_tvalid):
                 self.take_host_beat()
@@ -302,6 +307,13 @@ class Harness:
         dut.s_axis_rx_tlast.value = int(last)
         dut.s_axis_rx_tuser.value = int(user)
         self.beat_ready = bool(to_int(dut.s_axis_rx_tready))
+
+        # Place host transfers that wait for beat 11 of this frame
+        if self.beat_ready:
+            if self.frame_beats == 11:
+                self.host_ready_cycles.update(self.cycle + cycles for cycles in self.after_beat_11)
+                self.after_beat_11.clear()
+            self.frame_beats = 0 if last else self.frame_beats + 1
 
         # Place launch writes that wait for this last beat
         if last and self.beat_ready:
@@ -905,6 +917,50 @@ async def test_packet_limit(dut):
     h.send(frame)
     await h.drain(300)
     h.check("packet limit")
+
+
+# Host transfers up to this many cycles after beat 11 count for a segment's FIFO room
+ROOM_CYCLES = 4
+
+
+@cocotb.test(**WATCHDOG)
+async def test_packet_room_timing(dut):
+    """A packet the host frees near a segment's room check counts only up to the stated cycle."""
+    h = Harness(dut, 14)
+    await h.start()
+    peers = await open_sessions(h)
+    p = peers[3]
+    h.host_stalled = True
+
+    def send_short(extra=None):
+        st = h.model.table[p.session]
+        h.send(p.frame(st.rcv_nxt, st.una, m.ACK | m.PSH, payload=payload_bytes(h.rng, 2)),
+               fifo_free_packets=m.FIFO_PACKETS - h.model.fifo_packets if extra is None else extra, gap=3)
+
+    for cycles in range(ROOM_CYCLES - 2, ROOM_CYCLES + 3):
+        while h.model.fifo_packets < m.FIFO_PACKETS:
+            send_short()
+        await h.drain()
+        h.got.drops.clear()
+        h.want.drops.clear()
+
+        # Free one single-word packet a number of cycles after beat 11 of the next segment
+        counted = cycles <= ROOM_CYCLES
+        dut._log.info("host frees a packet %d cycles after beat 11, %s", cycles,
+                      "counted" if counted else "too late")
+        h.after_beat_11.append(cycles)
+        send_short(extra=1 if counted else 0)
+        await h.drain()
+        want = [] if counted else [(m.DROP_FIFO_FULL, p.session)]
+        assert h.got.drops == want, f"free {cycles} cycles after beat 11: drops {h.got.drops}"
+        assert h.want.drops == want
+        h.got.drops.clear()
+        h.want.drops.clear()
+
+    dut._log.info("drain the host and compare everything")
+    h.host_stalled = False
+    await h.drain(300)
+    h.check("packet room timing")
 
 
 def shared_key_pairs(harness):
