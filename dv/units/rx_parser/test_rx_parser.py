@@ -836,6 +836,45 @@ async def test_nxt_forwarding(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def test_nxt_forwarding_random(dut):
+    """Random segments with a launch write at a random cycle of the pipeline, every report checked."""
+    h = Harness(dut, 15)
+    await h.start()
+    peers = await open_sessions(h)
+    h.host_ready_rate = 0.8
+    for index in range(60):
+        p = h.rng.choice(peers)
+        st = h.model.table[p.session]
+        if h.rng.random() < 0.3:
+            h.set_entry(p.session, nxt=st.una)
+        if h.rng.random() < 0.3:
+            h.set_entry(p.session, dup=h.rng.randint(0, 3))
+        old = st.nxt
+        new = m.seq_add(old, h.rng.choice((1, 7, 64, 1000)))
+        fin = h.rng.random() < 0.2
+        cycles = h.rng.randrange(RESULT_DELAY + 3)
+        seen = cycles < RESULT_DELAY
+        ack = m.seq_add(h.rng.choice((st.una, old, new)), h.rng.choice((0, 0, 0, 1, -1)))
+        length = h.rng.choice((0, 0, 0, 5, 200))
+        seq = m.seq_add(st.rcv_nxt, h.rng.choice((0, 0, 0, -3, 40)))
+        flags = m.ACK | (m.FIN if h.rng.random() < 0.1 else 0)
+        window = h.rng.choice((st.wnd, st.wnd, 100))
+
+        # Show the write to the model only when the segment must see it
+        h.write_nxt_after_last(cycles, p.session, new, fin)
+        if seen:
+            st.nxt = new
+            st.fin_sent = st.fin_sent or int(fin)
+        h.send(p.frame(seq, ack, flags, window=window, payload=payload_bytes(h.rng, length)), gap=20)
+        st.nxt = new
+        st.fin_sent = st.fin_sent or int(fin)
+        await h.drain()
+        h.check(f"random forwarding {index}, write at {cycles}")
+        if fin:
+            h.set_entry(p.session, fin_sent=0)
+
+
+@cocotb.test(**WATCHDOG)
 async def test_delayed_ack(dut):
     """New in-order data waits for the delayed ACK, other segments are answered at once."""
     h = Harness(dut, 12)
