@@ -45,6 +45,8 @@ module coa_launch #(
     input  wire [                                31:0] msg_rd_data,
     output wire [                                 1:0] use_valid,
     output wire [2*(SESSION_WIDTH+TEMPLATE_WIDTH)-1:0] use_addr,
+    input  wire                                        hold_valid,
+    input  wire [    SESSION_WIDTH+TEMPLATE_WIDTH-1:0] hold_addr,
     output wire [                   SESSION_WIDTH-1:0] st_rd_session,
     // Launch reads only the fields it checks and sends
     /* verilator lint_off UNUSEDSIGNAL */
@@ -54,6 +56,9 @@ module coa_launch #(
     output reg  [                   SESSION_WIDTH-1:0] nxt_wr_session,
     output reg  [                                31:0] nxt_wr_value,
     output reg                                         nxt_wr_fin,
+    output reg                                         ack_sent_valid,
+    output reg  [                   SESSION_WIDTH-1:0] ack_sent_session,
+    output reg  [                                31:0] ack_sent_value,
     output reg                                         tap_valid,
     output reg  [                   SESSION_WIDTH-1:0] tap_session,
     output reg  [                                31:0] tap_seq,
@@ -571,6 +576,12 @@ module coa_launch #(
         end
     end
 
+    // Treat a template held for a host write as not valid
+    // The compare runs in cycle 1 against the store's registered hold, so the check in cycle 2 sees
+    // only a flop. A trigger that misses the hold was in flight when it rose, and the write waits.
+    wire stage1_held = hold_valid &&
+        hold_addr == {slot_session_reg[stage1_slot_reg], slot_template_reg[stage1_slot_reg]};
+
     // Capture descriptor and session fields
     always @(posedge clk) begin
         for (c = 0; c < 2; c = c + 1) begin
@@ -579,7 +590,7 @@ module coa_launch #(
                 slot_pad_mode_reg[c]     <= desc_pad_mode;
                 slot_pad_reg[c]          <= desc_pad;
                 slot_template_sum_reg[c] <= desc_sum;
-                slot_desc_ok_reg[c]      <= desc_rd_valid;
+                slot_desc_ok_reg[c]      <= desc_rd_valid && !stage1_held;
                 slot_sum_with_reg[c]     <= {1'b0, desc_length} + {1'b0, slot_length_reg[~c[0]]};
                 slot_last_beat_reg[c]    <= desc_end[9:2];
                 case (desc_end[1:0])
@@ -651,12 +662,14 @@ module coa_launch #(
     always @(posedge clk) begin
         if (rst) begin
             nxt_wr_valid   <= 1'b0;
+            ack_sent_valid <= 1'b0;
             fin_done_valid <= 1'b0;
             tap_valid      <= 1'b0;
             field_drop     <= 1'b0;
             decision_drop  <= 1'b0;
         end else begin
             nxt_wr_valid   <= order_advance || fin_now;
+            ack_sent_valid <= order_advance;
             fin_done_valid <= fin_now;
             tap_valid      <= transfer && out_beat_reg >= BEAT_PAYLOAD;
             field_drop     <= s_field_valid && !target_valid;
@@ -665,6 +678,8 @@ module coa_launch #(
         nxt_wr_session <= order_advance ? slot_session_reg[out_slot] : fin_session_reg;
         nxt_wr_value <= order_advance ? slot_seq_end_reg[out_slot] : st_snd_nxt + 32'd1;
         nxt_wr_fin <= !order_advance;
+        ack_sent_session <= slot_session_reg[out_slot];
+        ack_sent_value <= slot_ack_reg[out_slot];
         fin_done_session <= fin_session_reg;
         tap_session <= slot_session_reg[out_slot];
         tap_seq <= slot_seq_reg[out_slot];

@@ -1,40 +1,48 @@
 // Template and descriptor store
 
+`include "coa_widths.vh"
+
 module coa_template_store #(
     parameter SESSION_WIDTH  = 6,
     parameter TEMPLATE_WIDTH = 5
 ) (
-    clk,
-    rst,
-    desc_rd_en,
-    desc_rd_addr,
-    desc_rd_data,
-    desc_rd_valid,
-    hdr_rd_en,
-    hdr_rd_addr,
-    hdr_rd_data,
-    msg_rd_en,
-    msg_rd_addr,
-    msg_rd_data,
-    use_valid,
-    use_addr,
-    arb_rd_en,
-    arb_rd_addr,
-    arb_rd_grant,
-    arb_rd_data,
-    hdr_wr_valid,
-    hdr_wr_ready,
-    hdr_wr_addr,
-    hdr_wr_data,
-    host_valid,
-    host_ready,
-    host_write,
-    host_desc,
-    host_addr,
-    host_wdata,
-    host_rsp_valid,
-    host_rsp_data,
-    host_rsp_error
+    input  wire                                        clk,
+    input  wire                                        rst,
+    input  wire                                        desc_rd_en,
+    input  wire [    SESSION_WIDTH+TEMPLATE_WIDTH-1:0] desc_rd_addr,
+    output wire [                 `COA_DESC_WIDTH-1:0] desc_rd_data,
+    output wire                                        desc_rd_valid,
+    input  wire                                        hdr_rd_en,
+    input  wire [                   SESSION_WIDTH+3:0] hdr_rd_addr,
+    output wire [                                31:0] hdr_rd_data,
+    input  wire                                        msg_rd_en,
+    input  wire [    SESSION_WIDTH+TEMPLATE_WIDTH+5:0] msg_rd_addr,
+    output wire [                                31:0] msg_rd_data,
+    input  wire [                                 1:0] use_valid,
+    input  wire [2*(SESSION_WIDTH+TEMPLATE_WIDTH)-1:0] use_addr,
+    output wire                                        hold_valid,
+    output wire [    SESSION_WIDTH+TEMPLATE_WIDTH-1:0] hold_addr,
+    input  wire                                        arb_rd_en,
+    input  wire [                   SESSION_WIDTH+3:0] arb_rd_addr,
+    output wire                                        arb_rd_grant,
+    output wire [                                31:0] arb_rd_data,
+    input  wire                                        rtx_hdr_rd_en,
+    input  wire [                   SESSION_WIDTH+3:0] rtx_hdr_rd_addr,
+    output wire                                        rtx_hdr_rd_grant,
+    output wire [                                31:0] rtx_hdr_rd_data,
+    input  wire                                        hdr_wr_valid,
+    output wire                                        hdr_wr_ready,
+    input  wire [                   SESSION_WIDTH+3:0] hdr_wr_addr,
+    input  wire [                                31:0] hdr_wr_data,
+    input  wire                                        host_valid,
+    output wire                                        host_ready,
+    input  wire                                        host_write,
+    input  wire                                        host_desc,
+    input  wire [    SESSION_WIDTH+TEMPLATE_WIDTH+5:0] host_addr,
+    input  wire [                                31:0] host_wdata,
+    output wire                                        host_rsp_valid,
+    output wire [                                31:0] host_rsp_data,
+    output wire                                        host_rsp_error
 );
 
     `include "coa_defs.vh"
@@ -75,47 +83,6 @@ module coa_template_store #(
     localparam [1:0] REPLY_WORD = 2'd0;
     localparam [1:0] REPLY_DESC = 2'd1;
     localparam [1:0] REPLY_STATUS = 2'd2;
-
-    // Ports are declared after the include so their widths can use the shared names
-    input wire clk;
-    input wire rst;
-
-    // Launch reads
-    input wire desc_rd_en;
-    input wire [SLOT_W-1:0] desc_rd_addr;
-    output wire [DESC_WIDTH-1:0] desc_rd_data;
-    output wire desc_rd_valid;
-    input wire hdr_rd_en;
-    input wire [HDR_ADDR_W-1:0] hdr_rd_addr;
-    output wire [31:0] hdr_rd_data;
-    input wire msg_rd_en;
-    input wire [MSG_ADDR_W-1:0] msg_rd_addr;
-    output wire [31:0] msg_rd_data;
-    input wire [USERS-1:0] use_valid;
-    input wire [USERS*SLOT_W-1:0] use_addr;
-
-    // Arbiter header reads
-    input wire arb_rd_en;
-    input wire [HDR_ADDR_W-1:0] arb_rd_addr;
-    output wire arb_rd_grant;
-    output wire [31:0] arb_rd_data;
-
-    // Control header writes
-    input wire hdr_wr_valid;
-    output wire hdr_wr_ready;
-    input wire [HDR_ADDR_W-1:0] hdr_wr_addr;
-    input wire [31:0] hdr_wr_data;
-
-    // Host accesses
-    input wire host_valid;
-    output wire host_ready;
-    input wire host_write;
-    input wire host_desc;
-    input wire [MSG_ADDR_W-1:0] host_addr;
-    input wire [31:0] host_wdata;
-    output wire host_rsp_valid;
-    output wire [31:0] host_rsp_data;
-    output wire host_rsp_error;
 
     // Ready from the second cycle after reset
     reg live_reg;
@@ -187,22 +154,36 @@ module coa_template_store #(
     // A DESC_STATUS write is answered like any other and changes nothing
     wire write_desc_field = write_desc_reg && !write_status;
 
-    // Find an in-flight order on the write slot
-    reg use_hit;
+    // Find in-flight orders and a trigger on the write slot
+    reg [USERS-1:0] use_match;
     integer u;
 
     always @(*) begin
-        use_hit = desc_rd_en && (desc_rd_addr == write_slot);
         for (u = 0; u < USERS; u = u + 1) begin
-            if (use_valid[u] && (use_addr[u*SLOT_W+:SLOT_W] == write_slot)) begin
-                use_hit = 1'b1;
-            end
+            use_match[u] = use_valid[u] && (use_addr[u*SLOT_W+:SLOT_W] == write_slot);
         end
     end
 
-    // Hold writes to a slot in use, and DESC writes while a sum runs
+    wire trigger_match = desc_rd_en && (desc_rd_addr == write_slot);
+    wire use_hit = trigger_match || |use_match;
+
+    // Hold the template while a write waits for it
+    // Launch refuses every trigger whose cycle 1 sees the hold, so from then on the write waits
+    // only for the orders in flight when the hold rose and for a handshake in its own cycle.
+    // A DESC_STATUS write changes nothing and never waits.
+    reg hold_valid_reg;
+    reg [USERS-1:0] wait_mask_reg;
+    wire write_changes = !write_desc_reg || !write_status;
+    wire order_block = write_changes &&
+        (hold_valid_reg ? trigger_match || |(wait_mask_reg & use_match) : use_hit);
+    wire hold_start = write_pending_reg && !hold_valid_reg && write_changes && use_hit;
+
+    assign hold_valid = hold_valid_reg;
+    assign hold_addr  = write_slot;
+
+    // Hold writes behind orders, and DESC writes while a sum runs
     wire sum_busy = sum_state_reg != SUM_IDLE;
-    wire write_hold = use_hit || (write_desc_field && sum_busy);
+    wire write_hold = order_block || (write_desc_field && sum_busy);
 
     // Grant the memories: launch, then host reads, host writes and the sum engine
     wire read_go_msg = read_pending_reg && !read_desc_reg && !msg_rd_en;
@@ -220,7 +201,9 @@ module coa_template_store #(
     wire hdr_wr_go = hdr_wr_pending_reg && !hdr_rd_en;
 
     // Gate every ready and grant with rst so nothing is taken at the first reset edge
-    assign arb_rd_grant = live_reg && !rst && arb_rd_en && !hdr_rd_en && !hdr_wr_pending_reg;
+    wire hdr_free = live_reg && !rst && !hdr_rd_en && !hdr_wr_pending_reg;
+    assign arb_rd_grant     = hdr_free && arb_rd_en;
+    assign rtx_hdr_rd_grant = hdr_free && rtx_hdr_rd_en && !arb_rd_en;
 
     // Check the descriptor being written
     wire [DESC_LENGTH_W-1:0] new_length = write_data_reg[REG_LENGTH_LSB+:DESC_LENGTH_W];
@@ -263,9 +246,9 @@ module coa_template_store #(
     );
 
     // Header memory
-    wire hdr_ram_en = hdr_rd_en || arb_rd_grant || hdr_wr_go;
+    wire hdr_ram_en = hdr_rd_en || arb_rd_grant || rtx_hdr_rd_grant || hdr_wr_go;
     wire [HDR_ADDR_W-1:0] hdr_ram_addr = hdr_rd_en ? hdr_rd_addr
-        : hdr_wr_pending_reg ? hdr_wr_addr_reg : arb_rd_addr;
+        : hdr_wr_pending_reg ? hdr_wr_addr_reg : arb_rd_en ? arb_rd_addr : rtx_hdr_rd_addr;
 
     coa_ram_sp #(
         .WIDTH     (32),
@@ -299,11 +282,12 @@ module coa_template_store #(
         .rdata(msg_ram_rdata)
     );
 
-    assign desc_rd_data  = desc_ram_rdata;
+    assign desc_rd_data = desc_ram_rdata;
     assign desc_rd_valid = desc_rd_valid_reg;
-    assign hdr_rd_data   = hdr_ram_rdata;
-    assign arb_rd_data   = hdr_ram_rdata;
-    assign msg_rd_data   = msg_ram_rdata;
+    assign hdr_rd_data = hdr_ram_rdata;
+    assign arb_rd_data = hdr_ram_rdata;
+    assign rtx_hdr_rd_data = hdr_ram_rdata;
+    assign msg_rd_data = msg_ram_rdata;
 
     // Take one read and one write at a time
     wire read_busy = read_pending_reg || read_reply_reg;
@@ -392,6 +376,22 @@ module coa_template_store #(
 
             read_reply_reg <= read_go;
             host_rsp_valid_reg <= read_reply_reg || write_answer;
+        end
+    end
+
+    // Raise the hold and note the orders it waits for
+    always @(posedge clk) begin
+        if (rst) begin
+            hold_valid_reg <= 1'b0;
+            wait_mask_reg  <= {USERS{1'b0}};
+        end else begin
+            if (hold_start) begin
+                hold_valid_reg <= 1'b1;
+            end else if (write_go) begin
+                hold_valid_reg <= 1'b0;
+            end
+
+            wait_mask_reg <= (hold_start ? {USERS{1'b1}} : wait_mask_reg) & use_match;
         end
     end
 

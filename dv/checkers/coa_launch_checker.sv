@@ -1,21 +1,32 @@
 // Coari-TOE launch checker
 
-module coa_launch_checker (
-    input wire        clk,
-    input wire        rst,
-    input wire [31:0] m_order_tdata,
-    input wire [ 3:0] m_order_tkeep,
-    input wire        m_order_tvalid,
-    input wire        m_order_tready,
-    input wire        m_order_tlast,
-    input wire        m_order_tuser,
-    input wire [ 1:0] slot_valid_reg,
-    input wire [ 1:0] slot_decided_reg,
-    input wire        nxt_wr_valid,
-    input wire        nxt_wr_fin,
-    input wire        fifo_overflow,
-    input wire        result_overflow
+module coa_launch_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire                     clk,
+    input wire                     rst,
+    input wire [             31:0] m_order_tdata,
+    input wire [              3:0] m_order_tkeep,
+    input wire                     m_order_tvalid,
+    input wire                     m_order_tready,
+    input wire                     m_order_tlast,
+    input wire                     m_order_tuser,
+    input wire [              1:0] slot_valid_reg,
+    input wire [              1:0] slot_decided_reg,
+    input wire                     nxt_wr_valid,
+    input wire                     nxt_wr_fin,
+    input wire [SESSION_WIDTH-1:0] nxt_wr_session,
+    input wire                     ack_sent_valid,
+    input wire [SESSION_WIDTH-1:0] ack_sent_session,
+    input wire                     stage1_valid,
+    input wire                     stage1_held,
+    input wire                     check_refuse,
+    input wire [              3:0] refuse_code,
+    input wire                     fifo_overflow,
+    input wire                     result_overflow
 );
+
+    `include "coa_defs.vh"
 
     // Hold a stalled beat
     property p_stable;
@@ -84,9 +95,32 @@ module coa_launch_checker (
     a_no_advance_on_error :
     assert property (p_no_advance_on_error);
 
+    // Report the acknowledgment with every order end, and only then
+    property p_ack_with_order_end;
+        @(posedge clk) disable iff (rst) ack_sent_valid == (nxt_wr_valid && !nxt_wr_fin);
+    endproperty
+    a_ack_with_order_end :
+    assert property (p_ack_with_order_end);
+
+    property p_ack_session;
+        @(posedge clk) disable iff (rst) ack_sent_valid |-> ack_sent_session == nxt_wr_session;
+    endproperty
+    a_ack_session :
+    assert property (p_ack_session);
+
+    // Refuse a trigger that saw a held template in cycle 1
+    property p_held_refused;
+        @(posedge clk) disable iff (rst)
+        stage1_valid && stage1_held |=> check_refuse && refuse_code <= RESULT_REFUSED_TEMPLATE;
+    endproperty
+    a_held_refused :
+    assert property (p_held_refused);
+
 endmodule
 
-bind coa_launch coa_launch_checker u_launch_checker (
+bind coa_launch coa_launch_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_launch_checker (
     .clk             (clk),
     .rst             (rst),
     .m_order_tdata   (m_order_tdata),
@@ -99,6 +133,13 @@ bind coa_launch coa_launch_checker u_launch_checker (
     .slot_decided_reg(slot_decided_reg),
     .nxt_wr_valid    (nxt_wr_valid),
     .nxt_wr_fin      (nxt_wr_fin),
+    .nxt_wr_session  (nxt_wr_session),
+    .ack_sent_valid  (ack_sent_valid),
+    .ack_sent_session(ack_sent_session),
+    .stage1_valid    (stage1_valid_reg),
+    .stage1_held     (stage1_held),
+    .check_refuse    (check_refuse),
+    .refuse_code     (refuse_code),
     .fifo_overflow   (fifo_overflow),
     .result_overflow (result_overflow)
 );

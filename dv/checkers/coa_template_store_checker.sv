@@ -28,6 +28,9 @@ module coa_template_store_checker #(
     input wire                     arb_rd_en,
     input wire [SESSION_WIDTH+3:0] arb_rd_addr,
     input wire                     arb_rd_grant,
+    input wire                     rtx_hdr_rd_en,
+    input wire [SESSION_WIDTH+3:0] rtx_hdr_rd_addr,
+    input wire                     rtx_hdr_rd_grant,
 
     // Header writes
     input wire                     hdr_wr_valid,
@@ -44,12 +47,27 @@ module coa_template_store_checker #(
     input wire [                            31:0] host_wdata,
     input wire                                    host_rsp_valid,
 
+    // Held writes
+    input wire                                    hold_valid,
+    input wire [SESSION_WIDTH+TEMPLATE_WIDTH-1:0] hold_addr,
+    input wire                                    write_pending,
+    input wire                                    write_changes,
+
     // Internal hazards
     input wire write_go,
     input wire use_hit,
+    input wire trigger_match,
+    input wire order_block,
     input wire desc_write_go,
     input wire sum_busy
 );
+
+    // Note the cycle after reset
+    reg reset_seen_reg;
+
+    always @(posedge clk) begin
+        reset_seen_reg <= rst;
+    end
 
     // Track the outstanding read and write, a response with both going to the read
     reg  read_out_reg;
@@ -90,6 +108,20 @@ module coa_template_store_checker #(
     assert property (@(posedge clk) arb_rd_grant |-> hdr_ram_en && !hdr_wr_go
         && hdr_ram_addr == arb_rd_addr);
 
+    // Retransmit grant loses to launch, a header write and the arbiter
+    rtx_grant_yields :
+    assert property (@(posedge clk) rtx_hdr_rd_grant |-> rtx_hdr_rd_en && !hdr_rd_en && !arb_rd_en
+        && !arb_rd_grant && !hdr_wr_go);
+
+    rtx_grant_served :
+    assert property (@(posedge clk) rtx_hdr_rd_grant |-> hdr_ram_en
+        && hdr_ram_addr == rtx_hdr_rd_addr);
+
+    rtx_grant_when_free :
+    assert property (@(posedge clk) disable iff (rst)
+        rtx_hdr_rd_en && !arb_rd_en && !hdr_rd_en && !hdr_wr_go && !reset_seen_reg
+        |-> rtx_hdr_rd_grant);
+
     // Requesters hold until granted
     wire [SESSION_WIDTH+TEMPLATE_WIDTH+39:0] host_request = {
         host_write, host_desc, host_addr, host_wdata
@@ -98,16 +130,23 @@ module coa_template_store_checker #(
     reg [SESSION_WIDTH+TEMPLATE_WIDTH+39:0] host_request_reg;
     reg [SESSION_WIDTH+35:0] hdr_write_reg;
     reg [SESSION_WIDTH+3:0] arb_rd_addr_reg;
+    reg [SESSION_WIDTH+3:0] rtx_hdr_rd_addr_reg;
 
     always @(posedge clk) begin
         host_request_reg <= host_request;
         hdr_write_reg <= hdr_write;
         arb_rd_addr_reg <= arb_rd_addr;
+        rtx_hdr_rd_addr_reg <= rtx_hdr_rd_addr;
     end
 
     arb_request_stable :
     assert property (@(posedge clk) disable iff (rst)
         arb_rd_en && !arb_rd_grant |=> arb_rd_en && arb_rd_addr == arb_rd_addr_reg);
+
+    rtx_request_stable :
+    assert property (@(posedge clk) disable iff (rst)
+        rtx_hdr_rd_en && !rtx_hdr_rd_grant |=> rtx_hdr_rd_en
+        && rtx_hdr_rd_addr == rtx_hdr_rd_addr_reg);
 
     hdr_wr_stable :
     assert property (@(posedge clk) disable iff (rst)
@@ -131,19 +170,33 @@ module coa_template_store_checker #(
         write_taken |-> !write_out_reg || write_answered);
 
     // Nothing is accepted in reset or in the cycle after
-    reg reset_seen_reg;
-
-    always @(posedge clk) begin
-        reset_seen_reg <= rst;
-    end
-
     ready_low_in_reset :
     assert property (@(posedge clk) rst || reset_seen_reg |-> !host_ready && !hdr_wr_ready
-        && !arb_rd_grant);
+        && !arb_rd_grant && !rtx_hdr_rd_grant);
 
-    // Writes never meet an order on their template
+    // Writes never meet a handshake, or before the hold an order, on their template
     host_write_not_in_use :
-    assert property (@(posedge clk) disable iff (rst) write_go |-> !use_hit);
+    assert property (@(posedge clk) disable iff (rst) write_go |-> !order_block && !trigger_match);
+
+    host_write_unheld_not_in_use :
+    assert property (@(posedge clk) disable iff (rst) write_go && !hold_valid |-> !use_hit);
+
+    // Raise the hold when a write meets an order, and keep it until the write lands
+    hold_rises :
+    assert property (@(posedge clk) disable iff (rst)
+        write_pending && write_changes && use_hit && !write_go |=> hold_valid);
+
+    hold_kept :
+    assert property (@(posedge clk) disable iff (rst)
+        hold_valid && !write_go |=> hold_valid && hold_addr == $past(
+        hold_addr
+    ));
+
+    hold_only_while_waiting :
+    assert property (@(posedge clk) disable iff (rst) hold_valid |-> write_pending && write_changes);
+
+    hold_drops_after_write :
+    assert property (@(posedge clk) disable iff (rst) write_go |=> !hold_valid);
 
     desc_write_waits_for_sum :
     assert property (@(posedge clk) disable iff (rst) desc_write_go |-> !sum_busy);
@@ -154,39 +207,48 @@ bind coa_template_store coa_template_store_checker #(
     .SESSION_WIDTH (SESSION_WIDTH),
     .TEMPLATE_WIDTH(TEMPLATE_WIDTH)
 ) u_checker (
-    .clk           (clk),
-    .rst           (rst),
-    .desc_rd_en    (desc_rd_en),
-    .desc_rd_addr  (desc_rd_addr),
-    .desc_ram_en   (desc_ram_en),
-    .desc_ram_we   (desc_ram_we),
-    .desc_ram_addr (desc_ram_addr),
-    .hdr_rd_en     (hdr_rd_en),
-    .hdr_rd_addr   (hdr_rd_addr),
-    .hdr_ram_en    (hdr_ram_en),
-    .hdr_wr_go     (hdr_wr_go),
-    .hdr_ram_addr  (hdr_ram_addr),
-    .msg_rd_en     (msg_rd_en),
-    .msg_rd_addr   (msg_rd_addr),
-    .msg_ram_en    (msg_ram_en),
-    .msg_ram_we    (write_go_msg),
-    .msg_ram_addr  (msg_ram_addr),
-    .arb_rd_en     (arb_rd_en),
-    .arb_rd_addr   (arb_rd_addr),
-    .arb_rd_grant  (arb_rd_grant),
-    .hdr_wr_valid  (hdr_wr_valid),
-    .hdr_wr_ready  (hdr_wr_ready),
-    .hdr_wr_addr   (hdr_wr_addr),
-    .hdr_wr_data   (hdr_wr_data),
-    .host_valid    (host_valid),
-    .host_ready    (host_ready),
-    .host_write    (host_write),
-    .host_desc     (host_desc),
-    .host_addr     (host_addr),
-    .host_wdata    (host_wdata),
-    .host_rsp_valid(host_rsp_valid),
-    .write_go      (write_go),
-    .use_hit       (use_hit),
-    .desc_write_go (desc_write_go),
-    .sum_busy      (sum_busy)
+    .clk             (clk),
+    .rst             (rst),
+    .desc_rd_en      (desc_rd_en),
+    .desc_rd_addr    (desc_rd_addr),
+    .desc_ram_en     (desc_ram_en),
+    .desc_ram_we     (desc_ram_we),
+    .desc_ram_addr   (desc_ram_addr),
+    .hdr_rd_en       (hdr_rd_en),
+    .hdr_rd_addr     (hdr_rd_addr),
+    .hdr_ram_en      (hdr_ram_en),
+    .hdr_wr_go       (hdr_wr_go),
+    .hdr_ram_addr    (hdr_ram_addr),
+    .msg_rd_en       (msg_rd_en),
+    .msg_rd_addr     (msg_rd_addr),
+    .msg_ram_en      (msg_ram_en),
+    .msg_ram_we      (write_go_msg),
+    .msg_ram_addr    (msg_ram_addr),
+    .arb_rd_en       (arb_rd_en),
+    .arb_rd_addr     (arb_rd_addr),
+    .arb_rd_grant    (arb_rd_grant),
+    .rtx_hdr_rd_en   (rtx_hdr_rd_en),
+    .rtx_hdr_rd_addr (rtx_hdr_rd_addr),
+    .rtx_hdr_rd_grant(rtx_hdr_rd_grant),
+    .hold_valid      (hold_valid),
+    .hold_addr       (hold_addr),
+    .write_pending   (write_pending_reg),
+    .write_changes   (write_changes),
+    .hdr_wr_valid    (hdr_wr_valid),
+    .hdr_wr_ready    (hdr_wr_ready),
+    .hdr_wr_addr     (hdr_wr_addr),
+    .hdr_wr_data     (hdr_wr_data),
+    .host_valid      (host_valid),
+    .host_ready      (host_ready),
+    .host_write      (host_write),
+    .host_desc       (host_desc),
+    .host_addr       (host_addr),
+    .host_wdata      (host_wdata),
+    .host_rsp_valid  (host_rsp_valid),
+    .write_go        (write_go),
+    .use_hit         (use_hit),
+    .trigger_match   (trigger_match),
+    .order_block     (order_block),
+    .desc_write_go   (desc_write_go),
+    .sum_busy        (sum_busy)
 );
