@@ -21,7 +21,7 @@ class OrderScript:
     """A trigger with its late fields and decision, timed from the handshake."""
 
     def __init__(self, session, template, earliest=0, fields=(), decision=None, resets=(), gap=None,
-                 setup=None):
+                 setup=None, cancel_if_refused=False):
         self.session = session
         self.template = template
         self.earliest = earliest
@@ -30,9 +30,31 @@ class OrderScript:
         self.resets = list(resets)
         self.handshake = None
         self.setup = setup
+        self.cancel_if_refused = cancel_if_refused
+        self.cancelled = False
         self.gap = gap or 0
         if gap is not None:
             self.earliest = None
+
+
+class HeldWrite:
+    """A host write to one template, landed by the template store's hold rule.
+
+    The write is pending from the cycle after arrival. In a cycle where it meets an order in use
+    or a trigger handshake on its template it waits and raises the hold from the next cycle, and
+    it notes the orders in use then. With the hold up it waits only for those orders and for
+    handshakes. It lands in the first cycle it is not held and its memory port is free.
+    """
+
+    def __init__(self, arrive, session, template, kind, rewrite):
+        self.arrive = arrive
+        self.session = session
+        self.template = template
+        self.kind = kind
+        self.rewrite = rewrite
+        self.met = None
+        self.mask = set()
+        self.landed = None
 
 
 class Env:
@@ -54,6 +76,11 @@ class Env:
         self.pending_reads = (None, None, None)
         self.reset_until = -1
         self.log = dut._log
+        self.writes = []
+        self.hold = None
+        self.write_log = []
+        self.actions = {}
+        self.last_fire = None
 
     def template(self, session, index):
         return self.templates[(session, index)]
@@ -80,6 +107,8 @@ class Env:
         dut.hdr_rd_data.value = 0
         dut.msg_rd_data.value = 0
         dut.st_rd_entry.value = 0
+        dut.hold_valid.value = 0
+        dut.hold_addr.value = 0
         dut.rst.value = 1
         for _ in range(4):
             await RisingEdge(dut.clk)
@@ -120,6 +149,10 @@ class Env:
     # Drive the strategy, control and MAC inputs
     def drive(self):
         dut = self.dut
+        action = self.actions.pop(self.cycle, None)
+        if action is not None:
+            action()
+        self.cancel_refused()
         ready = value(dut.s_trig_ready)
         dut.s_trig_valid.value = 0
         fire = None
@@ -139,13 +172,19 @@ class Env:
             if ready:
                 fire = script
                 script.handshake = self.cycle
+                script.snapshot = self.templates.get((script.session, script.template))
+                script.scheduled = []
                 for rel, offset, data in script.fields:
                     self.events.setdefault(self.cycle + rel, {})["field"] = (offset, data)
+                    script.scheduled.append((self.cycle + rel, "field"))
                 if script.decision is not None:
                     rel, kind = script.decision
                     self.events.setdefault(self.cycle + rel, {})["decision"] = kind
+                    script.scheduled.append((self.cycle + rel, "decision"))
                 for rel, session in script.resets:
                     self.events.setdefault(self.cycle + rel, {})["reset"] = session
+                    script.scheduled.append((self.cycle + rel, "reset"))
+                self.last_fire = script
                 self.snapshots[self.cycle + 2] = None
         event = self.events.pop(self.cycle, {})
         field = event.get("field")
@@ -171,7 +210,63 @@ class Env:
             dut.fin_req_valid.value = 0
         dut.m_order_tready.value = self.rng.randrange(100) < self.ready_percent
         dut.rst.value = int(self.cycle < self.reset_until)
+        tw = len(dut.s_trig_template)
+        if self.hold is not None:
+            dut.hold_valid.value = 1
+            dut.hold_addr.value = (self.hold.session << tw) | self.hold.template
+        else:
+            dut.hold_valid.value = 0
+            dut.hold_addr.value = self.rng.getrandbits(len(dut.hold_addr))
         return fire
+
+    # Drop the later strategy events of a trigger that a held or invalid template refuses
+    def cancel_refused(self):
+        script = self.last_fire
+        if script is None or not script.cancel_if_refused or self.cycle != script.handshake + 1:
+            return
+        held = self.hold is not None and (self.hold.session, self.hold.template) == (
+            script.session, script.template)
+        invalid = script.snapshot is not None and not script.snapshot.valid
+        if held or invalid:
+            for cycle, key in script.scheduled:
+                if cycle > script.handshake + 2:
+                    self.events.get(cycle, {}).pop(key, None)
+            script.cancelled = True
+
+    # Land or hold the pending host write, as the template store does
+    def step_write(self, rec):
+        if not self.writes:
+            return
+        write = self.writes[0]
+        if self.cycle <= write.arrive:
+            return
+        tw = len(self.dut.s_trig_template)
+        slot = (write.session << tw) | write.template
+        width = tw + len(self.dut.s_trig_session)
+        uses = {u for u in range(2) if (rec["use_valid"] >> u) & 1
+                and (rec["use_addr"] >> (u * width)) & ((1 << width) - 1) == slot}
+        trigger = rec["desc_rd_en"] and rec["desc_rd_addr"] == slot
+        port_busy = rec["msg_rd_en"] if write.kind == "word" else rec["desc_rd_en"]
+        if write.met is None:
+            blocked = bool(uses) or trigger
+            if blocked:
+                write.met = self.cycle
+                write.mask = uses
+        else:
+            write.mask &= uses
+            blocked = bool(write.mask) or trigger
+        if write.met is not None and not blocked and not port_busy:
+            write.landed = self.cycle
+        elif write.met is None and not port_busy:
+            write.landed = self.cycle
+        if write.landed is not None:
+            self.templates[(write.session, write.template)] = write.rewrite(
+                self.templates[(write.session, write.template)])
+            self.write_log.append(write)
+            self.writes.pop(0)
+            self.hold = None
+        elif write.met is not None:
+            self.hold = write
 
     def sample(self, fire):
         dut = self.dut
@@ -186,7 +281,8 @@ class Env:
                      "field_drop", "decision_drop", "fin_done_valid", "fin_done_session",
                      "fin_req_valid", "fin_req_ready", "fin_req_session", "order_wait",
                      "desc_rd_en", "desc_rd_addr", "hdr_rd_en", "hdr_rd_addr", "msg_rd_en",
-                     "msg_rd_addr"):
+                     "msg_rd_addr", "use_valid", "use_addr", "hold_valid", "hold_addr",
+                     "ack_sent_valid", "ack_sent_session", "ack_sent_value"):
             rec[name] = value(getattr(dut, name))
         self.records.append(rec)
         return rec
@@ -213,6 +309,7 @@ class Env:
             fire = self.drive()
             await ReadOnly()
             rec = self.sample(fire)
+            self.step_write(rec)
             await RisingEdge(dut.clk)
             self.read_requests(rec)
             if rec["nxt_wr_valid"]:
@@ -231,6 +328,8 @@ class Env:
         await self.run(cycles + 1)
         self.scripts = [s for s in self.scripts if s.handshake is None]
         self.events = {}
+        self.writes = []
+        self.hold = None
         self.snapshots = {}
         self.fin_requests = []
         history = self.records
@@ -298,6 +397,7 @@ def evaluate(env):
     open_order = None
     frame_index = 0
     nxt_expected = []
+    ack_expected = []
     tap_expected = []
     pushes = []
 
@@ -351,7 +451,7 @@ def evaluate(env):
             resets = [c for c in range(cycle - 2, cycle)
                       if by_cycle.get(c, {}).get("reset_valid") and by_cycle[c]["reset_session"] == order.session]
             snap = env.snapshots[cycle][order.session]
-            template = env.template(order.session, order.script.template)
+            template = order_template(env, order)
             inflight = 0
             for other in orders[:orders.index(order)]:
                 if (other.accepted and other.session == order.session and other.forced is None
@@ -362,7 +462,7 @@ def evaluate(env):
                 order.refused = REFUSED_STATE
             elif snap["closing"]:
                 order.refused = REFUSED_CLOSING
-            elif not template.valid:
+            elif not template.valid or held_in_cycle_1(env, order, by_cycle):
                 order.refused = REFUSED_TEMPLATE
             elif template.length > snap["eff_mss"]:
                 order.refused = REFUSED_MSS
@@ -381,7 +481,7 @@ def evaluate(env):
         # Deferred check of a handshake-cycle field
         for order in orders:
             if cycle - order.handshake == 1 and order.early is not None and order.pend is None:
-                template = env.template(order.session, order.script.template)
+                template = order_template(env, order)
                 early = order.early
                 if early < 54 or early + 4 > 54 + template.length:
                     order.pend = FORCED_RANGE
@@ -403,7 +503,7 @@ def evaluate(env):
             if order is None:
                 drops["field"].append(cycle + 1)
             elif order.forced is None and order.pend is None:
-                template = env.template(order.session, order.script.template)
+                template = order_template(env, order)
                 age = cycle - order.handshake
                 if age == 0:
                     order.fields[offset] = data
@@ -448,7 +548,7 @@ def evaluate(env):
         # Last beat loaded without a decision
         for order in orders:
             if order.accepted and order.forced is None and order.cut_cycle is None:
-                template = env.template(order.session, order.script.template)
+                template = order_template(env, order)
                 if len(order.frame) == frame_beats(template.length):
                     last = order.frame[-1]
                     if last["first"] - 1 == cycle and (order.decision is None or order.decision[1] > cycle):
@@ -458,7 +558,7 @@ def evaluate(env):
     for order in orders:
         if not order.accepted:
             continue
-        template = env.template(order.session, order.script.template)
+        template = order_template(env, order)
         session = env.sessions[order.session]
         expected = split_beats(build_frame(session, template, order.seq, order.ack, order.window, order.fields))
         frame = order.frame
@@ -489,6 +589,7 @@ def evaluate(env):
                    and order.decision[0] == "commit")
         if advance:
             nxt_expected.append((transfer + 1, order.session, (order.seq + template.length) & MASK32))
+            ack_expected.append((transfer + 1, order.session, order.ack))
         order.advance_cycle = transfer + 1 if advance else None
         for k, beat in enumerate(frame):
             if k >= 13:
@@ -508,7 +609,7 @@ def evaluate(env):
     for cycle, _, _, code, order in pushes:
         out = max(cycle + 1, next_free)
         next_free = out + 1
-        template = env.template(order.session, order.script.template)
+        template = order_template(env, order)
         expected_results.append((out, code, order.session, order.seq, template.length))
     observed = [(r["cycle"], r["m_result_code"], r["m_result_session"], r["m_result_seq"], r["m_result_length"])
                 for r in records if r["m_result_valid"]]
@@ -520,6 +621,9 @@ def evaluate(env):
     observed_nxt = [(r["cycle"], r["nxt_wr_session"], r["nxt_wr_value"])
                     for r in records if r["nxt_wr_valid"] and not r["nxt_wr_fin"]]
     assert observed_nxt == sorted(nxt_expected), f"SND.NXT writes {observed_nxt}, expected {sorted(nxt_expected)}"
+    observed_ack = [(r["cycle"], r["ack_sent_session"], r["ack_sent_value"])
+                    for r in records if r["ack_sent_valid"]]
+    assert observed_ack == sorted(ack_expected), f"ack_sent {observed_ack}, expected {sorted(ack_expected)}"
     observed_tap = [(r["cycle"], r["tap_session"], r["tap_seq"], r["tap_data"], r["tap_keep"], r["tap_first"],
                      r["tap_last"], r["tap_commit"]) for r in records if r["tap_valid"]]
     assert observed_tap == sorted(tap_expected), "tap beats differ"
@@ -543,10 +647,25 @@ def evaluate(env):
         waiting.update(range(order.handshake, end + 1))
     for rec in records:
         assert rec["order_wait"] == int(rec["cycle"] in waiting), f"cycle {rec['cycle']}: order_wait"
-    log.info("checked %d orders, %d frames, %d results, %d SND.NXT writes, %d tap beats",
-             len(orders), len(frames), len(observed), len(observed_nxt), len(observed_tap))
+    log.info("checked %d orders, %d frames, %d results, %d SND.NXT writes, %d acknowledgments, %d tap beats",
+             len(orders), len(frames), len(observed), len(observed_nxt), len(observed_ack), len(observed_tap))
     return orders
 
 
+def held_in_cycle_1(env, order, by_cycle):
+    """A host write held the order's template in the cycle after its handshake."""
+    rec = by_cycle.get(order.handshake + 1)
+    if rec is None or not rec["hold_valid"]:
+        return False
+    tw = len(env.dut.s_trig_template)
+    return rec["hold_addr"] == (order.session << tw) | order.script.template
+
+
+def order_template(env, order):
+    """The template as the order's handshake found it."""
+    snapshot = getattr(order.script, "snapshot", None)
+    return snapshot if snapshot is not None else env.template(order.session, order.script.template)
+
+
 def template_length(env, order):
-    return env.template(order.session, order.script.template).length
+    return order_template(env, order).length

@@ -10,7 +10,7 @@ import cocotb
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
-from launch_env import Env, OrderScript, evaluate  # noqa: E402
+from launch_env import Env, HeldWrite, OrderScript, evaluate  # noqa: E402
 from launch_model import (  # noqa: E402
     ABORTED, COMMITTED, FORCED_COUNT, FORCED_DEADLINE, FORCED_OVERLAP, FORCED_PAD, FORCED_RANGE,
     FORCED_RESET, FORCED_UNDECIDED, REFUSED_CLOSING, REFUSED_CREDIT, REFUSED_MSS, REFUSED_STATE,
@@ -369,6 +369,117 @@ async def test_reset_mid_traffic(dut):
     assert orders[0].handshake == start, "trigger not taken in the second cycle after reset"
     assert orders[0].frame[0]["first"] == start + 3
     dut._log.info("reset cut the frame, trigger taken at cycle %d after reset", start)
+
+
+def rewrite(env, kind, rng, revalidate_after=20):
+    """A template word or descriptor write as it lands, then the descriptor valid again later."""
+    def land(template):
+        message = bytearray(template.message)
+        length = template.length
+        if kind == "word":
+            message[rng.randrange(0, 8)] ^= 1 + rng.randrange(255)
+        else:
+            length = rng.choice([60, 63, 64])
+        key = next(k for k, v in env.templates.items() if v is template)
+
+        def revalidate():
+            env.templates[key] = Template(message, length, template.pad_mode, template.pad_offset, 1)
+            env.log.info("cycle %d: template %s valid again", env.cycle, key)
+
+        env.actions[env.cycle + revalidate_after] = revalidate
+        return Template(message, length, template.pad_mode, template.pad_offset, 0)
+    return land
+
+
+async def held_run(dut, seed, decision, arrivals, kinds):
+    """Triggers on one template every cycle the port allows, with host writes to it."""
+    env = await setup(dut, seed)
+    rng = random.Random(seed)
+    env.sessions[0].set_credit(8000)
+    beats = frame_beats(64)
+    for _ in range(len(arrivals) * 40):
+        env.add(OrderScript(0, 0, decision=(decision, "commit"), gap=0, cancel_if_refused=True,
+                            setup=lambda entry: entry.set_credit(8000)))
+    for arrive, kind in zip(arrivals, kinds):
+        env.writes.append(HeldWrite(arrive, 0, 0, kind, rewrite(env, kind, rng)))
+    await env.run_until_idle(limit=len(arrivals) * 40 * 40)
+    orders = evaluate(env)
+    assert not env.writes, f"{len(env.writes)} host writes never landed"
+
+    # Check each write against the orders in flight when it first waited
+    report = []
+    for write in env.write_log:
+        assert write.met is not None, f"write at {write.arrive} never met an order"
+        waited = [o for o in orders if o.accepted and o.handshake < write.met
+                  and o.frame[-1]["transfer"] >= write.met]
+        last = max(o.frame[-1]["transfer"] for o in waited) if waited else write.met
+        assert write.landed > last, f"write landed at {write.landed}, an order ended at {last}"
+        assert write.landed <= last + 3, f"write landed {write.landed - last} cycles after its orders"
+        during = [o for o in orders if write.met <= o.handshake <= write.landed]
+        assert during, f"write at {write.arrive}: no trigger while it waited"
+        codes = {o.refused for o in during}
+        assert codes == {REFUSED_TEMPLATE}, f"triggers during the wait ended {codes}"
+        wait = write.landed - write.arrive
+        report.append((write.kind, wait, len(waited), len(during)))
+        dut._log.info(
+            "%s write at %d: waited %d cycles (%.2f frame times) for %d orders, %d triggers "
+            "refused meanwhile, landed %d cycles after the last of them",
+            write.kind, write.arrive, wait, wait / beats, len(waited), len(during), write.landed - last
+        )
+        assert wait <= len(waited) * beats + 4, f"wait of {wait} cycles for {len(waited)} frames"
+    accepted_after = [o for o in orders if o.accepted and o.handshake > env.write_log[-1].landed]
+    assert accepted_after, "no order accepted after the last write"
+    return env, orders, report, beats
+
+
+@cocotb.test(**WATCHDOG)
+async def test_held_template_one_frame(dut):
+    """A write behind one order in flight lands within one frame time, refusing new triggers."""
+    beats = frame_beats(64)
+    env, orders, report, beats = await held_run(dut, 21, beats + 1, [40, 330, 620, 910],
+                                                ["word", "desc", "word", "desc"])
+    for kind, wait, frames, refused in report:
+        assert frames == 1, f"{frames} orders in flight at the meet"
+        assert wait <= beats + 4, f"{kind} write waited {wait} cycles, more than one frame time"
+    dut._log.info("one-frame waits %s cycles for %d-beat frames",
+                  [wait for _, wait, _, _ in report], beats)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_held_template_staged(dut):
+    """With a staged order behind the active one, the write waits for both and no more."""
+    env, orders, report, beats = await held_run(dut, 22, 0, [50, 345, 641, 930, 1222],
+                                                ["word", "desc", "word", "word", "desc"])
+    assert any(frames == 2 for _, _, frames, _ in report), "no write met a staged order"
+    dut._log.info("waits behind active and staged orders %s cycles for %d-beat frames",
+                  [(wait, frames) for _, wait, frames, _ in report], beats)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_ack_sent(dut):
+    """Every order end reports the acknowledgment number its frame carried."""
+    env = await setup(dut, 23, ready_percent=70)
+    rng = random.Random(23)
+
+    def move_rcv_nxt(entry):
+        entry.rcv_nxt = rng.getrandbits(32)
+
+    for index in range(40):
+        session = rng.randrange(min(4, env.session_count))
+        decision = rng.choice([(0, "commit"), (0, "commit"), (12, "commit"), (5, "abort")])
+        env.add(OrderScript(session, rng.choice([0, 1, 5]), decision=decision, gap=rng.choice([0, 0, 3]),
+                            setup=move_rcv_nxt))
+    env.fin_requests.append((300, 1))
+    await env.run_until_idle(limit=20000)
+    orders = evaluate(env)
+    sent = [r for r in env.records if r["ack_sent_valid"]]
+    fins = [r for r in env.records if r["nxt_wr_valid"] and r["nxt_wr_fin"]]
+    assert sent and len(sent) == sum(1 for r in env.records if r["nxt_wr_valid"] and not r["nxt_wr_fin"])
+    assert fins and not any(r["ack_sent_valid"] for r in fins), "ack_sent with a FIN write"
+    values = {r["ack_sent_value"] for r in sent}
+    assert len(values) > len(sent) // 2, "acknowledgment numbers did not vary"
+    dut._log.info("%d order ends reported with %d different acknowledgments, %d orders",
+                  len(sent), len(values), len(orders))
 
 
 def run_build(name, parameters):

@@ -217,6 +217,8 @@ class LaunchAgent:
         self.previous = []
         self.checked = 0
         self.hdr_now = False
+        self.handshake_cycles = {}
+        self.unchecked = set()
 
     def drive(self):
         rng = self.bench.rng
@@ -229,6 +231,7 @@ class LaunchAgent:
             desc_slot = self.hold_desc_slot
         if desc_en:
             self.issued.append(("desc", desc_slot))
+            self.handshake_cycles.setdefault(desc_slot, set()).add(self.bench.cycle)
         self.hdr_now = bool(self.hdr_addresses) and rng.random() < self.hdr_rate
         hdr_address = rng.choice(self.hdr_addresses) if self.hdr_now else 0
         if self.hdr_now:
@@ -265,6 +268,8 @@ class LaunchAgent:
             if read[0] == "desc":
                 slot = read[1]
                 data = int(self.dut.desc_rd_data.value)
+                if slot in self.unchecked:
+                    continue
                 if slot in model.desc:
                     length, pad_mode, pad = model.desc[slot]
                     fields = (data & 0x1FF, (data >> 9) & 1, (data >> 10) & 0x1FF)
@@ -309,13 +314,15 @@ class ArbiterAgent:
         self.current = None
         self.previous = None
         self.strict = False
+        self.asking = False
         self.grants = 0
         self.denied = 0
 
     def drive(self):
         if self.current is None and self.addresses and self.bench.rng.random() < self.rate:
             self.current = self.bench.rng.choice(self.addresses)
-        self.dut.arb_rd_en.value = int(self.current is not None)
+        self.asking = self.current is not None
+        self.dut.arb_rd_en.value = int(self.asking)
         self.dut.arb_rd_addr.value = self.current if self.current is not None else 0
 
     def sample(self):
@@ -335,7 +342,8 @@ class ArbiterAgent:
         if self.bench.in_reset or self.bench.after_reset:
             assert not grant, f"cycle {cycle}: arbiter granted in or just after reset"
         elif self.strict:
-            assert grant == int(requested and not launch), f"cycle {cycle}: arbiter grant {grant}"
+            want = int(requested and not launch and not self.bench.header.pending)
+            assert grant == want, f"cycle {cycle}: arbiter grant {grant}, expected {want}"
         if grant:
             expected = self.bench.model.header.get(self.current)
             if expected is not None:
@@ -355,6 +363,7 @@ class HeaderWriter:
         self.queue = deque()
         self.current = None
         self.written = 0
+        self.pending = False
 
     def drive(self):
         if self.current is None and self.queue:
@@ -365,11 +374,184 @@ class HeaderWriter:
             self.dut.hdr_wr_data.value = self.current[1]
 
     def sample(self):
+        if self.bench.in_reset:
+            self.pending = False
+        elif self.pending and not self.bench.launch.hdr_now:
+            self.pending = False
         if self.current is not None and int(self.dut.hdr_wr_ready.value):
             assert not self.bench.in_reset, f"cycle {self.bench.cycle}: header write taken in reset"
             self.bench.model.header[self.current[0]] = self.current[1]
             self.current = None
             self.written += 1
+            self.pending = True
+
+
+class RetransmitAgent:
+    """Retransmit builder header reads: granted only when launch and the arbiter do not ask."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.rate = 0.0
+        self.addresses = []
+        self.current = None
+        self.previous = None
+        self.strict = False
+        self.grants = 0
+        self.denied = 0
+        self.lost_to_arbiter = 0
+        self.longest_wait = 0
+        self.asked_at = None
+
+    def drive(self):
+        if self.current is None and self.addresses and self.bench.rng.random() < self.rate:
+            self.current = self.bench.rng.choice(self.addresses)
+            self.asked_at = self.bench.cycle
+        self.dut.rtx_hdr_rd_en.value = int(self.current is not None)
+        self.dut.rtx_hdr_rd_addr.value = self.current if self.current is not None else 0
+
+    def sample(self):
+        cycle = self.bench.cycle
+        if self.previous is not None:
+            address, expected = self.previous
+            value = int(self.dut.rtx_hdr_rd_data.value)
+            assert value == expected, (
+                f"cycle {cycle}: retransmit read {address:#x} gave {value:#010x}, "
+                f"expected {expected:#010x}"
+            )
+            self.previous = None
+        grant = int(self.dut.rtx_hdr_rd_grant.value)
+        arbiter = self.bench.arbiter.asking
+        launch = self.bench.launch.hdr_now
+        requested = self.current is not None
+        assert not (grant and launch), f"cycle {cycle}: retransmit granted with a launch header read"
+        assert not (grant and arbiter), f"cycle {cycle}: retransmit granted while the arbiter asks"
+        assert not (grant and int(self.dut.arb_rd_grant.value)), f"cycle {cycle}: two grants"
+        assert not grant or requested, f"cycle {cycle}: retransmit granted with no request"
+        if self.bench.in_reset or self.bench.after_reset:
+            assert not grant, f"cycle {cycle}: retransmit granted in or just after reset"
+        elif self.strict:
+            want = int(requested and not launch and not arbiter and not self.bench.header.pending)
+            assert grant == want, f"cycle {cycle}: retransmit grant {grant}, expected {want}"
+        if grant:
+            expected = self.bench.model.header.get(self.current)
+            if expected is not None:
+                self.previous = (self.current, expected)
+            self.longest_wait = max(self.longest_wait, cycle - self.asked_at)
+            self.current = None
+            self.grants += 1
+        elif requested:
+            self.denied += 1
+            if arbiter and not launch:
+                self.lost_to_arbiter += 1
+
+
+class HoldMonitor:
+    """Checks hold_valid and hold_addr against the outstanding host write and the launch uses.
+
+    The hold rises the cycle after a pending write first meets an order in use or a trigger
+    handshake on its template, and falls the cycle after the write lands. So the last hold cycle
+    is the landing cycle, in which neither an order that was in use when the hold rose nor a
+    handshake may touch the template.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.request = None
+        self.holds = 0
+        self.new_uses = 0
+        self.landings = []
+
+    def drive(self):
+        pass
+
+    def reset(self):
+        self.request = None
+
+    def matches(self, slot):
+        launch = self.bench.launch
+        uses = {index for index, used in enumerate(launch.use) if used == slot}
+        trigger = ("desc", slot) in launch.issued
+        return uses, trigger
+
+    def sample(self):
+        bench = self.bench
+        cycle = bench.cycle
+        hold = int(self.dut.hold_valid.value)
+        address = int(self.dut.hold_addr.value)
+        if bench.in_reset:
+            self.request = None
+            return
+        if bench.after_reset:
+            assert not hold, f"cycle {cycle}: hold up in the cycle after reset"
+        out = bench.host.write_out
+        request = self.request
+        if request is not None and request.replied is not None:
+            assert request.replied != cycle or not hold, f"cycle {cycle}: hold up at the response"
+            request = self.request = None
+        if request is None and out is not None and out.accepted < cycle:
+            request = self.request = out
+            request.slot = out.address >> 6
+            request.changes = not (out.desc and out.address & 1)
+            request.met = None
+            request.candidate = None
+            request.landed = None
+            request.mask = set()
+            request.last_old = None
+        if request is None:
+            assert not hold, f"cycle {cycle}: hold with no write outstanding"
+            return
+        slot = request.slot
+        uses, trigger = self.matches(slot)
+
+        # Settle a meet that came after the first pending cycle
+        if request.candidate is not None:
+            met_at, mask = request.candidate
+            request.candidate = None
+            if hold:
+                request.met, request.mask = met_at, mask
+            else:
+                request.landed = met_at - 1
+
+        if hold:
+            assert request.changes, f"cycle {cycle}: hold for a DESC_STATUS write"
+            assert request.met is not None and request.met < cycle, f"cycle {cycle}: hold before a meet"
+            assert request.landed is None, f"cycle {cycle}: hold after the write landed"
+            assert address == slot, f"cycle {cycle}: hold address {address:#x}, expected {slot:#x}"
+            if cycle == request.met + 1:
+                self.holds += 1
+        elif request.met is not None and request.landed is None:
+            assert cycle != request.met + 1, f"cycle {cycle}: no hold after the write met slot {slot:#x}"
+            request.landed = cycle - 1
+            self.landings.append((request.met, request.landed, request.last_old))
+
+        # Follow the orders the write waits for, and meets that raise the hold
+        if request.met is not None and request.landed is None:
+            request.mask &= uses
+            if request.mask:
+                request.last_old = cycle
+                assert hold, f"cycle {cycle}: an order the write waits for is in use without the hold"
+            if uses - request.mask or trigger:
+                self.new_uses += 1
+        elif request.met is None and request.landed is None and request.changes and (uses or trigger):
+            if cycle == request.accepted + 1:
+                request.met, request.mask = cycle, set(uses)
+                if uses:
+                    request.last_old = cycle
+            else:
+                request.candidate = (cycle, set(uses))
+        if request.landed is not None and request.landed == cycle - 1 and request.met is not None:
+            # The landing cycle was the previous one; check what was in use then
+            assert request.last_old is None or request.last_old < request.landed, (
+                f"cycle {cycle}: write landed at {request.landed} while an older order used it"
+            )
+            assert request.landed not in self.handshakes(slot), (
+                f"cycle {cycle}: write landed in a trigger handshake on its template"
+            )
+
+    def handshakes(self, slot):
+        return self.bench.launch.handshake_cycles.get(slot, set())
 
 
 class Bench:
@@ -385,8 +567,10 @@ class Bench:
         self.host = HostAgent(self)
         self.launch = LaunchAgent(self)
         self.arbiter = ArbiterAgent(self)
+        self.retransmit = RetransmitAgent(self)
         self.header = HeaderWriter(self)
-        self.agents = [self.host, self.launch, self.arbiter, self.header]
+        self.hold = HoldMonitor(self)
+        self.agents = [self.host, self.launch, self.arbiter, self.retransmit, self.header, self.hold]
         self.cycle = 0
         self.reset_cycles = 0
         self.in_reset = False
@@ -996,6 +1180,246 @@ async def test_random_mix(dut):
     )
     assert bench.host.writes_in_use > 0, "no host write met a template in use"
     assert bench.host.overlapped > 0, "no read was taken while a write was outstanding"
+
+
+@cocotb.test(**WATCHDOG)
+async def test_retransmit_port(dut):
+    """The retransmit header port yields to launch, a header write and the arbiter."""
+    bench = Bench(dut, 1001)
+    await bench.start()
+    rng = bench.rng
+    for session in range(bench.sessions):
+        for j in range(HEADER_WORDS):
+            bench.header.queue.append(((session << 4) | j, rng.getrandbits(32)))
+    await bench.wait_for(lambda: not bench.header.queue and bench.header.current is None,
+                         8000, "header writes")
+    await bench.run(2)
+    everything = [(s << 4) | j for s in range(bench.sessions) for j in range(HEADER_WORDS)]
+    launch = bench.launch
+    arbiter = bench.arbiter
+    retransmit = bench.retransmit
+    launch.hdr_addresses = list(everything)
+    arbiter.addresses = list(everything)
+    retransmit.addresses = list(everything)
+    arbiter.strict = True
+    retransmit.strict = True
+
+    # Alone, then behind an arbiter that always asks, then behind launch
+    retransmit.rate = 1.0
+    for launch_rate, arbiter_rate, expect_grants in ((0.0, 0.0, True), (0.0, 1.0, False),
+                                                     (1.0, 0.0, False), (0.5, 0.5, True)):
+        launch.hdr_rate = launch_rate
+        arbiter.rate = arbiter_rate
+        before = retransmit.grants
+        await bench.run(300)
+        granted = retransmit.grants - before
+        dut._log.info(
+            "launch rate %.1f, arbiter rate %.1f: %d retransmit grants in 300 cycles",
+            launch_rate, arbiter_rate, granted
+        )
+        assert (granted > 0) == expect_grants, f"{granted} retransmit grants"
+        if arbiter_rate == 0.0 and launch_rate == 0.0:
+            assert granted >= 299, "retransmit not granted every cycle on an idle port"
+    launch.stop()
+    arbiter.rate = 0.0
+    await bench.run(4)
+    assert arbiter.current is None and retransmit.current is None, "a request was left waiting"
+
+    # Both wait behind a header write stream to the other sessions, then the arbiter goes first
+    session_zero = [j for j in range(HEADER_WORDS)]
+    launch.hdr_addresses = list(session_zero)
+    arbiter.addresses = list(session_zero)
+    retransmit.addresses = list(session_zero)
+    for session in range(1, bench.sessions):
+        for j in range(HEADER_WORDS):
+            bench.header.queue.append(((session << 4) | j, rng.getrandbits(32)))
+    arbiter.rate = 0.6
+    retransmit.rate = 0.6
+    launch.hdr_rate = 0.3
+    await bench.wait_for(lambda: not bench.header.queue and bench.header.current is None,
+                         8000, "header writes beside both readers")
+    await bench.run(400)
+    launch.stop()
+    arbiter.rate = retransmit.rate = 0.0
+    await bench.run(6)
+    dut._log.info(
+        "retransmit: %d grants, %d cycles lost to the arbiter, longest wait %d cycles; "
+        "arbiter: %d grants",
+        retransmit.grants, retransmit.lost_to_arbiter, retransmit.longest_wait, arbiter.grants
+    )
+    assert retransmit.lost_to_arbiter > 0
+
+
+async def hold_case(bench, kind, old_ends, refused_every):
+    """Write to a template with orders in flight while new triggers keep arriving on it.
+
+    Old order k is in use from the write's request until cycle old_ends[k]. A new trigger every
+    refused_every cycles, when a launch slot is free, is a handshake followed by two cycles in
+    that slot, as a refused trigger would be.
+    """
+    rng = bench.rng
+    launch = bench.launch
+    slot = bench.slot_of(bench.sessions - 1, bench.templates - 1)
+    launch.unchecked = {slot}
+    if kind == "word":
+        request = bench.word_write((slot << 6) | rng.randrange(TEMPLATE_WORDS), rng.getrandbits(32))
+    else:
+        request = bench.desc_write(slot, desc_register(rng.randint(1, 256), 0, 0))
+    origin = bench.cycle
+    refused = [None, None]
+    handshakes = 0
+    last_old = None
+    while request.replied is None:
+        now = bench.cycle + 1 - origin
+        launch.hold_desc_slot = None
+        for index in range(2):
+            if index < len(old_ends) and now < old_ends[index]:
+                launch.use[index] = slot
+                last_old = bench.cycle + 1
+            elif refused[index] is not None and refused[index] - 2 <= now < refused[index]:
+                launch.use[index] = slot
+            else:
+                launch.use[index] = None
+                refused[index] = None if refused[index] is not None and now >= refused[index] \
+                    else refused[index]
+        started = request.accepted is not None
+        if refused_every and started and now % refused_every == 0:
+            free = [i for i in range(2) if launch.use[i] is None and refused[i] is None]
+            if free:
+                launch.hold_desc_slot = slot
+                refused[free[0]] = now + 3
+                handshakes += 1
+        assert now < 400, f"{kind} write not answered after 400 cycles"
+        await bench.step()
+    launch.hold_desc_slot = None
+    launch.use = [None, None]
+    await bench.run(2)
+    launch.unchecked = set()
+    return request, last_old, handshakes
+
+
+@cocotb.test(**WATCHDOG)
+async def test_hold_address(dut):
+    """A write waits only for the orders in flight when it met them, whatever triggers follow."""
+    bench = Bench(dut, 1101)
+    await bench.start()
+    rng = bench.rng
+    slot = bench.slot_of(bench.sessions - 1, bench.templates - 1)
+    bench.host.max_gap = 0
+    cases = [
+        ("word", [40], 3),
+        ("desc", [40], 3),
+        ("word", [20, 50], 3),
+        ("desc", [50, 20], 4),
+        ("word", [], 3),
+        ("word", [1], 0),
+        ("word", [], 0),
+    ]
+    for case_index, (kind, old_ends, refused_every) in enumerate(cases):
+        await bench.write_template(slot, random_words(rng))
+        bench.desc_write(slot, desc_register(120, 0, 0))
+        await bench.poll_valid(slot)
+        landings = len(bench.hold.landings)
+        request, last_old, handshakes = await hold_case(bench, kind, old_ends, refused_every)
+        wait = request.replied - request.accepted
+        if len(bench.hold.landings) > landings:
+            met, landed, _ = bench.hold.landings[-1]
+            last = last_old if last_old is not None else met
+            dut._log.info(
+                "case %d: %s write met the template %d cycles after it was taken and landed %d "
+                "cycles after the last older order, answered after %d cycles, %d triggers meanwhile",
+                case_index, kind, met - request.accepted, landed - last, wait, handshakes
+            )
+            assert 0 < landed - last <= 4, f"write landed {landed - last} cycles after the orders"
+        else:
+            dut._log.info("case %d: %s write never waited, answered after %d cycles",
+                          case_index, kind, wait)
+            assert wait <= 4, f"unheld write took {wait} cycles"
+        if kind == "word" and old_ends and old_ends[0] > 10:
+            assert len(bench.hold.landings) > landings, f"case {case_index}: no hold"
+
+        # A rewritten template is no longer valid until its descriptor is written again
+        status = await bench.finish(bench.status_read(slot))
+        if kind == "word":
+            assert not status.data & VALID_BIT, "descriptor still valid after a template write"
+        else:
+            await bench.poll_valid(slot)
+    assert bench.hold.holds >= 4, f"only {bench.hold.holds} holds seen"
+    assert bench.hold.new_uses > 0, "no trigger met a held template"
+    dut._log.info("hold cases done: %d holds, %d cycles with new triggers on a held template",
+                  bench.hold.holds, bench.hold.new_uses)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_hold_random(dut):
+    """Random header reads on both ports with launch traffic, host writes and held templates."""
+    seed = int(os.environ.get("TEMPLATE_STORE_SEED", "1201"))
+    bench = Bench(dut, seed)
+    await bench.start()
+    rng = bench.rng
+    launch = bench.launch
+    picked = list(dict.fromkeys(bench.slot_of(rng.randrange(bench.sessions),
+                                              rng.randrange(bench.templates)) for _ in range(7)))
+    slots, read_slots = picked[:-2], picked[-2:]
+    for slot in picked:
+        await bench.write_template(slot, random_words(rng))
+    for session in range(bench.sessions):
+        for j in range(HEADER_WORDS):
+            bench.header.queue.append(((session << 4) | j, rng.getrandbits(32)))
+    await bench.wait_for(lambda: not bench.header.queue and bench.header.current is None,
+                         8000, "header writes")
+    await bench.run(2)
+    everything = [(s << 4) | j for s in range(bench.sessions) for j in range(HEADER_WORDS)]
+    launch.hdr_addresses = list(everything)
+    launch.msg_addresses = [(slot << 6) | j for slot in read_slots for j in range(TEMPLATE_WORDS)]
+    launch.desc_slots = list(slots)
+    launch.unchecked = set(slots)
+    bench.arbiter.addresses = list(everything)
+    bench.retransmit.addresses = list(everything)
+    bench.arbiter.strict = True
+    bench.retransmit.strict = True
+    bench.host.max_gap = 3
+    requests = 0
+    for phase in range(5):
+        launch.hdr_rate = rng.choice([0.1, 0.4, 0.7])
+        launch.msg_rate = rng.choice([0.2, 0.5])
+        launch.desc_rate = rng.choice([0.1, 0.3])
+        bench.arbiter.rate = rng.choice([0.1, 0.4])
+        bench.retransmit.rate = rng.choice([0.3, 0.8])
+        for _ in range(120):
+            slot = rng.choice(slots)
+            action = rng.randrange(6)
+            if action < 3:
+                bench.word_write((slot << 6) | rng.randrange(TEMPLATE_WORDS), rng.getrandbits(32))
+            elif action == 3:
+                bench.desc_write(slot, desc_register(rng.randint(1, 256), 0, 0))
+            elif action == 4:
+                bench.word_read((slot << 6) | rng.randrange(TEMPLATE_WORDS))
+            else:
+                bench.desc_read(slot)
+            if rng.random() < 0.15:
+                index = rng.randrange(2)
+                launch.use[index] = None
+                await bench.step()
+                launch.use[index] = rng.choice(slots)
+                launch.use_timer[index] = rng.randint(2, 40)
+            await bench.wait_for(lambda: len(bench.host.queue) < 2, 5000, "host queue")
+            requests += 1
+        dut._log.info(
+            "phase %d: %d host requests, %d holds, %d arbiter and %d retransmit grants",
+            phase, requests, bench.hold.holds, bench.arbiter.grants, bench.retransmit.grants
+        )
+    launch.stop()
+    bench.arbiter.rate = bench.retransmit.rate = 0.0
+    await bench.drain(limit=5000)
+    await bench.run(6)
+    assert bench.hold.holds > 10, f"only {bench.hold.holds} holds"
+    assert bench.retransmit.grants > 100 and bench.retransmit.lost_to_arbiter > 0
+    dut._log.info(
+        "random hold mix done: %d requests, %d holds, %d landings checked, longest retransmit "
+        "wait %d cycles", requests, bench.hold.holds, len(bench.hold.landings),
+        bench.retransmit.longest_wait
+    )
 
 
 def test_template_store_runner():
