@@ -216,13 +216,32 @@ on a template that is not valid is refused.
 Template bytes that a late field will overwrite, and the pad word, must
 be zero in the template. The engine does not check this.
 
-A host write to a template word or descriptor that an in-flight order
-uses (from its trigger handshake until its last beat is transferred, or
-until its refusal) is held, with its write response, until no in-flight
-order uses it. A write in the trigger handshake cycle of an order on the
-same template is held as well. Reads are never held. The descriptor
-memory and the template memory are not cleared by reset, but every
-valid bit is.
+A host write to a template word or to a descriptor waits, with its write
+response, while an order on that template is in flight (from its trigger
+handshake until its last beat is transferred, or until its refusal), and
+in the handshake cycle of a trigger on it. From the first cycle in which
+the write waits until it lands, the template counts as not valid, so
+every trigger on it with its handshake in that span is refused with
+``REFUSED_TEMPLATE``. The write then waits only for the orders that were
+in flight when it began to wait, which are at most the order on the line
+and one staged order. Repeated triggers therefore cannot hold the write,
+or the configuration port behind it.
+
+The write lands at most 3 cycles after the last beat of those orders is
+transferred, or after their refusal. A template word write also needs a
+cycle in which launch reads no message word, so while orders on other
+templates stream it can wait for up to the message part of one of their
+frames, until the header beats of the next. A descriptor write also
+waits for a sum that is still running (see Where requests meet). A write
+that meets no order lands within 3 cycles. Once it has landed, the
+template behaves like any rewritten template: a word write has cleared
+valid, and a descriptor write has started a new sum.
+
+The write starts to wait 3 cycles after its AXI4-Lite write handshake. A
+trigger whose handshake comes earlier can still be accepted, and the
+write then waits for that order. Reads never wait. The descriptor memory
+and the template memory are not cleared by reset, but every valid bit
+is.
 
 The order path
 --------------
@@ -1165,7 +1184,12 @@ Where requests meet
      - the reset wins: ``FORCED_RESET``, the commit is consumed and the
        final result is ``ABORTED``
    * - host write and an in-flight order on one template
-     - the write is held until the order is no longer in flight
+     - the write waits for the orders in flight when it began to wait,
+       and triggers on the template meanwhile are refused
+       (``REFUSED_TEMPLATE``)
+   * - host write and a trigger handshake on its template in one cycle
+     - the write waits in that cycle; the trigger is refused if the write
+       was already waiting, and is otherwise an order the write waits for
    * - host template write and the sum of that template
      - the sum is cancelled and the descriptor stays invalid
    * - two descriptor writes

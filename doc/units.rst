@@ -105,8 +105,17 @@ descriptor valid bits (reset flops) and the template sum engine.
        ``{session, word}`` and ``{session, template, word}``
    * - ``use_valid``, ``use_addr``
      - launch's two order slots (registered): ``{session, template}`` of
-       each in-flight order. Together with ``desc_rd_*`` in the handshake
+       each in-flight order. A bit falls for at least one cycle between
+       two orders of a slot. Together with ``desc_rd_*`` in the handshake
        cycle they hold host writes
+   * - ``hold_valid``, ``hold_addr``
+     - registered. ``hold_valid`` rises in the cycle after a pending
+       template word or ``DESC`` write first meets a ``use_*`` slot or a
+       ``desc_rd_*`` handshake on its template, with ``hold_addr`` that
+       ``{session, template}``, and falls in the cycle after the write
+       lands. While it is up, the write waits only for the slots in use
+       when it rose (until their ``use_valid`` bit falls or their address
+       changes) and for handshakes on the template
    * - ``arb_rd_*``
      - arbiter header read. ``arb_rd_en`` and the address are held until
        ``arb_rd_grant`` (combinational, low in a cycle where launch reads
@@ -122,7 +131,7 @@ descriptor valid bits (reset flops) and the template sum engine.
        request (writes too). The store takes one read and one write at a
        time; a read is answered while a write waits, and a write is
        answered only when no read is outstanding. A write to
-       ``DESC_STATUS`` changes nothing. ``host_addr`` is ``{session, template,
+       ``DESC_STATUS`` changes nothing and never waits. ``host_addr`` is ``{session, template,
        word}``; with ``host_desc`` set, word bit 0 selects ``DESC`` (0)
        or ``DESC_STATUS`` (1). Read data for ``DESC`` uses the register
        layout of the interface specification
@@ -179,6 +188,10 @@ block's trigger, field, decision and result ports.
        refused, and while a staged order waits
    * - ``st_rd_*``
      - session table read port
+   * - ``hold_valid``, ``hold_addr``
+     - from the template store. A trigger whose cycle 1 sees
+       ``hold_valid`` with ``hold_addr`` equal to its ``{session,
+       template}`` is checked as if its descriptor were not valid
    * - ``nxt_wr_*``
      - SND.NXT update in the cycle after the transfer of a committed
        frame's last beat (registered), and at a FIN
@@ -204,7 +217,8 @@ block's trigger, field, decision and result ports.
      - pulses for a field or decision with no open order
    * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
      - pulse in the cycle of the ``nxt_wr_*`` write of an order end, with
-       the acknowledgment number the frame carried
+       the acknowledgment number the frame carried (RCV.NXT as read at
+       its check); a FIN write has none
 
 Retransmission
 --------------
