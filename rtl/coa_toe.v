@@ -234,6 +234,33 @@ module coa_toe #(
     wire [31:0]   rx_req_seq;
     wire [SESSIONS-1:0] bg_pending;
 
+    // Segment reports from the parser
+    wire          seg_valid;
+    wire [SW-1:0] seg_session;
+    wire          seg_una_en;
+    wire [31:0]   seg_una;
+    wire          seg_dup;
+    wire          seg_dup_third;
+    wire          seg_ack_delay;
+    wire          seg_ack_full;
+    wire [31:0]   seg_rcv_nxt;
+    wire [10:0]   seg_delivered;
+
+    // Held template writes
+    wire              hold_valid;
+    wire [SLOT_W-1:0] hold_addr;
+
+    // Retransmit builder header reads
+    wire                  rtx_hdr_rd_en;
+    wire [HDR_ADDR_W-1:0] rtx_hdr_rd_addr;
+    wire                  rtx_hdr_rd_grant;
+    wire [31:0]           rtx_hdr_rd_data;
+
+    // Acknowledgments carried by sent frames
+    wire          launch_ack_valid;
+    wire [SW-1:0] launch_ack_session;
+    wire [31:0]   launch_ack_value;
+
     // Parser and control
     wire          cam_wr_valid;
     wire [SW-1:0] cam_wr_session;
@@ -346,6 +373,12 @@ module coa_toe #(
         .arb_rd_addr    (arb_hdr_rd_addr),
         .arb_rd_grant   (arb_hdr_rd_grant),
         .arb_rd_data    (arb_hdr_rd_data),
+        .rtx_hdr_rd_en   (rtx_hdr_rd_en),
+        .rtx_hdr_rd_addr (rtx_hdr_rd_addr),
+        .rtx_hdr_rd_grant(rtx_hdr_rd_grant),
+        .rtx_hdr_rd_data (rtx_hdr_rd_data),
+        .hold_valid     (hold_valid),
+        .hold_addr      (hold_addr),
         .hdr_wr_valid   (hdr_wr_valid),
         .hdr_wr_ready   (hdr_wr_ready),
         .hdr_wr_addr    (hdr_wr_addr),
@@ -401,6 +434,11 @@ module coa_toe #(
         .msg_rd_data      (msg_rd_data),
         .use_valid        (use_valid),
         .use_addr         (use_addr),
+        .hold_valid       (hold_valid),
+        .hold_addr        (hold_addr),
+        .ack_sent_valid   (launch_ack_valid),
+        .ack_sent_session (launch_ack_session),
+        .ack_sent_value   (launch_ack_value),
         .st_rd_session    (launch_st_session),
         .st_rd_entry      (launch_st_entry),
         .nxt_wr_valid     (nxt_wr_valid),
@@ -552,6 +590,20 @@ module coa_toe #(
         .rx_wr_eff_mss      (rx_wr_eff_mss),
         .rx_wr_peer_scale   (rx_wr_peer_scale),
         .rx_wr_ws_ok        (rx_wr_ws_ok),
+        .nxt_wr_valid       (nxt_wr_valid),
+        .nxt_wr_session     (nxt_wr_session),
+        .nxt_wr_value       (nxt_wr_value),
+        .nxt_wr_fin         (nxt_wr_fin),
+        .seg_valid          (seg_valid),
+        .seg_session        (seg_session),
+        .seg_una_en         (seg_una_en),
+        .seg_una            (seg_una),
+        .seg_dup            (seg_dup),
+        .seg_dup_third      (seg_dup_third),
+        .seg_ack_delay      (seg_ack_delay),
+        .seg_ack_full       (seg_ack_full),
+        .seg_rcv_nxt        (seg_rcv_nxt),
+        .seg_delivered      (seg_delivered),
         .ev_valid           (ev_valid),
         .ev_session         (ev_session),
         .ev_code            (ev_code),
