@@ -651,7 +651,17 @@ go-back skips what it covers. Once the FIN has been sent, data ends at
 SND.NXT - 1, and the FIN is sent again (``FIN``, ``ACK`` at SND.NXT - 1)
 after the data before it. If only the FIN is outstanding, only the FIN is
 sent. In SYN_SENT only the SYN is sent again. A second expiry during a
-go-back starts it again from SND.UNA.
+go-back starts it again from SND.UNA. The FIN is requested when the last
+data segment before it starts on the line, so it never overtakes that
+segment.
+
+Go-back and fast-retransmit segments never pass the peer's window: data
+ends at ``min(E, SND.UNA + SND.WND)``, where SND.WND is the peer's last
+accepted window. When that leaves nothing to send because the window is
+zero, the expiry sends a probe instead of data and the retry count does
+not increase, so a peer that holds its window at zero is never reset.
+Entering CLOSED, for any reason, drops every retransmission of the session
+that has not started on the line.
 
 An ACK that covers a segment while it is being read from the ring
 discards that segment, and the go-back continues at the new SND.UNA,
@@ -662,11 +672,13 @@ meantime.
 Fast retransmit
 ~~~~~~~~~~~~~~~
 
-When a duplicate ACK brings the duplicate count to 3 and SND.UNA is above
-the recovery point, the engine resends one segment starting at SND.UNA
-and sets the recovery point to SND.NXT. No further fast retransmit is
-taken until SND.UNA passes the recovery point. The recovery point is
-SND.UNA at open.
+When a duplicate ACK brings the duplicate count to 3 and the session is
+not in recovery, the engine resends one segment starting at SND.UNA (the
+FIN, if only the FIN is outstanding), records the recovery point SND.NXT
+and enters recovery. An ACK with SND.UNA at or above the recovery point
+ends recovery. No further fast retransmit is taken in recovery. A fast
+retransmit during a go-back only enters recovery, because the go-back
+already resends SND.UNA. Open and entering CLOSED end recovery.
 
 Timers
 ------
@@ -676,7 +688,13 @@ every cycle and, when it reaches ``TICK_MODULUS``, subtracts the modulus
 and advances the microsecond counter ``TIME_NOW`` by one. The reset values
 64 and 20625 give exactly 1 us on average at 322.265625 MHz. Every timer
 expires at the first wheel visit at or after its deadline, which is at
-most 2 us late while no more than 64 timers are due in one microsecond.
+most 2 us late while there are at least 160 cycles in a microsecond. A
+visit of a slot always completes, so with fewer cycles per microsecond
+(``TICK_MODULUS / TICK_INCREMENT`` below 160, as sped-up tests use)
+timers can expire later, but none is lost. Every deadline is at least one
+microsecond after the time it is set. A timer whose session is written
+(armed again, restarted or stopped) between its visit and its expiry does
+not expire in that visit.
 
 Each session has a transmit timer and an ACK timer. The transmit timer is
 used, in this order of precedence, for:
@@ -714,7 +732,20 @@ A probe and a keepalive are the same frame: ``ACK`` with sequence number
 SND.NXT - 1, no data, and the session's RCV.NXT and window. The peer
 answers it with an ACK carrying its window. A received segment of the
 session (one that passes the checks up to the session lookup) restarts
-the keepalive idle time and clears the keepalive count.
+the keepalive idle time and clears the keepalive count. The session gives
+up one ``KEEPALIVE_INTERVAL`` after its ``KEEPALIVE_COUNT``-th keepalive
+if no segment was received since the first one.
+
+The use of the transmit timer is chosen again after every event that can
+change it, from the session state as written by that event: an SND.NXT
+write, an ACK, a window update, a state write (ESTABLISHED and CLOSE_WAIT
+included) and a refusal for credit. An SND.NXT write and an ACK of the
+same session in one cycle are combined, so an ACK that empties the flight
+while an order ends leaves the RTO running for the new order. The first
+probe interval is the current RTO. The probe interval doubles with the
+RTO backoff and returns to the RTO when the probe condition ends.
+FIN_WAIT_2 has no timer, so a peer that never sends its FIN leaves the
+session in FIN_WAIT_2 until you abort it.
 
 Retransmission timeout
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -723,15 +754,21 @@ The RTO follows RFC 6298 with a clock granularity of 1 us. It starts at
 ``RTO_INITIAL``. The first RTT sample R sets SRTT = R and RTTVAR = R / 2,
 and later ones update RTTVAR += (|SRTT - R| - RTTVAR) / 4 and SRTT +=
 (R - SRTT) / 8. Then RTO = SRTT + max(1, 4 RTTVAR), clamped to
-``RTO_MIN`` and ``RTO_MAX``. At most one sample is timed at a time,
-starting when a data segment, SYN or FIN advances SND.NXT and ending when
-an ACK covers its last sequence number. Karn's rule applies: a sample is
-dropped when any retransmission of the session happens while it is timed.
+``RTO_MIN`` and ``RTO_MAX``. Every division is an arithmetic shift right
+(floor). R saturates at 2^20 - 1 us, SRTT and RTTVAR are kept to 1/8 and
+1/4 us in 24 and 23 bits, and the doubled RTO saturates at ``RTO_MAX``.
+At most one sample is timed at a time, starting when a data segment, SYN
+or FIN advances SND.NXT and ending when an ACK covers its last sequence
+number, so a sample also contains the time the frame waited for the line.
+Karn's rule applies: a sample is dropped when any retransmission of the
+session happens while it is timed, and at every expiry of its
+retransmission timer.
 
 The RTO is armed when SND.NXT advances with nothing outstanding, and
 restarted (deadline now + RTO, backoff cleared, retry count zero) by
 every ACK that advances SND.UNA while data stays outstanding. An ACK that
-leaves nothing outstanding stops it. At expiry the backoff doubles the
+leaves nothing outstanding stops it and also clears the backoff and the
+retry count. At expiry the backoff doubles the
 RTO for the next expiry, up to ``RTO_MAX``. Giving up sends an RST (with
 ACK, at SND.NXT), closes the session and reports a retransmission give-up
 (see Error status).
@@ -741,12 +778,18 @@ Delayed ACK
 
 A segment that delivers new in-order payload without a FIN arms the ACK
 timer for ``DELACK_TIME`` microseconds instead of sending an ACK at once.
+A segment that arrives while an ACK is already pending raises the value
+to acknowledge but keeps the deadline, so the delay counts from the first
+unacknowledged segment.
 The ACK is sent at once instead when ``DELACK_TIME`` is zero, or when this
 is the second segment of at least the session's MSS (``OPEN_MSS``) since
 the last ACK sent. Every frame that carries an acknowledgment at or above
 the RCV.NXT to be acknowledged cancels the pending ACK: an order, a
 retransmitted segment, an ACK, a probe, a keepalive, a FIN or an RST with
-ACK. Segments that are out of order, old, or carry a FIN, and challenge
+ACK. A cancel also clears the count of full-size segments. A frame that
+carries a lower acknowledgment cancels nothing. An ACK already requested
+from the arbiter is sent even when an order carries the acknowledgment
+first. Segments that are out of order, old, or carry a FIN, and challenge
 ACKs, are answered at once as described in The receive path.
 
 Closing a session
@@ -796,7 +839,8 @@ that has not been sent. The connection then follows RFC 9293:
      - RST accepted, host abort, retransmission or keepalive give-up
      - CLOSED
 
-A FIN received in TIME_WAIT is acknowledged again. Entering CLOSED for
+A FIN received in TIME_WAIT is acknowledged again (it does not restart
+the TIME_WAIT time). Entering CLOSED for
 any reason disables the receive lookup key and stops every timer of the
 session. Only an RST accepted from the peer and a host abort force-abort
 in-flight orders and drop pending control frames; a give-up does the same
@@ -809,8 +853,10 @@ Each session has 16 counter words, of which 13 are used. Counters are 32
 bits, wrap at 2^32, and are not cleared by open or by reset. A write of
 any value to a counter address clears that counter. Counting never stops
 or loses an event, also while a counter is being read or cleared. A read
-returns a value at most a few cycles old. A clear and an increment of the
-same counter in one cycle leave the counter at zero.
+returns a value at most a few cycles old. An event caused up to 8 cycles
+before the write response of a clear can be counted before or after the
+clear. Every source has a queue deep enough for its worst burst (up to
+64 timer expiries in one microsecond), so no event is lost.
 
 .. list-table::
    :header-rows: 1
@@ -870,7 +916,9 @@ Error status and interrupt
 ``ERROR_STATUS`` holds sticky bits that are set by events and cleared by
 writing 1 to them. Each session also has a sticky ``SESSION_EVENTS``
 register, cleared in the same way, and a ``SESSION_LAST_ERROR`` code that
-holds the most recent error of the session until the next one.
+holds the most recent error of the session until the next one. Reset
+clears both registers, and open leaves them as they are. A write of 1
+to a bit in the cycle in which an event sets it leaves the bit set.
 
 .. list-table::
    :header-rows: 1
@@ -961,15 +1009,15 @@ an undefined sequence number.
    * - ``0x00002C``
      - ``RTO_MIN``
      - RW
-     - [19:0] minimum RTO in us (reset 1000)
+     - [19:0] minimum RTO in us, 50 to 1000000 (reset 1000); other values are clamped
    * - ``0x000030``
      - ``RTO_MAX``
      - RW
-     - [19:0] maximum RTO in us (reset 1000000); where it is below ``RTO_MIN`` it wins
+     - [19:0] maximum RTO in us, 50 to 1000000 (reset 1000000), clamped; where it is below ``RTO_MIN`` it wins
    * - ``0x000034``
      - ``RTO_INITIAL``
      - RW
-     - [19:0] RTO before the first RTT sample, in us (reset 1000000)
+     - [19:0] RTO before the first RTT sample in us, 50 to 1000000 (reset 1000000), clamped
    * - ``0x000038``
      - ``RETRY_LIMIT``
      - RW
@@ -981,11 +1029,11 @@ an undefined sequence number.
    * - ``0x000040``
      - ``KEEPALIVE_IDLE``
      - RW
-     - idle time before the first keepalive in us, 0 for no keepalive (reset 0)
+     - [30:0] idle time before the first keepalive in us, 0 for no keepalive (reset 0)
    * - ``0x000044``
      - ``KEEPALIVE_INTERVAL``
      - RW
-     - time between keepalives in us, 0 taken as 1 (reset 1000000)
+     - [30:0] time between keepalives in us, 0 taken as 1 (reset 1000000)
    * - ``0x000048``
      - ``KEEPALIVE_COUNT``
      - RW
@@ -993,7 +1041,7 @@ an undefined sequence number.
    * - ``0x00004C``
      - ``TIME_WAIT_TIME``
      - RW
-     - time in TIME_WAIT in us (reset 1000000)
+     - [30:0] time in TIME_WAIT in us, 0 taken as 1 (reset 1000000)
    * - ``0x000050``
      - ``TIME_NOW``
      - RO
