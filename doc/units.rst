@@ -242,8 +242,8 @@ stream. Its ports besides the tap and host reads:
      - Contract
    * - ``st_*``
      - session table read port ``rtx_rd_*`` (state, SND.UNA, SND.NXT,
-       FIN_SENT, effective MSS, RCV.NXT, RCV_WND, SYN_WND, WS_OK, IP_SUM,
-       TCP_SUM)
+       SND.WND, FIN_SENT, effective MSS, RCV.NXT, RCV_WND, SYN_WND, WS_OK,
+       IP_SUM, TCP_SUM)
    * - ``rto_valid``, ``rto_session``
      - from the timer wheel: go back to SND.UNA (or request the SYN or
        FIN, see the interface specification)
@@ -257,6 +257,8 @@ stream. Its ports besides the tap and host reads:
    * - ``reset_valid``, ``reset_session``
      - session reset: drops the session's go-back state and any segment
        of it not yet on the line
+   * - ``state_wr_valid``, ``state_wr_session``, ``state_wr_state``
+     - snoop of control's state writes: CLOSED acts as a session reset
    * - ``cfg_bg_cap``
      - background frame cap in bytes
    * - ``hdr_rd_*``
@@ -294,7 +296,8 @@ keepalive count and the delayed ACK state.
      - ``TIME_NOW``, registered
    * - ``st_*``
      - session table read port ``tmr_rd_*`` (state, SND.UNA, SND.NXT,
-       credit, effective MSS, FIN_SENT)
+       credit, effective MSS, FIN_SENT, and ``wnd_zero``, set while the
+       peer's window SND.WND is zero)
    * - ``init_valid``, ``init_session``
      - snoop of control's open: clears the session's timers, RTO =
        ``RTO_INITIAL``, arms the RTO for the SYN
@@ -314,7 +317,8 @@ keepalive count and the delayed ACK state.
    * - ``result_valid``, ``result_code``, ``result_session``
      - snoop of launch's results: ``REFUSED_CREDIT`` starts the probe
    * - ``rto_valid``, ``rto_session``
-     - pulse at an RTO expiry that does not give up
+     - pulse at an RTO expiry that neither gives up nor finds the peer's
+       window zero (then the wheel requests a probe itself)
    * - ``req_valid``, ``req_session``, ``req_type``
      - ``REQUEST_ACK``, ``REQUEST_PROBE`` or ``REQUEST_KEEPALIVE`` to the
        arbiter, one-cycle pulse
