@@ -401,15 +401,19 @@ Forced aborts, besides the field cases above:
      - the last beat is loaded with no decision taken
    * - 14
      - ``FORCED_RESET``
-     - a session reset (RST accepted or host abort) while the order is
-       in flight
+     - a session reset (RST accepted, host abort or give-up) while the
+       order is in flight and its last beat is not yet loaded
 
 A forced abort is reported at once and the order stays open until your
 decision, which is then consumed whatever it says. Fields for an order
 that has been force-aborted are ignored without a count.
 
 A session reset reaches every in-flight order of that session whose check
-is in the reset's cycle or earlier as ``FORCED_RESET``. A trigger whose
+is in the reset's cycle or earlier as ``FORCED_RESET``, unless the order's
+last beat was loaded into the output register before the reset's cycle.
+Such a beat can no longer change, so the order completes as it was
+decided (``COMMITTED`` and SND.NXT advanced, or ``ABORTED`` with
+``tuser``), and the RST that follows takes the advanced SND.NXT. A trigger whose
 check comes after the reset's cycle is refused with ``REFUSED_STATE``.
 A trigger in the cycle an RST is applied is therefore refused.
 
