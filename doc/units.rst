@@ -209,8 +209,10 @@ block's trigger, field, decision and result ports.
        writes SND.NXT + 1 with ``nxt_wr_fin`` and pulses ``fin_done_*``.
        A session reset cancels a waiting FIN without ``fin_done``
    * - ``reset_valid``, ``reset_session``
-     - session reset from control (RST accepted or host abort), applied
-       as described in the interface specification
+     - session reset from control (RST accepted, host abort or give-up),
+       applied as described in the interface specification. An order
+       whose last beat was loaded before the reset finishes as it was
+       decided, with its SND.NXT write and ``ack_sent`` pulse
    * - ``inflight_valid``, ``inflight_session``
      - the two order slots, for control's open and close waits
    * - ``field_drop``, ``decision_drop``

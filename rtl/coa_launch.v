@@ -268,10 +268,12 @@ module coa_launch #(
     wire [1:0] field_fail_now = (field_active && field_fail) ? (2'b01 << target_slot) : 2'b00;
 
     // Match session resets
+    // An order whose last beat was loaded before the reset's cycle is spared. That beat can no
+    // longer take tuser, so the order finishes as decided and may still advance SND.NXT.
     reg [1:0] reset_hit;
     always @* begin
         for (r = 0; r < 2; r = r + 1) begin
-            reset_hit[r] = reset_valid && slot_valid_reg[r] && !slot_tx_done_reg[r] &&
+            reset_hit[r] = reset_valid && slot_valid_reg[r] && !slot_loaded_reg[r] &&
                 slot_session_reg[r] == reset_session;
         end
     end

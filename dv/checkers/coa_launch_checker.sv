@@ -13,6 +13,11 @@ module coa_launch_checker #(
     input wire                     m_order_tuser,
     input wire [              1:0] slot_valid_reg,
     input wire [              1:0] slot_decided_reg,
+    input wire [              1:0] slot_loaded_reg,
+    input wire                     head_reg,
+    input wire                     out_slot_reg,
+    input wire [              3:0] push_valid,
+    input wire [             15:0] push_code,
     input wire                     nxt_wr_valid,
     input wire                     nxt_wr_fin,
     input wire [SESSION_WIDTH-1:0] nxt_wr_session,
@@ -108,6 +113,44 @@ module coa_launch_checker #(
     a_ack_session :
     assert property (p_ack_session);
 
+    // Note how each slot's last frame left
+    reg [1:0] clean_end_reg;
+    always @(posedge clk) begin
+        if (rst) begin
+            clean_end_reg <= 2'b00;
+        end else if (m_order_tvalid && m_order_tready && m_order_tlast) begin
+            clean_end_reg[out_slot_reg] <= !m_order_tuser;
+        end
+    end
+
+    // Spare an order whose last beat was loaded before the reset
+    wire older = head_reg;
+    wire newer = ~head_reg;
+    wire older_forced_reset = push_valid[0] && push_code[3:0] == RESULT_FORCED_RESET;
+    wire newer_forced_reset = push_valid[2] && push_code[11:8] == RESULT_FORCED_RESET;
+
+    property p_reset_spares_loaded;
+        @(posedge clk) disable iff (rst)
+        !(older_forced_reset && slot_loaded_reg[older]) &&
+            !(newer_forced_reset && slot_loaded_reg[newer]);
+    endproperty
+    a_reset_spares_loaded :
+    assert property (p_reset_spares_loaded);
+
+    // Report ABORTED exactly for a frame that left with tuser
+    wire older_end = push_valid[1] && (push_code[7:4] == RESULT_COMMITTED ||
+        push_code[7:4] == RESULT_ABORTED);
+    wire newer_end = push_valid[3] && (push_code[15:12] == RESULT_COMMITTED ||
+        push_code[15:12] == RESULT_ABORTED);
+
+    property p_end_matches_frame;
+        @(posedge clk) disable iff (rst)
+        (!older_end || (push_code[7:4] == RESULT_COMMITTED) == clean_end_reg[older]) &&
+            (!newer_end || (push_code[15:12] == RESULT_COMMITTED) == clean_end_reg[newer]);
+    endproperty
+    a_end_matches_frame :
+    assert property (p_end_matches_frame);
+
     // Refuse a trigger that saw a held template in cycle 1
     property p_held_refused;
         @(posedge clk) disable iff (rst)
@@ -131,6 +174,11 @@ bind coa_launch coa_launch_checker #(
     .m_order_tuser   (m_order_tuser),
     .slot_valid_reg  (slot_valid_reg),
     .slot_decided_reg(slot_decided_reg),
+    .slot_loaded_reg (slot_loaded_reg),
+    .head_reg        (head_reg),
+    .out_slot_reg    (out_slot_reg),
+    .push_valid      (push_valid),
+    .push_code       (push_code),
     .nxt_wr_valid    (nxt_wr_valid),
     .nxt_wr_fin      (nxt_wr_fin),
     .nxt_wr_session  (nxt_wr_session),

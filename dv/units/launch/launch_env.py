@@ -21,13 +21,14 @@ class OrderScript:
     """A trigger with its late fields and decision, timed from the handshake."""
 
     def __init__(self, session, template, earliest=0, fields=(), decision=None, resets=(), gap=None,
-                 setup=None, cancel_if_refused=False):
+                 setup=None, cancel_if_refused=False, stalls=()):
         self.session = session
         self.template = template
         self.earliest = earliest
         self.fields = list(fields)
         self.decision = decision
         self.resets = list(resets)
+        self.stalls = list(stalls)
         self.handshake = None
         self.setup = setup
         self.cancel_if_refused = cancel_if_refused
@@ -184,6 +185,8 @@ class Env:
                 for rel, session in script.resets:
                     self.events.setdefault(self.cycle + rel, {})["reset"] = session
                     script.scheduled.append((self.cycle + rel, "reset"))
+                for rel in script.stalls:
+                    self.events.setdefault(self.cycle + rel, {})["stall"] = True
                 self.last_fire = script
                 self.snapshots[self.cycle + 2] = None
         event = self.events.pop(self.cycle, {})
@@ -208,7 +211,8 @@ class Env:
                 self.fin_requests.pop(0)
         else:
             dut.fin_req_valid.value = 0
-        dut.m_order_tready.value = self.rng.randrange(100) < self.ready_percent
+        ready = self.rng.randrange(100) < self.ready_percent
+        dut.m_order_tready.value = ready and not event.get("stall")
         dut.rst.value = int(self.cycle < self.reset_until)
         tw = len(dut.s_trig_template)
         if self.hold is not None:
@@ -531,11 +535,11 @@ def evaluate(env):
                 if order.accepted and order.frame is not None and order.frame[-1]["transfer"] < cycle:
                     pushes.append((cycle, order.handshake, 1, ABORTED, order))
 
-        # Session reset
+        # Session reset, sparing an order whose last beat was loaded before this cycle
         if rec["reset_valid"]:
             for order in orders:
                 if (order.accepted and order.session == rec["reset_session"] and order.forced is None
-                        and order.handshake + 2 <= cycle and order.frame[-1]["transfer"] >= cycle):
+                        and order.handshake + 2 <= cycle and order.frame[-1]["first"] - 1 >= cycle):
                     force(order, FORCED_RESET, cycle)
 
         # Refusal in cycle 2

@@ -228,6 +228,81 @@ async def test_session_reset(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def test_reset_sweep(dut):
+    """Session reset in every cycle from the trigger to after the last transfer, last beat held."""
+    env = await setup(dut, 24)
+    session = 1
+    beats = frame_beats(64)
+    last_load = 2 + beats - 1
+    stalls = list(range(last_load + 1, last_load + 6))
+    last_transfer = stalls[-1] + 1
+    offsets = list(range(0, last_transfer + 3))
+    start = env.sessions[session].snd_nxt
+
+    def refill(entry):
+        entry.set_credit(4000)
+
+    variants = [("commit", (5, "commit")), ("commit_last", (last_load, "commit")),
+                ("abort_last", (last_load, "abort")), ("staged", (0, "commit"))]
+    plan = []
+    for name, decision in variants:
+        for offset in offsets:
+            first = env.add(OrderScript(session, 0, decision=decision, resets=[(offset, session)],
+                                        stalls=stalls, gap=60, setup=refill))
+            second = None
+            if name == "staged":
+                second = env.add(OrderScript(session, 0, decision=(0, "commit"), gap=0))
+            plan.append((name, offset, first, second))
+    dut._log.info("sweeping a session reset over %d cycles in %d variants", len(offsets), len(variants))
+    await env.run_until_idle(limit=30000)
+    orders = evaluate(env)
+    by_script = {id(order.script): order for order in orders}
+
+    # Check each order against the reset rule as the specification states it
+    advanced = 0
+    for name, offset, first, second in plan:
+        order = by_script[id(first)]
+        label = f"{name} reset at +{offset}"
+        forced = order.forced[0] if order.forced else None
+        if offset < 2:
+            assert order.refused == REFUSED_STATE, f"{label}: {order.refused}"
+        elif offset <= last_load:
+            assert forced == FORCED_RESET, f"{label}: forced {forced}"
+            assert order.frame[-1]["user"] == 1, f"{label}: no tuser"
+            assert len(order.frame) == min(offset - 1, beats), f"{label}: {len(order.frame)} beats"
+        else:
+            assert forced is None, f"{label}: forced {forced} after the last beat was loaded"
+            assert len(order.frame) == beats, f"{label}: {len(order.frame)} beats"
+            assert order.frame[-1]["transfer"] - order.handshake == last_transfer, f"{label}: last beat not held"
+            assert order.frame[-1]["user"] == int(name == "abort_last"), f"{label}: tuser"
+        spared_commit = offset > last_load and name != "abort_last"
+        committed = order.advance_cycle is not None
+        assert committed == spared_commit, f"{label}: SND.NXT advanced {committed}"
+        advanced += committed
+        if second is not None:
+            later = by_script[id(second)]
+            later_forced = later.forced[0] if later.forced else None
+            if offset == 0:
+                assert later.refused is None and later_forced is None, f"{label}: staged order hit"
+                assert later.seq == order.seq, f"{label}: staged order sequence"
+            elif offset < 3:
+                assert later.refused == REFUSED_STATE, f"{label}: staged {later.refused}"
+            else:
+                assert later_forced == FORCED_RESET, f"{label}: staged order forced {later_forced}"
+                assert later.frame[-1]["user"] == 1, f"{label}: staged order without tuser"
+                if offset > last_load:
+                    assert later.seq == (order.seq + 64) & 0xFFFFFFFF, f"{label}: staged sequence"
+            advanced += later.advance_cycle is not None
+    final = env.sessions[session].snd_nxt
+    assert final == (start + 64 * advanced) & 0xFFFFFFFF, f"SND.NXT {final:08x} after {advanced} orders"
+    codes = {}
+    for _, code in results_of(env):
+        codes[code] = codes.get(code, 0) + 1
+    dut._log.info("reset sweep: %d orders, %d advanced SND.NXT, result codes %s", len(orders), advanced,
+                  codes)
+
+
+@cocotb.test(**WATCHDOG)
 async def test_fin(dut):
     """FIN waits for the session's order, then writes SND.NXT + 1."""
     env = await setup(dut, 7)
