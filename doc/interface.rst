@@ -1235,7 +1235,8 @@ Where requests meet
    * - trigger and session reset in one cycle
      - refused (``REFUSED_STATE``)
    * - session reset and an in-flight order
-     - ``FORCED_RESET`` for every in-flight order of the session
+     - ``FORCED_RESET`` for every in-flight order of the session whose last
+       beat is not yet loaded
    * - commit and session reset in one cycle
      - the reset wins: ``FORCED_RESET``, the commit is consumed and the
        final result is ``ABORTED``
