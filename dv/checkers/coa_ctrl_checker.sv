@@ -47,9 +47,12 @@ module coa_ctrl_checker #(
     input wire                                    ring_valid,
     input wire                                    ring_ready,
     input wire [    SESSION_WIDTH+RING_WIDTH-3:0] ring_addr,
-    input wire                                    event_change,
-    input wire                                    open_state_write,
-    input wire                                    abort_write,
+    input wire                                    fin_req_valid,
+    input wire                                    fin_req_ready,
+    input wire [               SESSION_WIDTH-1:0] fin_req_session,
+    input wire                                    req_valid,
+    input wire [               SESSION_WIDTH-1:0] req_session,
+    input wire [                             2:0] req_type,
     input wire                                    busy
 );
 
@@ -142,11 +145,24 @@ module coa_ctrl_checker #(
     assert property (@(posedge clk) disable iff (rst) !(tpl_valid && ring_valid))
     else $error("coa_ctrl: template and ring requests together");
 
-    // One state change per cycle
-    assert property (@(posedge clk) disable iff (rst) $onehot0(
-        {event_change, open_state_write, abort_write}
-    ))
-    else $error("coa_ctrl: two state changes in one cycle");
+    // FIN request held until taken or cancelled by a session reset
+    assert property (@(posedge clk) disable iff (rst)
+        fin_req_valid && !fin_req_ready |=>
+            (fin_req_valid && $stable(fin_req_session)) ||
+            (reset_valid && reset_session == $past(fin_req_session)))
+    else $error("coa_ctrl: FIN request dropped without a session reset");
+
+    // RST request in the cycle after its session reset
+    assert property (@(posedge clk) disable iff (rst)
+        req_valid && req_type == REQUEST_RST |-> $past(reset_valid) && $past(reset_session) == req_session)
+    else $error("coa_ctrl: RST request without a session reset before it");
+
+    // FIN request after the state write that sends it
+    assert property (@(posedge clk) disable iff (rst)
+        req_valid && req_type == REQUEST_FIN |->
+            $past(state_wr_valid) && $past(state_wr_session) == req_session &&
+            ($past(state_wr_state) == STATE_FIN_WAIT_1 || $past(state_wr_state) == STATE_LAST_ACK))
+    else $error("coa_ctrl: FIN request without its state change");
 
     // Never a state write beside the init of the same session
     assert property (@(posedge clk) disable iff (rst)
@@ -218,8 +234,11 @@ bind coa_ctrl coa_ctrl_checker #(
     .ring_valid      (ring_valid),
     .ring_ready      (ring_ready),
     .ring_addr       (ring_addr),
-    .event_change    (event_change),
-    .open_state_write(open_state_write),
-    .abort_write     (abort_write),
-    .busy            (busy_reg)
+    .fin_req_valid   (fin_req_valid),
+    .fin_req_ready   (fin_req_ready),
+    .fin_req_session (fin_req_session),
+    .req_valid       (req_valid),
+    .req_session     (req_session),
+    .req_type        (req_type),
+    .busy            (busy)
 );

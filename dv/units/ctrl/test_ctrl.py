@@ -11,7 +11,7 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -220,11 +220,29 @@ class Harness:
         self.in_reset = False
         self.axil = None
 
+    async def settle_queues(self):
+        """Clear the queue output flags before the first edge.
+
+        The FIFO checker's $past(rst) has no earlier sample at the first edge, so a random
+        initial m_valid would fail it before reset is seen.
+        """
+        dut = self.dut
+        queues = [dut.u_cmd.u_expire_queue, dut.u_cmd.u_fin_queue]
+        queues += [dut.u_counters.g_queue[index].u_queue for index in range(7)]
+        dut.clk.value = 0
+        for queue in queues:
+            queue.m_valid_reg.value = 0
+        await Timer(1, unit="ns")
+
     def drive_idle(self):
         dut = self.dut
         for name in ["s_axil_awvalid", "s_axil_wvalid", "s_axil_bready", "s_axil_arvalid",
                      "s_axil_rready", "s_axil_awaddr", "s_axil_wdata", "s_axil_araddr",
                      "ev_valid", "ev_session", "ev_code", "drop_valid", "drop_reason",
+                     "seg_valid", "seg_session", "seg_dup", "seg_delivered", "rtx_sent_valid",
+                     "rtx_sent_session", "rtx_fast_valid", "rtx_fast_session", "rto_valid",
+                     "rto_session", "expire_valid", "expire_session", "expire_code",
+                     "result_length", "time_now",
                      "drop_session_valid", "drop_session", "fin_req_ready", "fin_done_valid",
                      "fin_done_session", "inflight_valid", "inflight_session", "field_drop",
                      "decision_drop", "result_valid", "result_code", "result_session",
@@ -238,7 +256,8 @@ class Harness:
         dut = self.dut
         self.drive_idle()
         dut.rst.value = 1
-        Clock(dut.clk, 3.1, unit="ns").start()
+        await self.settle_queues()
+        cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
         cocotb.start_soon(self.model())
         if master:
             logging.getLogger("cocotb.coa_ctrl.s_axil").setLevel(logging.WARNING)
@@ -537,7 +556,7 @@ def pause_pattern(rng, length=97, chance=0.3):
 
 
 # Fail a test that runs past 50,000 cycles
-WATCHDOG = {"timeout_time": 50_000 * 3100, "timeout_unit": "ps"}
+WATCHDOG = {"timeout_time": 50_000 * 3103, "timeout_unit": "ps"}
 
 
 @cocotb.test(**WATCHDOG)
@@ -828,7 +847,7 @@ async def test_abort(dut):
     write = cocotb.start_soon(harness.command(3, session))
     for _ in range(12):
         await harness.cycles(1)
-        if int(dut.busy_reg.value):
+        if int(dut.u_cmd.busy_reg.value):
             harness.events.append((session, EVENT_RST))
             break
     await write
@@ -1082,7 +1101,8 @@ async def test_access_first_cycle_after_reset(dut):
     harness = Harness(dut, 15)
     harness.drive_idle()
     dut.rst.value = 1
-    Clock(dut.clk, 3.1, unit="ns").start()
+    await harness.settle_queues()
+    cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
     cocotb.start_soon(harness.model())
     for kind in ["read", "write"]:
         dut.rst.value = 1
@@ -1138,14 +1158,22 @@ async def test_access_first_cycle_after_reset(dut):
     dut._log.info("accesses in the first cycles after reset checked")
 
 
+CTRL_SOURCES = ["coa_ram_1r1w.v", "coa_fifo.v", "coa_ctrl_regs.v", "coa_ctrl_cmd.v",
+                "coa_ctrl_counters.v", "coa_ctrl.v"]
+CTRL_CHECKERS = ["coa_fifo_checker.sv", "coa_ctrl_checker.sv", "coa_ctrl_regs_checker.sv",
+                 "coa_ctrl_cmd_checker.sv", "coa_ctrl_counters_checker.sv"]
+
+
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_ctrl_runner(build):
     from sim import LARGE, RTL, SMALL, run
 
     parameters = SMALL if build == "small" else LARGE
+    checkers = ROOT / "dv" / "checkers"
     run(
         top="coa_ctrl",
-        sources=[RTL / "coa_ctrl.v", ROOT / "dv" / "checkers" / "coa_ctrl_checker.sv"],
+        sources=[RTL / name for name in CTRL_SOURCES] + [ROOT / "dv" / "models" / "fakeregfile_128x64.v"] +
+        [checkers / name for name in CTRL_CHECKERS],
         test_module="test_ctrl",
         build_name=f"ctrl/{build}",
         parameters=parameters,

@@ -1,0 +1,63 @@
+// Control counters checker
+
+module coa_ctrl_counters_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire       clk,
+    input wire       rst,
+    input wire [6:0] push,
+    input wire [6:0] queue_ready,
+    input wire       host_valid,
+    input wire       host_done,
+    input wire       host_issue,
+    input wire       increment_issue,
+    input wire       s2_valid_reg,
+    input wire [1:0] s2_op_reg,
+    input wire [5:0] error_status_reg,
+    input wire [5:0] error_enable,
+    input wire       irq
+);
+
+    // No counter queue overflows
+    assert property (@(posedge clk) disable iff (rst) (push & ~queue_ready) == 7'd0)
+    else $error("coa_ctrl_counters: counter queue full, an increment is lost");
+
+    // Host slot only when no increment is issued
+    assert property (@(posedge clk) disable iff (rst) !(host_issue && increment_issue))
+    else $error("coa_ctrl_counters: host access and increment in one slot");
+
+    // A response answers a request
+    assert property (@(posedge clk) disable iff (rst) host_done |-> host_valid)
+    else $error("coa_ctrl_counters: host response without a request");
+    assert property (@(posedge clk) disable iff (rst) host_done |=> !host_done)
+    else $error("coa_ctrl_counters: host response longer than one cycle");
+
+    // A host operation leaves the pipeline only for a waiting request
+    assert property (@(posedge clk) disable iff (rst)
+        s2_valid_reg && s2_op_reg != 2'd0 |-> host_valid)
+    else $error("coa_ctrl_counters: host operation without a request");
+
+    // An enabled error raises the interrupt two cycles later
+    assert property (@(posedge clk) disable iff (rst)
+        (error_status_reg & error_enable) != 6'd0 ##1 (error_status_reg & error_enable) != 6'd0 |=> irq)
+    else $error("coa_ctrl_counters: enabled error without irq");
+
+endmodule
+
+bind coa_ctrl_counters coa_ctrl_counters_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_coa_ctrl_counters_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .push            (push),
+    .queue_ready     (queue_ready),
+    .host_valid      (host_valid),
+    .host_done       (host_done),
+    .host_issue      (host_issue),
+    .increment_issue (increment_issue),
+    .s2_valid_reg    (s2_valid_reg),
+    .s2_op_reg       (s2_op_reg),
+    .error_status_reg(error_status_reg),
+    .error_enable    (error_enable),
+    .irq             (irq)
+);

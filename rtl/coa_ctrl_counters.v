@@ -1,0 +1,516 @@
+// Coari-TOE counters and error status
+
+module coa_ctrl_counters #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire clk,
+    input wire rst,
+
+    // Launch
+    input wire                     result_valid,
+    input wire [              3:0] result_code,
+    input wire [SESSION_WIDTH-1:0] result_session,
+    input wire [              8:0] result_length,
+    input wire                     field_drop,
+    input wire                     decision_drop,
+
+    // Parser
+    input wire                     seg_valid,
+    input wire [SESSION_WIDTH-1:0] seg_session,
+    input wire                     seg_dup,
+    input wire [             10:0] seg_delivered,
+    input wire                     drop_valid,
+    input wire [              3:0] drop_reason,
+    input wire                     drop_session_valid,
+    input wire [SESSION_WIDTH-1:0] drop_session,
+
+    // Retransmission and timers
+    input wire                     rtx_sent_valid,
+    input wire [SESSION_WIDTH-1:0] rtx_sent_session,
+    input wire                     rtx_fast_valid,
+    input wire [SESSION_WIDTH-1:0] rtx_fast_session,
+    input wire                     rto_valid,
+    input wire [SESSION_WIDTH-1:0] rto_session,
+    input wire                     expire_valid,
+    input wire [SESSION_WIDTH-1:0] expire_session,
+    input wire [              1:0] expire_code,
+
+    // Session events from the state machine
+    input wire                     note_valid,
+    input wire [SESSION_WIDTH-1:0] note_session,
+    input wire [              4:0] note_events,
+    input wire [              3:0] note_last_error,
+
+    // Interrupt enables
+    input wire [5:0] error_enable,
+    input wire [4:0] event_enable,
+
+    // Host access
+    input  wire        host_valid,
+    input  wire        host_write,
+    input  wire [20:2] host_addr,
+    input  wire [ 5:0] host_wdata,
+    output wire        host_done,
+    output wire [31:0] host_rdata,
+
+    output wire irq
+);
+
+    `include "coa_defs.vh"
+
+    localparam SW = SESSION_WIDTH;
+    localparam SESSIONS = 1 << SW;
+    localparam COUNTS = 13;
+    localparam DROP_REASONS = 12;
+    localparam ADDR_WIDTH = SW + 4;
+
+    // Queue entry: amount, counter mask, session
+    localparam QUEUES = 7;
+    localparam QW = 11 + COUNTS + SW;
+    localparam QUEUE_DEPTH = 4;
+
+    localparam QUEUE_RESULT = 0;
+    localparam QUEUE_SEGMENT = 1;
+    localparam QUEUE_DROP = 2;
+    localparam QUEUE_RTX_SENT = 3;
+    localparam QUEUE_RTX_FAST = 4;
+    localparam QUEUE_RTO = 5;
+    localparam QUEUE_EXPIRE = 6;
+
+    // Register addresses
+    localparam [8:0] ADDR_ERROR_STATUS = 9'h080;
+    localparam [8:0] ADDR_IRQ_STATUS = 9'h08C;
+    localparam [8:0] ADDR_EVENT_SESSIONS_LO = 9'h090;
+    localparam [8:0] ADDR_EVENT_SESSIONS_HI = 9'h094;
+    localparam [8:0] ADDR_FIELD_DROPS = 9'h0C0;
+    localparam [8:0] ADDR_DECISION_DROPS = 9'h0C4;
+    localparam [8:0] ADDR_DROP_COUNT = 9'h0C8;
+    localparam [8:0] ADDR_DROP_COUNT_LAST = 9'h0F4;
+    localparam [3:0] STATUS_EVENTS = 4'd7;
+    localparam [3:0] STATUS_LAST_ERROR = 4'd8;
+
+    // Pipeline operations
+    localparam [1:0] OP_INCREMENT = 2'd0;
+    localparam [1:0] OP_READ = 2'd1;
+    localparam [1:0] OP_CLEAR = 2'd2;
+
+    // Decode the host address
+    wire [8:0] global_offset = {host_addr[8:2], 2'b00};
+    wire region_global = host_addr[20:9] == 12'd0;
+    wire region_status = host_addr[20:12] == 9'h010;
+    wire region_counter = host_addr[20:12] == 9'h020;
+    wire [SW-1:0] host_session = host_addr[SW+5:6];
+    wire [3:0] host_offset = host_addr[5:2];
+    wire host_counter = region_counter && {28'd0, host_offset} < COUNTS;
+    wire [3:0] drop_index = global_offset[5:2] - 4'd2;
+    wire host_drop_count = region_global && global_offset >= ADDR_DROP_COUNT &&
+        global_offset <= ADDR_DROP_COUNT_LAST;
+
+    // Status, events and global counters
+    reg [5:0] error_status_reg;
+    reg [5*SESSIONS-1:0] session_events_reg;
+    reg [4*SESSIONS-1:0] last_error_reg;
+    reg [2*SESSIONS-1:0] forced_count_reg;
+    reg [31:0] field_drops_reg;
+    reg [31:0] decision_drops_reg;
+    reg [32*DROP_REASONS-1:0] drop_counts_reg;
+    reg [SESSIONS-1:0] event_sessions_reg;
+    reg error_hit_reg;
+    reg irq_reg;
+    wire event_hit = |event_sessions_reg;
+
+    // Host access
+    reg host_busy_reg;
+    reg host_done_reg;
+    reg [31:0] host_rdata_reg;
+    reg host_op_pending_reg;
+
+    // Counter pipeline
+    reg s1_valid_reg;
+    reg [1:0] s1_op_reg;
+    reg [ADDR_WIDTH-1:0] s1_addr_reg;
+    reg [10:0] s1_amount_reg;
+    reg s2_valid_reg;
+    reg [1:0] s2_op_reg;
+    reg [ADDR_WIDTH-1:0] s2_addr_reg;
+    reg [10:0] s2_amount_reg;
+    reg [31:0] s2_data_reg;
+    reg wr_valid_reg;
+    reg [ADDR_WIDTH-1:0] wr_addr_reg;
+    reg [31:0] wr_data_reg;
+    reg history1_valid_reg;
+    reg [ADDR_WIDTH-1:0] history1_addr_reg;
+    reg [31:0] history1_data_reg;
+    reg history2_valid_reg;
+    reg [ADDR_WIDTH-1:0] history2_addr_reg;
+    reg [31:0] history2_data_reg;
+
+    // Turn each source event into a counter mask
+    wire [3:0] forced_now = {2'd0, forced_count_reg[2*result_session+:2]};
+    wire result_forced = result_code >= RESULT_FORCED_DEADLINE &&
+        result_code <= RESULT_FORCED_RESET;
+    wire result_refused = result_code >= RESULT_REFUSED_STATE &&
+        result_code <= RESULT_REFUSED_CREDIT;
+    wire result_committed = result_code == RESULT_COMMITTED;
+    wire result_aborted = result_code == RESULT_ABORTED;
+    reg [COUNTS-1:0] result_mask;
+    reg [COUNTS-1:0] segment_mask;
+
+    always @* begin
+        result_mask = {COUNTS{1'b0}};
+        result_mask[COUNT_ORDERS_LAUNCHED] = result_committed || result_aborted;
+        result_mask[COUNT_ORDERS_COMMITTED] = result_committed;
+        result_mask[COUNT_ORDERS_ABORTED] = result_aborted && forced_now == 4'd0;
+        result_mask[COUNT_ORDERS_FORCED] = result_forced;
+        result_mask[COUNT_ORDERS_REFUSED] = result_refused;
+        result_mask[COUNT_BYTES_COMMITTED] = result_committed && result_length != 9'd0;
+
+        segment_mask = {COUNTS{1'b0}};
+        segment_mask[COUNT_SEGMENTS_RECEIVED] = 1'b1;
+        segment_mask[COUNT_DUP_ACKS] = seg_dup;
+        segment_mask[COUNT_BYTES_DELIVERED] = seg_delivered != 11'd0;
+    end
+
+    wire [COUNTS-1:0] single_one = {{(COUNTS - 1) {1'b0}}, 1'b1};
+    wire [COUNTS-1:0] drop_mask = single_one << COUNT_SEGMENTS_DROPPED;
+    wire [COUNTS-1:0] rtx_sent_mask = single_one << COUNT_RETRANSMITTED;
+    wire [COUNTS-1:0] rtx_fast_mask = single_one << COUNT_FAST_RETRANSMITS;
+    wire [COUNTS-1:0] rto_mask = single_one << COUNT_RTO_TIMEOUTS;
+
+    wire [QUEUES-1:0] push;
+    assign push[QUEUE_RESULT] = result_valid && |result_mask;
+    assign push[QUEUE_SEGMENT] = seg_valid;
+    assign push[QUEUE_DROP] = drop_valid && drop_session_valid;
+    assign push[QUEUE_RTX_SENT] = rtx_sent_valid;
+    assign push[QUEUE_RTX_FAST] = rtx_fast_valid;
+    assign push[QUEUE_RTO] = rto_valid;
+    assign push[QUEUE_EXPIRE] = expire_valid && expire_code == EXPIRE_RTX_GIVE_UP;
+
+    wire [QUEUES*QW-1:0] push_data = {
+        {11'd1, rto_mask, expire_session},
+        {11'd1, rto_mask, rto_session},
+        {11'd1, rtx_fast_mask, rtx_fast_session},
+        {11'd1, rtx_sent_mask, rtx_sent_session},
+        {11'd1, drop_mask, drop_session},
+        {seg_delivered, segment_mask, seg_session},
+        {2'd0, result_length, result_mask, result_session}
+    };
+
+    // Queue per source
+    wire [QUEUES-1:0] queue_ready;
+    wire [QUEUES-1:0] head_valid;
+    wire [QUEUES*QW-1:0] head_data;
+    wire [QUEUES-1:0] pop;
+
+    genvar q;
+    generate
+        for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
+            coa_fifo #(
+                .WIDTH(QW),
+                .DEPTH(QUEUE_DEPTH)
+            ) u_queue (
+                .clk    (clk),
+                .rst    (rst),
+                .s_valid(push[q]),
+                .s_ready(queue_ready[q]),
+                .s_data (push_data[q*QW+:QW]),
+                .m_valid(head_valid[q]),
+                .m_ready(pop[q]),
+                .m_data (head_data[q*QW+:QW])
+            );
+        end
+    endgenerate
+
+    // Pick the first queue with work and its lowest counter left
+    reg [QUEUES*COUNTS-1:0] served_reg;
+    reg [QUEUES-1:0] pick_queue;
+    reg [QW-1:0] pick_head;
+    reg [COUNTS-1:0] pick_left;
+    reg [COUNTS-1:0] pick_served;
+    reg [3:0] pick_index;
+    integer i;
+    integer j;
+
+    always @* begin
+        pick_queue = {QUEUES{1'b0}};
+        pick_head = {QW{1'b0}};
+        pick_served = {COUNTS{1'b0}};
+        for (i = QUEUES - 1; i >= 0; i = i - 1) begin
+            if (head_valid[i]) begin
+                pick_queue = {{(QUEUES - 1) {1'b0}}, 1'b1} << i;
+                pick_head = head_data[i*QW+:QW];
+                pick_served = served_reg[i*COUNTS+:COUNTS];
+            end
+        end
+        pick_left = pick_head[SW+:COUNTS] & ~pick_served;
+        pick_index = 4'd0;
+        for (j = COUNTS - 1; j >= 0; j = j - 1) begin
+            if (pick_left[j]) begin
+                pick_index = j[3:0];
+            end
+        end
+    end
+
+    wire increment_issue = |head_valid;
+    wire [COUNTS-1:0] pick_bit = single_one << pick_index;
+    wire pick_last = (pick_left & ~pick_bit) == {COUNTS{1'b0}};
+    wire pick_bytes = pick_index == COUNT_BYTES_COMMITTED || pick_index == COUNT_BYTES_DELIVERED;
+    wire [10:0] pick_amount = pick_bytes ? pick_head[SW+COUNTS+:11] : 11'd1;
+    assign pop = pick_last ? pick_queue : {QUEUES{1'b0}};
+
+    // Mark counters served until the head leaves its queue
+    always @(posedge clk) begin
+        for (i = 0; i < QUEUES; i = i + 1) begin
+            if (pick_queue[i]) begin
+                served_reg[i*COUNTS+:COUNTS] <= pick_last ? {COUNTS{1'b0}} : pick_served | pick_bit;
+            end
+        end
+        if (rst) begin
+            served_reg <= {(QUEUES * COUNTS) {1'b0}};
+        end
+    end
+
+    // Give the host a slot only when no increment waits, so a clear follows every earlier event
+    wire host_issue = host_op_pending_reg && !increment_issue && push == {QUEUES{1'b0}};
+    wire [1:0] issue_op = increment_issue ? OP_INCREMENT : host_write ? OP_CLEAR : OP_READ;
+    wire [ADDR_WIDTH-1:0] issue_addr = increment_issue ? {pick_head[SW-1:0], pick_index} :
+        {host_session, host_offset};
+    wire issue_valid = increment_issue || host_issue;
+
+    wire [31:0] counter_rd_data;
+
+    coa_ram_1r1w #(
+        .WIDTH     (32),
+        .DEPTH     (SESSIONS * 16),
+        .ADDR_WIDTH(ADDR_WIDTH)
+    ) u_counters (
+        .clk    (clk),
+        .wr_en  (wr_valid_reg),
+        .wr_addr(wr_addr_reg),
+        .wr_data(wr_data_reg),
+        .rd_en  (issue_valid),
+        .rd_addr(issue_addr),
+        .rd_data(counter_rd_data)
+    );
+
+    // Forward the three writes that the RAM read missed, newest first
+    reg [31:0] counter_base;
+
+    always @* begin
+        if (wr_valid_reg && wr_addr_reg == s2_addr_reg) begin
+            counter_base = wr_data_reg;
+        end else if (history1_valid_reg && history1_addr_reg == s2_addr_reg) begin
+            counter_base = history1_data_reg;
+        end else if (history2_valid_reg && history2_addr_reg == s2_addr_reg) begin
+            counter_base = history2_data_reg;
+        end else begin
+            counter_base = s2_data_reg;
+        end
+    end
+
+    wire [31:0] counter_sum = counter_base + {21'd0, s2_amount_reg};
+
+    // Counter pipeline with reset
+    always @(posedge clk) begin
+        s1_valid_reg <= issue_valid;
+        s2_valid_reg <= s1_valid_reg;
+        wr_valid_reg <= s2_valid_reg && s2_op_reg != OP_READ;
+        history1_valid_reg <= wr_valid_reg;
+        history2_valid_reg <= history1_valid_reg;
+        if (rst) begin
+            s1_valid_reg <= 1'b0;
+            s2_valid_reg <= 1'b0;
+            wr_valid_reg <= 1'b0;
+            history1_valid_reg <= 1'b0;
+            history2_valid_reg <= 1'b0;
+        end
+    end
+
+    // Counter pipeline data
+    always @(posedge clk) begin
+        s1_op_reg <= issue_op;
+        s1_addr_reg <= issue_addr;
+        s1_amount_reg <= pick_amount;
+        s2_op_reg <= s1_op_reg;
+        s2_addr_reg <= s1_addr_reg;
+        s2_amount_reg <= s1_amount_reg;
+        s2_data_reg <= counter_rd_data;
+        wr_addr_reg <= s2_addr_reg;
+        wr_data_reg <= s2_op_reg == OP_CLEAR ? 32'd0 : counter_sum;
+        history1_addr_reg <= wr_addr_reg;
+        history1_data_reg <= wr_data_reg;
+        history2_addr_reg <= history1_addr_reg;
+        history2_data_reg <= history1_data_reg;
+    end
+
+    // Count orders per session that still owe the final result of a forced abort
+    always @(posedge clk) begin
+        if (result_valid && result_forced && forced_now != 4'd3) begin
+            forced_count_reg[2*result_session+:2] <= forced_now[1:0] + 2'd1;
+        end else if (result_valid && result_aborted && forced_now != 4'd0) begin
+            forced_count_reg[2*result_session+:2] <= forced_now[1:0] - 2'd1;
+        end
+        if (rst) begin
+            forced_count_reg <= {(2 * SESSIONS) {1'b0}};
+        end
+    end
+
+    // Host access to flops answers in the next cycle
+    wire host_accept = host_valid && !host_busy_reg && !host_done_reg;
+    wire host_flop_write = host_accept && host_write;
+    wire host_pipe_done = s2_valid_reg && s2_op_reg != OP_INCREMENT;
+    reg [31:0] flop_rdata;
+    reg [63:0] event_sessions_wide;
+
+    always @* begin
+        event_sessions_wide = 64'd0;
+        for (i = 0; i < SESSIONS; i = i + 1) begin
+            event_sessions_wide[i] = event_sessions_reg[i];
+        end
+    end
+
+    always @* begin
+        flop_rdata = 32'd0;
+        if (region_global) begin
+            case (global_offset)
+                ADDR_ERROR_STATUS: flop_rdata = {26'd0, error_status_reg};
+                ADDR_IRQ_STATUS: flop_rdata = {30'd0, event_hit, error_hit_reg};
+                ADDR_EVENT_SESSIONS_LO: flop_rdata = event_sessions_wide[31:0];
+                ADDR_EVENT_SESSIONS_HI: flop_rdata = event_sessions_wide[63:32];
+                ADDR_FIELD_DROPS: flop_rdata = field_drops_reg;
+                ADDR_DECISION_DROPS: flop_rdata = decision_drops_reg;
+                default: begin
+                    if (host_drop_count) begin
+                        flop_rdata = drop_counts_reg[32*drop_index+:32];
+                    end
+                end
+            endcase
+        end else if (region_status && host_offset == STATUS_EVENTS) begin
+            flop_rdata = {27'd0, session_events_reg[5*host_session+:5]};
+        end else if (region_status && host_offset == STATUS_LAST_ERROR) begin
+            flop_rdata = {28'd0, last_error_reg[4*host_session+:4]};
+        end
+    end
+
+    always @(posedge clk) begin
+        host_done_reg <= 1'b0;
+        if (host_accept && host_counter) begin
+            host_busy_reg <= 1'b1;
+            host_op_pending_reg <= 1'b1;
+        end else if (host_accept) begin
+            host_done_reg  <= 1'b1;
+            host_rdata_reg <= host_write ? 32'd0 : flop_rdata;
+        end
+        if (host_issue) begin
+            host_op_pending_reg <= 1'b0;
+        end
+        if (host_pipe_done) begin
+            host_busy_reg  <= 1'b0;
+            host_done_reg  <= 1'b1;
+            host_rdata_reg <= s2_op_reg == OP_READ ? counter_base : 32'd0;
+        end
+        if (rst) begin
+            host_busy_reg <= 1'b0;
+            host_done_reg <= 1'b0;
+            host_rdata_reg <= 32'd0;
+            host_op_pending_reg <= 1'b0;
+        end
+    end
+
+    // Global counters; a clear wins over an increment in the same cycle
+    wire clear_field = host_flop_write && region_global && global_offset == ADDR_FIELD_DROPS;
+    wire clear_decision = host_flop_write && region_global && global_offset == ADDR_DECISION_DROPS;
+    wire drop_counted = drop_valid && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
+    wire [3:0] drop_slot = drop_reason - 4'd1;
+
+    always @(posedge clk) begin
+        if (clear_field) begin
+            field_drops_reg <= 32'd0;
+        end else if (field_drop) begin
+            field_drops_reg <= field_drops_reg + 32'd1;
+        end
+        if (clear_decision) begin
+            decision_drops_reg <= 32'd0;
+        end else if (decision_drop) begin
+            decision_drops_reg <= decision_drops_reg + 32'd1;
+        end
+        for (i = 0; i < DROP_REASONS; i = i + 1) begin
+            if (host_flop_write && host_drop_count && drop_index == i[3:0]) begin
+                drop_counts_reg[32*i+:32] <= 32'd0;
+            end else if (drop_counted && drop_slot == i[3:0]) begin
+                drop_counts_reg[32*i+:32] <= drop_counts_reg[32*i+:32] + 32'd1;
+            end
+        end
+        if (rst) begin
+            field_drops_reg <= 32'd0;
+            decision_drops_reg <= 32'd0;
+            drop_counts_reg <= {(32 * DROP_REASONS) {1'b0}};
+        end
+    end
+
+    // Sticky error bits; a set wins over a clear in the same cycle
+    reg [5:0] error_set;
+
+    always @* begin
+        error_set = 6'd0;
+        error_set[ERROR_RTX_GIVE_UP] = note_valid && note_last_error == LAST_ERROR_RTX_GIVE_UP;
+        error_set[ERROR_KEEPALIVE_GIVE_UP] = note_valid && note_last_error == LAST_ERROR_KEEPALIVE;
+        error_set[ERROR_RST_RECEIVED] = note_valid && note_last_error == LAST_ERROR_RST;
+        error_set[ERROR_FIFO_DROP] = drop_valid && drop_reason == DROP_FIFO_FULL;
+        error_set[ERROR_FORCED_ABORT] = result_valid && result_forced;
+        error_set[ERROR_STRATEGY_DROP] = field_drop || decision_drop;
+    end
+
+    wire clear_errors = host_flop_write && region_global && global_offset == ADDR_ERROR_STATUS;
+    wire clear_events = host_flop_write && region_status && host_offset == STATUS_EVENTS;
+
+    always @(posedge clk) begin
+        if (clear_errors) begin
+            error_status_reg <= (error_status_reg & ~host_wdata[5:0]) | error_set;
+        end else begin
+            error_status_reg <= error_status_reg | error_set;
+        end
+        if (clear_events) begin
+            session_events_reg[5*host_session+:5] <=
+                session_events_reg[5*host_session+:5] & ~host_wdata[4:0];
+        end
+        if (note_valid) begin
+            session_events_reg[5*note_session+:5] <= note_events | (
+                clear_events && host_session == note_session ?
+                session_events_reg[5*note_session+:5] & ~host_wdata[4:0] :
+                session_events_reg[5*note_session+:5]);
+            if (note_last_error != LAST_ERROR_NONE) begin
+                last_error_reg[4*note_session+:4] <= note_last_error;
+            end
+        end
+        if (rst) begin
+            error_status_reg <= 6'd0;
+            session_events_reg <= {(5 * SESSIONS) {1'b0}};
+            last_error_reg <= {(4 * SESSIONS) {1'b0}};
+        end
+    end
+
+    // Raise the interrupt two cycles after a status or enable change
+    always @(posedge clk) begin
+        for (i = 0; i < SESSIONS; i = i + 1) begin
+            event_sessions_reg[i] <= |(session_events_reg[5*i+:5] & event_enable);
+        end
+        error_hit_reg <= |(error_status_reg & error_enable);
+        irq_reg <= error_hit_reg || event_hit;
+        if (rst) begin
+            event_sessions_reg <= {SESSIONS{1'b0}};
+            error_hit_reg <= 1'b0;
+            irq_reg <= 1'b0;
+        end
+    end
+
+    assign host_done = host_done_reg;
+    assign host_rdata = host_rdata_reg;
+    assign irq = irq_reg;
+
+    // The queue readies are checked by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire unused_ready = &{1'b0, queue_ready};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
