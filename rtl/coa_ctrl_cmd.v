@@ -205,10 +205,26 @@ module coa_ctrl_cmd #(
     reg fin_req_valid_reg;
     reg [SW-1:0] fin_req_session_reg;
 
-    // Queue timer expiries and finished FINs
-    wire expire_head_valid;
-    wire [SW+1:0] expire_head;
-    wire expire_queue_ready;
+    // Keep timer expiries as one pending bit per session, because the wheel can fire every session
+    // in consecutive cycles
+    reg [SESSIONS-1:0] expire_pending_reg;
+    reg [2*SESSIONS-1:0] expire_code_reg;
+    reg [SW-1:0] expire_pick;
+    integer k;
+
+    always @* begin
+        expire_pick = {SW{1'b0}};
+        for (k = SESSIONS - 1; k >= 0; k = k - 1) begin
+            if (expire_pending_reg[k]) begin
+                expire_pick = k[SW-1:0];
+            end
+        end
+    end
+
+    wire expire_head_valid = |expire_pending_reg;
+    wire [SW+1:0] expire_head = {expire_code_reg[2*expire_pick+:2], expire_pick};
+
+    // Queue finished FINs
     wire fin_head_valid;
     wire [SW-1:0] fin_head;
     wire fin_queue_ready;
@@ -221,19 +237,18 @@ module coa_ctrl_cmd #(
     wire take_status = !ev_valid && !expire_head_valid && !fin_head_valid &&
         !command_port_request && status_request;
 
-    coa_fifo #(
-        .WIDTH(SW + 2),
-        .DEPTH(4)
-    ) u_expire_queue (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(expire_valid),
-        .s_ready(expire_queue_ready),
-        .s_data ({expire_code, expire_session}),
-        .m_valid(expire_head_valid),
-        .m_ready(take_expire),
-        .m_data (expire_head)
-    );
+    always @(posedge clk) begin
+        if (take_expire) begin
+            expire_pending_reg[expire_pick] <= 1'b0;
+        end
+        if (expire_valid) begin
+            expire_pending_reg[expire_session] <= 1'b1;
+            expire_code_reg[2*expire_session+:2] <= expire_code;
+        end
+        if (rst) begin
+            expire_pending_reg <= {SESSIONS{1'b0}};
+        end
+    end
 
     coa_fifo #(
         .WIDTH(SW),
@@ -801,9 +816,9 @@ module coa_ctrl_cmd #(
     assign note_events = note_events_reg;
     assign note_last_error = note_last_error_reg;
 
-    // The queue readies are checked by the bound checker
+    // The queue ready is checked by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
-    wire unused_ready = &{1'b0, expire_queue_ready, fin_queue_ready};
+    wire unused_ready = &{1'b0, fin_queue_ready};
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -65,7 +65,7 @@ module coa_ctrl_counters #(
     localparam ADDR_WIDTH = SW + 4;
 
     // Queue entry: amount, counter mask, session
-    localparam QUEUES = 7;
+    localparam QUEUES = 5;
     localparam QW = 11 + COUNTS + SW;
     localparam QUEUE_DEPTH = 4;
 
@@ -74,8 +74,6 @@ module coa_ctrl_counters #(
     localparam QUEUE_DROP = 2;
     localparam QUEUE_RTX_SENT = 3;
     localparam QUEUE_RTX_FAST = 4;
-    localparam QUEUE_RTO = 5;
-    localparam QUEUE_EXPIRE = 6;
 
     // Register addresses
     localparam [8:0] ADDR_ERROR_STATUS = 9'h080;
@@ -175,7 +173,6 @@ module coa_ctrl_counters #(
     wire [COUNTS-1:0] drop_mask = single_one << COUNT_SEGMENTS_DROPPED;
     wire [COUNTS-1:0] rtx_sent_mask = single_one << COUNT_RETRANSMITTED;
     wire [COUNTS-1:0] rtx_fast_mask = single_one << COUNT_FAST_RETRANSMITS;
-    wire [COUNTS-1:0] rto_mask = single_one << COUNT_RTO_TIMEOUTS;
 
     wire [QUEUES-1:0] push;
     assign push[QUEUE_RESULT] = result_valid && |result_mask;
@@ -183,12 +180,9 @@ module coa_ctrl_counters #(
     assign push[QUEUE_DROP] = drop_valid && drop_session_valid;
     assign push[QUEUE_RTX_SENT] = rtx_sent_valid;
     assign push[QUEUE_RTX_FAST] = rtx_fast_valid;
-    assign push[QUEUE_RTO] = rto_valid;
-    assign push[QUEUE_EXPIRE] = expire_valid && expire_code == EXPIRE_RTX_GIVE_UP;
+    wire give_up_push = expire_valid && expire_code == EXPIRE_RTX_GIVE_UP;
 
     wire [QUEUES*QW-1:0] push_data = {
-        {11'd1, rto_mask, expire_session},
-        {11'd1, rto_mask, rto_session},
         {11'd1, rtx_fast_mask, rtx_fast_session},
         {11'd1, rtx_sent_mask, rtx_sent_session},
         {11'd1, drop_mask, drop_session},
@@ -221,6 +215,31 @@ module coa_ctrl_counters #(
         end
     endgenerate
 
+    // Keep timer expiries as one pending bit per session, because the wheel can fire every session
+    // in consecutive cycles
+    reg [SESSIONS-1:0] rto_pending_reg;
+    reg [SESSIONS-1:0] give_up_pending_reg;
+    reg [SW-1:0] timer_pick;
+    reg timer_pick_give_up;
+    wire timer_issue = |rto_pending_reg || |give_up_pending_reg;
+
+    always @* begin
+        timer_pick = {SW{1'b0}};
+        timer_pick_give_up = 1'b0;
+        for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
+            if (give_up_pending_reg[i]) begin
+                timer_pick = i[SW-1:0];
+                timer_pick_give_up = 1'b1;
+            end
+        end
+        for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
+            if (rto_pending_reg[i]) begin
+                timer_pick = i[SW-1:0];
+                timer_pick_give_up = 1'b0;
+            end
+        end
+    end
+
     // Pick the first queue with work and its lowest counter left
     reg [QUEUES*COUNTS-1:0] served_reg;
     reg [QUEUES-1:0] pick_queue;
@@ -251,12 +270,34 @@ module coa_ctrl_counters #(
         end
     end
 
-    wire increment_issue = |head_valid;
+    wire queue_issue = |head_valid;
+    wire increment_issue = queue_issue || timer_issue;
+    wire timer_taken = !queue_issue && timer_issue;
     wire [COUNTS-1:0] pick_bit = single_one << pick_index;
     wire pick_last = (pick_left & ~pick_bit) == {COUNTS{1'b0}};
     wire pick_bytes = pick_index == COUNT_BYTES_COMMITTED || pick_index == COUNT_BYTES_DELIVERED;
     wire [10:0] pick_amount = pick_bytes ? pick_head[SW+COUNTS+:11] : 11'd1;
     assign pop = pick_last ? pick_queue : {QUEUES{1'b0}};
+
+    // Set and take the pending timer bits
+    always @(posedge clk) begin
+        if (timer_taken && !timer_pick_give_up) begin
+            rto_pending_reg[timer_pick] <= 1'b0;
+        end
+        if (timer_taken && timer_pick_give_up) begin
+            give_up_pending_reg[timer_pick] <= 1'b0;
+        end
+        if (rto_valid) begin
+            rto_pending_reg[rto_session] <= 1'b1;
+        end
+        if (give_up_push) begin
+            give_up_pending_reg[expire_session] <= 1'b1;
+        end
+        if (rst) begin
+            rto_pending_reg <= {SESSIONS{1'b0}};
+            give_up_pending_reg <= {SESSIONS{1'b0}};
+        end
+    end
 
     // Mark counters served until the head leaves its queue
     always @(posedge clk) begin
@@ -271,10 +312,12 @@ module coa_ctrl_counters #(
     end
 
     // Give the host a slot only when no increment waits, so a clear follows every earlier event
-    wire host_issue = host_op_pending_reg && !increment_issue && push == {QUEUES{1'b0}};
+    wire host_issue = host_op_pending_reg && !increment_issue && push == {QUEUES{1'b0}} &&
+        !rto_valid && !give_up_push;
     wire [1:0] issue_op = increment_issue ? OP_INCREMENT : host_write ? OP_CLEAR : OP_READ;
-    wire [ADDR_WIDTH-1:0] issue_addr = increment_issue ? {pick_head[SW-1:0], pick_index} :
-        {host_session, host_offset};
+    wire [ADDR_WIDTH-1:0] issue_addr = queue_issue ? {pick_head[SW-1:0], pick_index} :
+        timer_issue ? {timer_pick, COUNT_RTO_TIMEOUTS} : {host_session, host_offset};
+    wire [10:0] issue_amount = queue_issue ? pick_amount : 11'd1;
     wire issue_valid = increment_issue || host_issue;
 
     wire [31:0] counter_rd_data;
@@ -330,7 +373,7 @@ module coa_ctrl_counters #(
     always @(posedge clk) begin
         s1_op_reg <= issue_op;
         s1_addr_reg <= issue_addr;
-        s1_amount_reg <= pick_amount;
+        s1_amount_reg <= issue_amount;
         s2_op_reg <= s1_op_reg;
         s2_addr_reg <= s1_addr_reg;
         s2_amount_reg <= s1_amount_reg;

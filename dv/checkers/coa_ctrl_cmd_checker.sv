@@ -6,7 +6,10 @@ module coa_ctrl_cmd_checker #(
     input wire                     clk,
     input wire                     rst,
     input wire                     expire_valid,
-    input wire                     expire_queue_ready,
+    input wire [SESSION_WIDTH-1:0] expire_session,
+    input wire                     take_expire,
+    input wire [SESSION_WIDTH-1:0] expire_pick,
+    input wire [(1<<SESSION_WIDTH)-1:0] expire_pending,
     input wire                     fin_done_valid,
     input wire                     fin_queue_ready,
     input wire [              2:0] owner_reg,
@@ -24,8 +27,10 @@ module coa_ctrl_cmd_checker #(
     `include "coa_defs.vh"
 
     // Expiries and finished FINs are never lost
-    assert property (@(posedge clk) disable iff (rst) expire_valid |-> expire_queue_ready)
-    else $error("coa_ctrl_cmd: timer expiry queue full");
+    assert property (@(posedge clk) disable iff (rst)
+        expire_valid |-> !expire_pending[expire_session] ||
+            (take_expire && expire_pick == expire_session))
+    else $error("coa_ctrl_cmd: second timer expiry of a session before the first was applied");
     assert property (@(posedge clk) disable iff (rst) fin_done_valid |-> fin_queue_ready)
     else $error("coa_ctrl_cmd: FIN done queue full");
 
@@ -58,7 +63,10 @@ bind coa_ctrl_cmd coa_ctrl_cmd_checker #(
     .clk               (clk),
     .rst               (rst),
     .expire_valid      (expire_valid),
-    .expire_queue_ready(expire_queue_ready),
+    .expire_session    (expire_session),
+    .take_expire       (take_expire),
+    .expire_pick       (expire_pick),
+    .expire_pending    (expire_pending_reg),
     .fin_done_valid    (fin_done_valid),
     .fin_queue_ready   (fin_queue_ready),
     .owner_reg         (owner_reg),

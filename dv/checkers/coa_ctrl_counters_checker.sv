@@ -5,8 +5,17 @@ module coa_ctrl_counters_checker #(
 ) (
     input wire       clk,
     input wire       rst,
-    input wire [6:0] push,
-    input wire [6:0] queue_ready,
+    input wire [4:0] push,
+    input wire                     rto_valid,
+    input wire [SESSION_WIDTH-1:0] rto_session,
+    input wire                     give_up_push,
+    input wire [SESSION_WIDTH-1:0] expire_session,
+    input wire [(1<<SESSION_WIDTH)-1:0] rto_pending_reg,
+    input wire [(1<<SESSION_WIDTH)-1:0] give_up_pending_reg,
+    input wire                     timer_taken,
+    input wire                     timer_pick_give_up,
+    input wire [SESSION_WIDTH-1:0] timer_pick,
+    input wire [4:0] queue_ready,
     input wire       host_valid,
     input wire       host_done,
     input wire       host_issue,
@@ -19,8 +28,18 @@ module coa_ctrl_counters_checker #(
 );
 
     // No counter queue overflows
-    assert property (@(posedge clk) disable iff (rst) (push & ~queue_ready) == 7'd0)
-    else $error("coa_ctrl_counters: counter queue full, an increment is lost");
+    assert property (@(posedge clk) disable iff (rst) (push & ~queue_ready) == 5'd0)
+    else $error("coa_ctrl_counters: counter queue full, an increment is lost (push %b ready %b)", push, queue_ready);
+
+    // A session's timer fires again only after its last expiry was counted
+    assert property (@(posedge clk) disable iff (rst)
+        rto_valid |-> !rto_pending_reg[rto_session] ||
+            (timer_taken && !timer_pick_give_up && timer_pick == rto_session))
+    else $error("coa_ctrl_counters: RTO of a session while its last one is still pending");
+    assert property (@(posedge clk) disable iff (rst)
+        give_up_push |-> !give_up_pending_reg[expire_session] ||
+            (timer_taken && timer_pick_give_up && timer_pick == expire_session))
+    else $error("coa_ctrl_counters: give-up of a session while its last one is still pending");
 
     // Host slot only when no increment is issued
     assert property (@(posedge clk) disable iff (rst) !(host_issue && increment_issue))
@@ -50,6 +69,15 @@ bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .clk             (clk),
     .rst             (rst),
     .push            (push),
+    .rto_valid       (rto_valid),
+    .rto_session     (rto_session),
+    .give_up_push    (give_up_push),
+    .expire_session  (expire_session),
+    .rto_pending_reg (rto_pending_reg),
+    .give_up_pending_reg(give_up_pending_reg),
+    .timer_taken     (timer_taken),
+    .timer_pick_give_up(timer_pick_give_up),
+    .timer_pick      (timer_pick),
     .queue_ready     (queue_ready),
     .host_valid      (host_valid),
     .host_done       (host_done),

@@ -59,6 +59,46 @@ RW_MASKS = {
     OPEN_ISN: 0xFFFFFFFF,
 }
 
+# Timer registers: mask and reset value
+TICK_INCREMENT = 0x000024
+TICK_MODULUS = 0x000028
+RTO_MIN = 0x00002C
+RTO_MAX = 0x000030
+RTO_INITIAL = 0x000034
+RETRY_LIMIT = 0x000038
+DELACK_TIME = 0x00003C
+KEEPALIVE_IDLE = 0x000040
+KEEPALIVE_INTERVAL = 0x000044
+KEEPALIVE_COUNT = 0x000048
+TIME_WAIT_TIME = 0x00004C
+TIME_NOW = 0x000050
+TIMER_REGISTERS = {
+    TICK_INCREMENT: (0xFFFF, 64, "cfg_tick_increment"),
+    TICK_MODULUS: (0xFFFF, 20625, "cfg_tick_modulus"),
+    RTO_MIN: (0xFFFFF, 1000, "cfg_rto_min"),
+    RTO_MAX: (0xFFFFF, 1000000, "cfg_rto_max"),
+    RTO_INITIAL: (0xFFFFF, 1000000, "cfg_rto_initial"),
+    RETRY_LIMIT: (0xFF, 8, "cfg_retry_limit"),
+    DELACK_TIME: (0xFFFF, 200, "cfg_delack_time"),
+    KEEPALIVE_IDLE: (0xFFFFFFFF, 0, "cfg_keepalive_idle"),
+    KEEPALIVE_INTERVAL: (0xFFFFFFFF, 1000000, "cfg_keepalive_interval"),
+    KEEPALIVE_COUNT: (0xFF, 5, "cfg_keepalive_count"),
+    TIME_WAIT_TIME: (0xFFFFFFFF, 1000000, "cfg_time_wait"),
+}
+RTO_REGISTERS = [RTO_MIN, RTO_MAX, RTO_INITIAL]
+
+# Error status, interrupt and drop counters
+ERROR_STATUS = 0x000080
+ERROR_ENABLE = 0x000084
+EVENT_ENABLE = 0x000088
+IRQ_STATUS = 0x00008C
+EVENT_SESSIONS_LO = 0x000090
+EVENT_SESSIONS_HI = 0x000094
+DROP_COUNT = 0x0000C8
+COUNTER_BASE = 0x020000
+RW_MASKS[ERROR_ENABLE] = 0x3F
+RW_MASKS[EVENT_ENABLE] = 0x1F
+
 ID_VALUE = 0x434F4131
 BG_CAP_RESET = 1518
 
@@ -69,6 +109,7 @@ ALL_STATES = list(range(9))
 EVENT_SYN_ACK, EVENT_FIN, EVENT_RST, EVENT_FIN_ACKED = 1, 2, 3, 4
 REQUEST_SYN, REQUEST_RST = 1, 3
 RESULT_DONE, RESULT_NOT_CLOSED, RESULT_NOT_OPEN, RESULT_BAD_PARAMETER, RESULT_UNSUPPORTED = 0, 1, 2, 3, 4
+RESULT_WRONG_STATE = 5
 
 
 def read_entry_fields():
@@ -182,6 +223,14 @@ def expected_open(config):
     }
 
 
+# Inputs driven by the stimulus list, idle at zero
+SOURCE_PORTS = ["result_valid", "result_code", "result_session", "result_length", "seg_valid",
+                "seg_session", "seg_dup", "seg_delivered", "rtx_sent_valid", "rtx_sent_session",
+                "rtx_fast_valid", "rtx_fast_session", "rto_valid", "rto_session", "expire_valid",
+                "expire_session", "expire_code", "drop_valid", "drop_reason", "drop_session_valid",
+                "drop_session"]
+
+
 class Harness:
     """Models of the session table, template store, rings and launch around coa_ctrl."""
 
@@ -219,6 +268,13 @@ class Harness:
         self.drop_pulses = []
         self.in_reset = False
         self.axil = None
+        self.fin_requests = []
+        self.fin_ready_chance = 1.0
+        self.fin_delay = 4
+        self.fin_held = None
+        self.fin_dones = []
+        self.stimulus = []
+        self.applied = []
 
     async def settle_queues(self):
         """Clear the queue output flags before the first edge.
@@ -227,8 +283,8 @@ class Harness:
         initial m_valid would fail it before reset is seen.
         """
         dut = self.dut
-        queues = [dut.u_cmd.u_expire_queue, dut.u_cmd.u_fin_queue]
-        queues += [dut.u_counters.g_queue[index].u_queue for index in range(7)]
+        queues = [dut.u_cmd.u_fin_queue]
+        queues += [dut.u_counters.g_queue[index].u_queue for index in range(5)]
         dut.clk.value = 0
         for queue in queues:
             queue.m_valid_reg.value = 0
@@ -302,6 +358,9 @@ class Harness:
                 dut.tpl_rsp_valid.value = 0
                 dut.ring_rsp_valid.value = 0
                 dut.st_rd_entry.value = pack_entry(self.table[0])
+                for name in SOURCE_PORTS + ["ev_valid", "fin_done_valid", "field_drop", "decision_drop"]:
+                    getattr(dut, name).value = 0
+                self.fin_held = None
                 continue
 
             # Present the entry as written up to the previous edge
@@ -351,6 +410,45 @@ class Harness:
             self.serve_template()
             self.serve_ring()
             self.drive_launch()
+            self.drive_fin()
+            self.drive_stimulus()
+
+    def drive_fin(self):
+        """Launch model: hold one FIN at a time, send it after a delay, drop it on a session reset."""
+        dut = self.dut
+        dut.fin_done_valid.value = 0
+        if self.fin_held is not None:
+            session, delay = self.fin_held
+            if int(dut.reset_valid.value) and int(dut.reset_session.value) == session:
+                self.fin_held = None
+            elif delay <= 0:
+                dut.fin_done_valid.value = 1
+                dut.fin_done_session.value = session
+                self.fin_dones.append((self.cycle, session))
+                self.fin_held = None
+            else:
+                self.fin_held = (session, delay - 1)
+
+        # Record the handshake that the next edge makes
+        ready = self.fin_held is None and self.rng.random() < self.fin_ready_chance
+        dut.fin_req_ready.value = int(ready)
+        if ready and int(dut.fin_req_valid.value):
+            session = int(dut.fin_req_session.value)
+            self.fin_requests.append((self.cycle, session))
+            self.fin_held = (session, self.fin_delay)
+
+    def drive_stimulus(self):
+        """Apply one cycle of counter and timer source inputs."""
+        dut = self.dut
+        for name in SOURCE_PORTS:
+            getattr(dut, name).value = 0
+        dut.time_now.value = self.cycle & 0xFFFFFFFF
+        if self.stimulus:
+            values = self.stimulus.pop(0)
+            for name, value in values.items():
+                getattr(dut, name).value = value
+            if values:
+                self.applied.append((self.cycle, values))
 
     def serve_template(self):
         dut = self.dut
@@ -571,6 +669,12 @@ async def test_reset_values(dut):
         assert value == 0, f"0x{addr:06x} reads 0x{value:x} after reset"
     assert await harness.read_okay(BG_CAP) == BG_CAP_RESET
     assert int(dut.cfg_bg_cap.value) == BG_CAP_RESET
+    for addr, (_, reset, port) in TIMER_REGISTERS.items():
+        value = await harness.read_okay(addr)
+        assert value == reset, f"0x{addr:06x} reads {value} after reset, expected {reset}"
+        assert int(getattr(dut, port).value) == reset, f"{port} after reset"
+    for addr in [ERROR_STATUS, IRQ_STATUS, EVENT_SESSIONS_LO, EVENT_SESSIONS_HI]:
+        assert await harness.read_okay(addr) == 0, f"0x{addr:06x} after reset"
     assert int(dut.cfg_local_mac.value) == 0 and int(dut.cfg_local_ip.value) == 0
     assert int(dut.irq.value) == 0
     dut._log.info("reset values checked")
@@ -590,9 +694,11 @@ async def test_register_access(dut):
 
     model = {addr: 0 for addr in RW_MASKS}
     model[BG_CAP] = BG_CAP_RESET
+    for addr, (_, reset, _) in TIMER_REGISTERS.items():
+        model[addr] = reset
     for step in range(300):
-        addr = rng.choice(list(RW_MASKS) + [BG_CAP, ID, BUILD, COMMAND_STATUS, 0x24, 0x80, 0xBC,
-                                            0xC8, 0x120, 0x1FC])
+        addr = rng.choice(list(RW_MASKS) + list(TIMER_REGISTERS) +
+                          [BG_CAP, ID, BUILD, COMMAND_STATUS, 0x54, 0x98, 0xBC, 0xF8, 0x120, 0x1FC])
         if rng.random() < 0.5:
             value = rng.getrandbits(32)
             if addr == BG_CAP and rng.random() < 0.5:
@@ -600,6 +706,10 @@ async def test_register_access(dut):
             await harness.write_okay(addr, value)
             if addr in RW_MASKS:
                 model[addr] = value & RW_MASKS[addr]
+            elif addr in RTO_REGISTERS:
+                model[addr] = min(max(value & 0xFFFFF, 50), 1000000)
+            elif addr in TIMER_REGISTERS:
+                model[addr] = value & TIMER_REGISTERS[addr][0]
             elif addr == BG_CAP:
                 model[addr] = min(max(value & 0x7FF, 64), 1518)
         else:
@@ -620,6 +730,8 @@ async def test_register_access(dut):
     assert int(dut.cfg_local_mac.value) == mac
     assert int(dut.cfg_local_ip.value) == model[LOCAL_IP]
     assert int(dut.cfg_bg_cap.value) == model[BG_CAP]
+    for addr, (_, _, port) in TIMER_REGISTERS.items():
+        assert int(getattr(dut, port).value) == model[addr], f"{port}"
 
 
 @cocotb.test(**WATCHDOG)
@@ -672,9 +784,9 @@ async def test_slverr(dut):
     dut._log.info("SLVERR checked on %d absent addresses", len(absent))
 
     # Reserved addresses read zero and answer OKAY
-    for addr in [0x8, 0x24, 0x7C, 0x80, 0xBC, 0xC8, 0xFC, 0x120, 0x13C, 0x148, 0x1FC, 0x200,
-                 0x8000, 0x011000, 0x020000, 0x020040, 0x044000, 0x0FFFFC, SESSION_BASE + 0x1C,
-                 SESSION_BASE + 0x3C]:
+    for addr in [0x8, 0x54, 0x7C, 0x98, 0xBC, 0xF8, 0xFC, 0x120, 0x13C, 0x148, 0x1FC, 0x200,
+                 0x8000, 0x011000, 0x020034, 0x02003C, 0x020074, 0x044000, 0x0FFFFC,
+                 SESSION_BASE + 0x24, SESSION_BASE + 0x3C]:
         assert await harness.write(addr, 0xFFFFFFFF) == OKAY, f"write 0x{addr:06x}"
         assert await harness.read_okay(addr) == 0, f"reserved 0x{addr:06x}"
     assert await harness.read_okay(LOCAL_IP) == 0x0A000001
@@ -695,9 +807,12 @@ async def test_drop_counters(dut):
         assert await harness.read_okay(FIELD_DROPS) == harness.field_drops
         assert await harness.read_okay(DECISION_DROPS) == harness.decision_drops
         dut._log.info("drops: %d fields, %d decisions", harness.field_drops, harness.decision_drops)
-    # Counters are read-only
-    await harness.write_okay(FIELD_DROPS, 0)
-    assert await harness.read_okay(FIELD_DROPS) == harness.field_drops
+    # A write of any value clears a counter
+    await harness.write_okay(FIELD_DROPS, 0x5A5A5A5A)
+    assert await harness.read_okay(FIELD_DROPS) == 0
+    assert await harness.read_okay(DECISION_DROPS) == harness.decision_drops
+    await harness.write_okay(DECISION_DROPS, 0)
+    assert await harness.read_okay(DECISION_DROPS) == 0
 
 
 @cocotb.test(**WATCHDOG)
@@ -787,9 +902,11 @@ async def test_open_refused(dut):
         await harness.command(code, 0)
         assert await harness.wait_idle() == RESULT_NOT_OPEN, f"command {code} on CLOSED"
     for state in ALL_STATES[1:]:
+        if state in (ESTABLISHED, CLOSE_WAIT):
+            continue
         harness.table[session]["state"] = state
         await harness.command(2, session)
-        assert await harness.wait_idle() == RESULT_UNSUPPORTED, f"close in state {state}"
+        assert await harness.wait_idle() == RESULT_WRONG_STATE, f"close in state {state}"
     for code in [0, 4, 7, 15]:
         await harness.command(code, 0)
         assert await harness.wait_idle() == RESULT_UNSUPPORTED, f"command {code}"
@@ -1156,6 +1273,652 @@ async def test_access_first_cycle_after_reset(dut):
         await RisingEdge(dut.clk)
     assert int(dut.cfg_local_ip.value) == 0xC0A80001
     dut._log.info("accesses in the first cycles after reset checked")
+
+
+# Counter word indexes
+(ORDERS_LAUNCHED, ORDERS_COMMITTED, ORDERS_ABORTED, ORDERS_FORCED, ORDERS_REFUSED, BYTES_COMMITTED,
+ SEGMENTS_RETRANSMITTED, RTO_TIMEOUTS, FAST_RETRANSMITS, DUP_ACKS, SEGMENTS_RECEIVED,
+ BYTES_DELIVERED, SEGMENTS_DROPPED) = range(13)
+REQUEST_FIN = 2
+EXPIRE_TIME_WAIT, EXPIRE_RTX_GIVE_UP, EXPIRE_KEEPALIVE_GIVE_UP = 1, 2, 3
+ERROR_RTX, ERROR_KEEPALIVE, ERROR_RST, ERROR_FIFO, ERROR_FORCED, ERROR_STRATEGY = range(6)
+EVENT_BIT_ESTABLISHED, EVENT_BIT_PEER_FIN, EVENT_BIT_RST, EVENT_BIT_CLOSED, EVENT_BIT_GIVE_UP = range(5)
+LAST_NONE, LAST_RST, LAST_RTX, LAST_KEEPALIVE, LAST_ABORT = range(5)
+DROP_FIFO_FULL = 11
+
+
+def session_register(session, offset):
+    return SESSION_BASE + 64 * session + offset
+
+
+def counter_address(session, index):
+    return COUNTER_BASE + 64 * session + 4 * index
+
+
+def close_outcome(state, source, code):
+    """State, session event bits and last error after one parser event or timer expiry."""
+    if source == "event":
+        after = next_state(state, code)
+        events = 0
+        last = LAST_NONE
+        if code == EVENT_SYN_ACK and after != state:
+            events |= 1 << EVENT_BIT_ESTABLISHED
+        if code == EVENT_FIN and after != state:
+            events |= 1 << EVENT_BIT_PEER_FIN
+        if code == EVENT_RST and state != CLOSED:
+            events |= 1 << EVENT_BIT_RST
+            last = LAST_RST
+    else:
+        after, events, last = state, 0, LAST_NONE
+        if code == EXPIRE_TIME_WAIT and state == TIME_WAIT:
+            after = CLOSED
+        if code in (EXPIRE_RTX_GIVE_UP, EXPIRE_KEEPALIVE_GIVE_UP) and state != CLOSED:
+            after = CLOSED
+            events |= 1 << EVENT_BIT_GIVE_UP
+            last = LAST_RTX if code == EXPIRE_RTX_GIVE_UP else LAST_KEEPALIVE
+    if after == CLOSED and state != CLOSED:
+        events |= 1 << EVENT_BIT_CLOSED
+    return after, events, last
+
+
+async def wait_for(harness, condition, limit=400):
+    for _ in range(limit):
+        if condition():
+            return
+        await harness.cycles(1)
+    raise AssertionError("condition not reached")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_close(dut):
+    """Close from ESTABLISHED and CLOSE_WAIT, send the FIN through launch and move on."""
+    harness = await setup(dut, 20)
+    rng = harness.rng
+    for start, after in [(ESTABLISHED, FIN_WAIT_1), (CLOSE_WAIT, LAST_ACK)] * 2:
+        session = rng.randrange(harness.sessions)
+        harness.table[session]["state"] = start
+        harness.table[session]["closing"] = 0
+        harness.fin_ready_chance = 0.0
+        mark = harness.mark()
+        fins = len(harness.fin_requests)
+        await harness.command(2, session)
+        assert await harness.wait_idle() == RESULT_DONE, "close refused"
+        writes = harness.since(mark, "state_writes")
+        assert [write[1:] for write in writes] == [(session, start, 1)], f"closing write {writes}"
+        assert harness.table[session]["closing"] == 1
+        assert await harness.read_okay(session_register(session, 0)) == start | 0x10
+
+        # A second close while the FIN waits changes nothing
+        await harness.command(2, session)
+        assert await harness.wait_idle() == RESULT_DONE
+        assert len(harness.since(mark, "state_writes")) == 1
+        assert int(dut.fin_req_valid.value) and int(dut.fin_req_session.value) == session
+
+        # Launch takes the FIN and reports it sent
+        harness.fin_ready_chance = 1.0
+        await wait_for(harness, lambda: len(harness.since(mark, "state_writes")) == 2)
+        await harness.cycles(3)
+        assert [f[1] for f in harness.fin_requests[fins:]] == [session], "one FIN request"
+        writes = harness.since(mark, "state_writes")
+        assert writes[1][1:] == (session, after, 1), f"state after the FIN {writes}"
+        requests = harness.since(mark, "requests")
+        assert [r[1:] for r in requests] == [(session, REQUEST_FIN)], f"requests {requests}"
+        assert requests[0][0] == writes[1][0] + 1, "FIN request one cycle after the state write"
+        assert not harness.since(mark, "resets") and not harness.since(mark, "cam_writes")
+
+        # Close in the new state is a wrong state
+        await harness.command(2, session)
+        assert await harness.wait_idle() == RESULT_WRONG_STATE
+        harness.table[session]["state"] = CLOSED
+        harness.table[session]["closing"] = 0
+        dut._log.info("close from state %d reached state %d", start, after)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_close_many(dut):
+    """Close several sessions at once and abort some while their FIN waits."""
+    harness = await setup(dut, 21)
+    rng = harness.rng
+    for round_index in range(4):
+        sessions = rng.sample(range(harness.sessions), min(harness.sessions, 4))
+        for session in sessions:
+            harness.table[session]["state"] = rng.choice([ESTABLISHED, CLOSE_WAIT])
+            harness.table[session]["closing"] = 0
+        start_states = {session: harness.table[session]["state"] for session in sessions}
+        harness.fin_ready_chance = 0.0
+        harness.fin_delay = rng.randint(0, 12)
+        mark = harness.mark()
+        fins = len(harness.fin_requests)
+        for session in sessions:
+            await harness.command(2, session)
+            assert await harness.wait_idle() == RESULT_DONE
+
+        # Abort the waiting FIN request, then one still pending
+        aborted = sessions[:2] if round_index % 2 else sessions[:1]
+        for session in aborted:
+            await harness.command(3, session)
+            assert await harness.wait_idle() == RESULT_DONE
+        harness.fin_ready_chance = 0.4
+        for _ in range(600):
+            await harness.cycles(1)
+        sent = [f[1] for f in harness.fin_requests[fins:]]
+        assert sorted(sent) == sorted(set(sessions) - set(aborted)), f"FIN requests {sent}"
+        requests = [r[1:] for r in harness.since(mark, "requests")]
+        for session in sessions:
+            if session in aborted:
+                assert (session, REQUEST_RST) in requests and (session, REQUEST_FIN) not in requests
+                assert harness.table[session]["state"] == CLOSED
+            else:
+                expect = FIN_WAIT_1 if start_states[session] == ESTABLISHED else LAST_ACK
+                assert harness.table[session]["state"] == expect, f"session {session}"
+                assert requests.count((session, REQUEST_FIN)) == 1
+            harness.table[session]["state"] = CLOSED
+            harness.table[session]["closing"] = 0
+        dut._log.info("round %d: %d FINs sent, %d aborted", round_index, len(sent), len(aborted))
+
+
+@cocotb.test(**WATCHDOG)
+async def test_close_transitions(dut):
+    """Walk every closing path and apply every event and expiry in every state."""
+    harness = await setup(dut, 22)
+    rng = harness.rng
+    await harness.write_okay(EVENT_ENABLE, 0x1F)
+    paths = [
+        [("event", EVENT_FIN_ACKED), ("event", EVENT_FIN), ("expire", EXPIRE_TIME_WAIT)],
+        [("event", EVENT_FIN), ("event", EVENT_FIN_ACKED), ("expire", EXPIRE_TIME_WAIT)],
+        [("event", EVENT_FIN_ACKED), ("event", EVENT_FIN), ("event", EVENT_FIN), ("event", EVENT_RST)],
+    ]
+    cases = [(FIN_WAIT_1, path) for path in paths] + [(LAST_ACK, [("event", EVENT_FIN_ACKED)])]
+    for state in ALL_STATES:
+        for source, code in [("expire", EXPIRE_TIME_WAIT), ("expire", EXPIRE_RTX_GIVE_UP),
+                             ("expire", EXPIRE_KEEPALIVE_GIVE_UP), ("event", EVENT_RST)]:
+            cases.append((state, [(source, code)]))
+    for start, path in cases:
+        session = rng.randrange(harness.sessions)
+        harness.table[session]["state"] = start
+        harness.table[session]["closing"] = 1 if start != CLOSED else 0
+        await harness.write_okay(ERROR_STATUS, 0x3F)
+        await harness.write_okay(session_register(session, 0x1C), 0x1F)
+        last_before = await harness.read_okay(session_register(session, 0x20))
+        state = start
+        events = 0
+        last = last_before
+        errors = 0
+        for source, code in path:
+            mark = harness.mark()
+            if source == "event":
+                harness.events.append((session, code))
+            else:
+                harness.stimulus.append({"expire_valid": 1, "expire_session": session, "expire_code": code})
+            await harness.cycles(8)
+            after, new_events, new_last = close_outcome(state, source, code)
+            events |= new_events
+            if new_last != LAST_NONE:
+                last = new_last
+                errors |= {LAST_RST: 1 << ERROR_RST, LAST_RTX: 1 << ERROR_RTX,
+                           LAST_KEEPALIVE: 1 << ERROR_KEEPALIVE}[new_last]
+            writes = [w[1:3] for w in harness.since(mark, "state_writes")]
+            resets = harness.since(mark, "resets")
+            requests = [r[1:] for r in harness.since(mark, "requests")]
+            cams = [c[1:3] for c in harness.since(mark, "cam_writes")]
+            assert writes == ([(session, after)] if after != state else []), \
+                f"{start} {source} {code} from {state}: {writes}"
+            reset = after == CLOSED and state != CLOSED and (code == EVENT_RST if source == "event"
+                                                             else code != EXPIRE_TIME_WAIT)
+            assert bool(resets) == reset, f"reset {resets} from {state} by {source} {code}"
+            assert requests == ([(session, REQUEST_RST)] if reset and source == "expire" else []), \
+                f"requests {requests}"
+            assert cams == ([(session, 0)] if after == CLOSED and state != CLOSED else []), f"{cams}"
+            state = after
+        assert await harness.read_okay(session_register(session, 0x1C)) == events, \
+            f"SESSION_EVENTS after {path} from {start}"
+        assert await harness.read_okay(session_register(session, 0x20)) == last
+        assert await harness.read_okay(ERROR_STATUS) == errors
+        shown = await harness.read_okay(EVENT_SESSIONS_LO) | (await harness.read_okay(EVENT_SESSIONS_HI) << 32)
+        assert (shown >> session) & 1 == int(events != 0), "EVENT_SESSIONS"
+        harness.table[session]["state"] = CLOSED
+        harness.table[session]["closing"] = 0
+    dut._log.info("%d closing paths and expiries checked", len(cases))
+
+
+@cocotb.test(**WATCHDOG)
+async def test_error_status_and_irq(dut):
+    """Set every error and event bit, clear them by writing 1 and follow them on irq."""
+    harness = await setup(dut, 23)
+    rng = harness.rng
+    sources = {
+        ERROR_FIFO: {"drop_valid": 1, "drop_reason": DROP_FIFO_FULL},
+        ERROR_FORCED: {"result_valid": 1, "result_code": 0xE, "result_session": 0},
+        ERROR_STRATEGY: {"field_drop": 1},
+    }
+    for bit, values in sources.items():
+        harness.stimulus.append(values)
+        await harness.cycles(6)
+        assert await harness.read_okay(ERROR_STATUS) == 1 << bit, f"error bit {bit}"
+        assert int(dut.irq.value) == 0, "irq raised with nothing enabled"
+        await harness.write_okay(ERROR_STATUS, 1 << bit)
+        assert await harness.read_okay(ERROR_STATUS) == 0
+    harness.stimulus.append({"decision_drop": 1})
+    await harness.cycles(4)
+    assert await harness.read_okay(ERROR_STATUS) == 1 << ERROR_STRATEGY
+
+    # Enable and check the interrupt within 3 cycles
+    await harness.write_okay(ERROR_ENABLE, 1 << ERROR_STRATEGY)
+    await harness.cycles(3)
+    assert int(dut.irq.value) == 1 and await harness.read_okay(IRQ_STATUS) == 1
+    harness.stimulus.append(sources[ERROR_FIFO])
+    await harness.cycles(4)
+    await harness.write_okay(ERROR_STATUS, 1 << ERROR_STRATEGY)
+    await harness.cycles(3)
+    assert int(dut.irq.value) == 0, "irq stays high after its bit cleared"
+    assert await harness.read_okay(ERROR_STATUS) == 1 << ERROR_FIFO, "RW1C cleared another bit"
+    await harness.write_okay(ERROR_ENABLE, 0x3F)
+    for _ in range(3):
+        await harness.cycles(1)
+    assert int(dut.irq.value) == 1, "irq did not follow the enable"
+    await harness.write_okay(ERROR_ENABLE, 0)
+    await harness.cycles(3)
+    assert int(dut.irq.value) == 0
+    await harness.write_okay(ERROR_STATUS, 0x3F)
+
+    # Session events raise irq through EVENT_ENABLE
+    sessions = [0, harness.sessions - 1] + ([33] if harness.sessions > 33 else [])
+    for session in sessions:
+        harness.table[session]["state"] = SYN_SENT
+        harness.events.append((session, EVENT_SYN_ACK))
+    await harness.cycles(8)
+    expect_mask = sum(1 << session for session in sessions)
+    assert await harness.read_okay(EVENT_SESSIONS_LO) == 0, "events shown while not enabled"
+    await harness.write_okay(EVENT_ENABLE, 1 << EVENT_BIT_ESTABLISHED)
+    await harness.cycles(3)
+    assert int(dut.irq.value) == 1
+    lo = await harness.read_okay(EVENT_SESSIONS_LO)
+    hi = await harness.read_okay(EVENT_SESSIONS_HI)
+    assert lo | (hi << 32) == expect_mask, f"EVENT_SESSIONS 0x{hi:08x}{lo:08x}"
+    assert await harness.read_okay(IRQ_STATUS) == 2
+    for session in sessions:
+        assert await harness.read_okay(session_register(session, 0x1C)) == 1 << EVENT_BIT_ESTABLISHED
+        await harness.write_okay(session_register(session, 0x1C), rng.choice([1, 0x1F]))
+    await harness.cycles(3)
+    assert int(dut.irq.value) == 0 and await harness.read_okay(EVENT_SESSIONS_LO) == 0
+    dut._log.info("error status, session events and irq checked")
+
+
+class CounterModel:
+    """Counter events stamped with their cycle, and clear windows, for range checks of reads."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.events = {}
+        self.clears = {}
+        self.forced = {}
+        self.mark = len(harness.applied)
+
+    def sync(self):
+        """Take in every stimulus cycle applied since the last call."""
+        for cycle, values in self.harness.applied[self.mark:]:
+            count_stimulus(self, cycle, values, self.forced)
+        self.mark = len(self.harness.applied)
+
+    def add(self, key, cycle, amount=1):
+        if amount:
+            self.events.setdefault(key, []).append((cycle, amount))
+
+    def clear(self, key, start, end):
+        self.clears[key] = (start, end)
+
+    def bounds(self, key, start, end):
+        """Lowest and highest value a read between start and end may return."""
+        self.sync()
+        clear_start, clear_end = self.clears[key]
+        low = high = 0
+        for cycle, amount in self.events.get(key, []):
+            if clear_end + 1 < cycle < start - 1:
+                low += amount
+            if clear_start - 2 < cycle < end + 2:
+                high += amount
+        return low, high
+
+
+def count_stimulus(model, cycle, values, forced):
+    """Add the counter increments of one applied stimulus cycle to the model."""
+    if values.get("result_valid"):
+        session = values["result_session"]
+        code = values["result_code"]
+        if code == 0:
+            model.add((session, ORDERS_LAUNCHED), cycle)
+            model.add((session, ORDERS_COMMITTED), cycle)
+            model.add((session, BYTES_COMMITTED), cycle, values["result_length"])
+        elif code == 1:
+            model.add((session, ORDERS_LAUNCHED), cycle)
+            if not forced.get(session):
+                model.add((session, ORDERS_ABORTED), cycle)
+            forced[session] = False
+        elif 8 <= code <= 14:
+            model.add((session, ORDERS_FORCED), cycle)
+            forced[session] = True
+        elif 2 <= code <= 6:
+            model.add((session, ORDERS_REFUSED), cycle)
+    if values.get("seg_valid"):
+        session = values["seg_session"]
+        model.add((session, SEGMENTS_RECEIVED), cycle)
+        model.add((session, DUP_ACKS), cycle, values["seg_dup"])
+        model.add((session, BYTES_DELIVERED), cycle, values["seg_delivered"])
+    if values.get("drop_valid"):
+        model.add(("drop", values["drop_reason"]), cycle)
+        if values["drop_session_valid"]:
+            model.add((values["drop_session"], SEGMENTS_DROPPED), cycle)
+    if values.get("rtx_sent_valid"):
+        model.add((values["rtx_sent_session"], SEGMENTS_RETRANSMITTED), cycle)
+    if values.get("rtx_fast_valid"):
+        model.add((values["rtx_fast_session"], FAST_RETRANSMITS), cycle)
+    if values.get("rto_valid"):
+        model.add((values["rto_session"], RTO_TIMEOUTS), cycle)
+    if values.get("expire_valid") and values["expire_code"] == EXPIRE_RTX_GIVE_UP:
+        model.add((values["expire_session"], RTO_TIMEOUTS), cycle)
+    if values.get("field_drop"):
+        model.add(("field",), cycle)
+    if values.get("decision_drop"):
+        model.add(("decision",), cycle)
+
+
+class SourceGenerator:
+    """Random per-cycle source inputs; the results of one session follow its orders in turn."""
+
+    def __init__(self, rng, sessions):
+        self.rng = rng
+        self.sessions = sessions
+        self.plans = {}
+        self.index = 0
+        self.last_timer = {}
+        self.last = {}
+
+    def timer_free(self, session):
+        """A session's timer fires at most once per RTO_MIN, far more than 200 cycles."""
+        if self.index - self.last_timer.get(session, -1000) < 200:
+            return False
+        self.last_timer[session] = self.index
+        return True
+
+    def result(self, session):
+        plan = self.plans.setdefault(session, [])
+        if not plan:
+            rng = self.rng
+            kind = rng.random()
+            if kind < 0.4:
+                plan += [(0, rng.randint(1, 256))]
+            elif kind < 0.6:
+                plan += [(1, rng.randint(1, 256))]
+            elif kind < 0.8:
+                plan += [(rng.randint(8, 14), 64), (1, 64)]
+            else:
+                plan += [(rng.randint(2, 6), rng.randint(0, 256))]
+        code, length = plan.pop(0)
+        return {"result_valid": 1, "result_code": code, "result_session": session, "result_length": length}
+
+    def spaced(self, source, spacing):
+        """Segments and frames are at least 14 or 15 cycles apart on the line."""
+        if self.index - self.last.get(source, -1000) < spacing:
+            return False
+        self.last[source] = self.index
+        return True
+
+    def cycle(self, chance):
+        rng = self.rng
+        pick = lambda: rng.choice(self.sessions)
+        values = {}
+        if rng.random() < chance * 0.3:
+            values.update(self.result(pick()))
+        if rng.random() < chance * 0.5 and self.spaced("segment", 15):
+            session = pick()
+            values.update(seg_valid=1, seg_session=session, seg_dup=rng.randint(0, 1),
+                          seg_delivered=rng.choice([0, rng.randint(1, 1460)]))
+            if rng.random() < 0.3:
+                values.update(rtx_fast_valid=1, rtx_fast_session=session)
+        if rng.random() < chance * 0.5 and self.spaced("drop", 15):
+            values.update(drop_valid=1, drop_reason=rng.randint(1, 12),
+                          drop_session_valid=rng.randint(0, 1), drop_session=pick())
+        if rng.random() < chance * 0.5 and self.spaced("sent", 14):
+            values.update(rtx_sent_valid=1, rtx_sent_session=pick())
+        session = pick()
+        if rng.random() < chance * 0.06 and self.timer_free(session):
+            values.update(rto_valid=1, rto_session=session)
+        session = pick()
+        if rng.random() < chance * 0.04 and self.timer_free(session):
+            values.update(expire_valid=1, expire_session=session, expire_code=rng.randint(1, 3))
+        if rng.random() < chance * 0.1:
+            values.update(field_drop=1)
+        if rng.random() < chance * 0.1:
+            values.update(decision_drop=1)
+        self.index += 1
+        return values
+
+    def burst(self, session):
+        """Every source in one cycle, all on one session."""
+        values = {**self.result(session), "seg_valid": 1, "seg_session": session, "seg_dup": 1,
+                  "seg_delivered": 100, "drop_valid": 1, "drop_reason": 10, "drop_session_valid": 1,
+                  "drop_session": session, "rtx_sent_valid": 1, "rtx_sent_session": session,
+                  "rtx_fast_valid": 1, "rtx_fast_session": session, "field_drop": 1,
+                  "decision_drop": 1}
+        for source in ["segment", "drop", "sent"]:
+            self.last[source] = self.index
+        if self.timer_free(session):
+            values.update(rto_valid=1, rto_session=session)
+            values.update(expire_valid=1, expire_session=session, expire_code=EXPIRE_RTX_GIVE_UP)
+        self.index += 1
+        return values
+
+    def timer_sweep(self):
+        """The wheel firing the RTO of every session in consecutive cycles."""
+        plan = []
+        for session in self.sessions:
+            if self.timer_free(session):
+                plan.append({"rto_valid": 1, "rto_session": session})
+                self.index += 1
+        return plan
+
+
+def counter_keys(sessions):
+    keys = [(session, index) for session in sessions for index in range(13)]
+    return keys + [("field",), ("decision",)] + [("drop", reason) for reason in range(1, 13)]
+
+
+def key_address(key):
+    if key[0] == "field":
+        return FIELD_DROPS
+    if key[0] == "decision":
+        return DECISION_DROPS
+    if key[0] == "drop":
+        return DROP_COUNT + 4 * (key[1] - 1)
+    return counter_address(*key)
+
+
+async def clear_counter(harness, model, key):
+    start = harness.cycle
+    await harness.write_okay(key_address(key), harness.rng.getrandbits(32))
+    model.clear(key, start, harness.cycle)
+
+
+async def check_counter(harness, model, key):
+    start = harness.cycle
+    value = await harness.read_okay(key_address(key))
+    low, high = model.bounds(key, start, harness.cycle)
+    assert low <= value <= high, f"counter {key} reads {value}, expected {low} to {high}"
+    return value
+
+
+@cocotb.test(**WATCHDOG)
+async def test_counters_random(dut):
+    """Count random simultaneous increments against a model while the host reads and clears."""
+    harness = await setup(dut, 24)
+    rng = harness.rng
+    sessions = sorted(set([0, 1, harness.sessions - 1] + ([33] if harness.sessions > 33 else [])))
+    keys = counter_keys(sessions)
+    model = CounterModel(harness)
+    generator = SourceGenerator(rng, sessions)
+    for key in keys:
+        await clear_counter(harness, model, key)
+    dut._log.info("%d counters cleared", len(keys))
+
+    reads = 0
+    for phase in range(6):
+        # Random traffic, bursts of every source on one session, and one counter back to back
+        plan = [generator.cycle(0.5) for _ in range(50)]
+        plan += [generator.burst(rng.choice(sessions))]
+        plan += [generator.cycle(0.5) for _ in range(50)]
+        plan += [{"seg_valid": 1, "seg_session": sessions[0], "seg_dup": 0, "seg_delivered": 1,
+                  "field_drop": 1}] * 4
+        plan += generator.timer_sweep()
+        plan += [generator.cycle(0.5) for _ in range(100)]
+        harness.stimulus += plan
+        while harness.stimulus:
+            key = rng.choice(keys)
+            if rng.random() < 0.25:
+                await clear_counter(harness, model, key)
+            else:
+                await check_counter(harness, model, key)
+                reads += 1
+        await harness.cycles(40)
+        for key in keys:
+            await check_counter(harness, model, key)
+        dut._log.info("phase %d: %d stimulus cycles so far, %d host reads", phase, len(harness.applied), reads)
+
+    # Quiet: every counter exact where its last clear saw no event
+    exact = 0
+    for key in keys:
+        clear_start, clear_end = model.clears[key]
+        events = model.events.get(key, [])
+        if any(clear_start - 2 < cycle < clear_end + 2 for cycle, _ in events):
+            continue
+        value = await check_counter(harness, model, key)
+        expect = sum(amount for cycle, amount in events if cycle >= clear_end + 2)
+        assert value == expect, f"counter {key}: {value} != {expect}"
+        exact += 1
+    dut._log.info("%d counters matched exactly", exact)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_counter_clear_meets_increment(dut):
+    """Clear counters while their own increments arrive in the cycles around the clear."""
+    harness = await setup(dut, 25)
+    rng = harness.rng
+    session = harness.sessions - 1
+    model = CounterModel(harness)
+    keys = [(session, ORDERS_REFUSED), (session, SEGMENTS_RECEIVED), ("field",)]
+    for key in keys:
+        await clear_counter(harness, model, key)
+    for trial in range(40):
+        # Refusals come at most every 3 cycles and segments every 15
+        plan = []
+        for index in range(120):
+            values = {"field_drop": int(rng.random() < 0.6)}
+            if index % 3 == 0 and rng.random() < 0.8:
+                values.update(result_valid=1, result_code=2, result_session=session, result_length=0)
+            if index % 15 == 0:
+                values.update(seg_valid=1, seg_session=session, seg_dup=0, seg_delivered=0)
+            plan.append(values)
+        harness.stimulus += plan
+        key = rng.choice(keys)
+        await harness.cycles(rng.randint(0, 20))
+        await clear_counter(harness, model, key)
+        while harness.stimulus:
+            await harness.cycles(1)
+        await harness.cycles(20)
+        for key in keys:
+            await check_counter(harness, model, key)
+    dut._log.info("clears met increments in 40 trials")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_reset_mid_traffic(dut):
+    """Reset with increments queued, a FIN waiting and an open running, then work again."""
+    harness = await setup(dut, 26)
+    rng = harness.rng
+    sessions = [0, harness.sessions - 1]
+    generator = SourceGenerator(rng, sessions)
+
+    # Leave state everywhere
+    await harness.write_okay(RTO_MIN, 7)
+    await harness.write_okay(ERROR_ENABLE, 0x3F)
+    await harness.write_okay(EVENT_ENABLE, 0x1F)
+    harness.table[1 % harness.sessions]["state"] = ESTABLISHED
+    harness.fin_ready_chance = 0.0
+    await harness.command(2, 1 % harness.sessions)
+    assert await harness.wait_idle() == RESULT_DONE
+    harness.stimulus += [generator.burst(sessions[0])] + [generator.cycle(1.0) for _ in range(40)]
+    await harness.cycles(2)
+    assert int(dut.fin_req_valid.value)
+    dut.rst.value = 1
+    harness.in_reset = True
+    await harness.cycles(3)
+    harness.stimulus.clear()
+    dut.rst.value = 0
+    harness.in_reset = False
+    await harness.cycles(1)
+    harness.fin_ready_chance = 1.0
+    harness.clear_table()
+
+    # Nothing leaves after reset
+    mark = harness.mark()
+    fins = len(harness.fin_requests)
+    for _ in range(30):
+        await harness.cycles(1)
+        assert not int(dut.fin_req_valid.value) and not int(dut.irq.value)
+    assert not harness.since(mark, "state_writes") and not harness.since(mark, "requests")
+    assert len(harness.fin_requests) == fins
+    assert await harness.read_okay(RTO_MIN) == 1000
+    for addr in [ERROR_STATUS, ERROR_ENABLE, EVENT_ENABLE, IRQ_STATUS, FIELD_DROPS, COMMAND_STATUS]:
+        assert await harness.read_okay(addr) == 0, f"0x{addr:06x} after reset"
+    assert await harness.read_okay(session_register(1 % harness.sessions, 0x1C)) == 0
+
+    # Counting works after reset
+    model = CounterModel(harness)
+    keys = counter_keys(sessions)
+    for key in keys:
+        await clear_counter(harness, model, key)
+    harness.stimulus += [generator.cycle(0.5) for _ in range(100)]
+    while harness.stimulus:
+        await harness.cycles(10)
+    await harness.cycles(40)
+    for key in keys:
+        await check_counter(harness, model, key)
+    dut._log.info("reset in mid-traffic checked")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_counter_read_first_cycle_after_reset(dut):
+    """Hold a counter read through reset and take its answer right after."""
+    harness = await setup(dut, 27)
+    model = CounterModel(harness)
+    key = (0, SEGMENTS_RECEIVED)
+    await clear_counter(harness, model, key)
+    harness.stimulus += [{"seg_valid": 1, "seg_session": 0, "seg_dup": 0, "seg_delivered": 0}] * 5
+    await harness.cycles(20)
+    dut.rst.value = 1
+    harness.in_reset = True
+    # The AXI master idles its channels when reset rises, so drive the read after that
+    await harness.cycles(1)
+    dut.s_axil_araddr.value = key_address(key)
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    await harness.cycles(3)
+    dut.rst.value = 0
+    harness.in_reset = False
+    await FallingEdge(dut.clk)
+    assert not int(dut.s_axil_arready.value), "arready in the first cycle after reset"
+    for cycle in range(40):
+        await FallingEdge(dut.clk)
+        if int(dut.s_axil_arready.value):
+            await RisingEdge(dut.clk)
+            dut.s_axil_arvalid.value = 0
+        if int(dut.s_axil_rvalid.value):
+            assert int(dut.s_axil_rdata.value) == 5 and int(dut.s_axil_rresp.value) == OKAY
+            break
+    else:
+        raise AssertionError("no counter read answer after reset")
+    dut.s_axil_rready.value = 0
+    await RisingEdge(dut.clk)
+    dut._log.info("counter read answered %d cycles after reset", cycle + 2)
 
 
 CTRL_SOURCES = ["coa_ram_1r1w.v", "coa_fifo.v", "coa_ctrl_regs.v", "coa_ctrl_cmd.v",
