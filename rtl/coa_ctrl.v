@@ -386,8 +386,8 @@ module coa_ctrl #(
         .irq               (irq)
     );
 
-    assign cam_wr_remote_ip = open_remote_ip;
+    assign cam_wr_remote_ip   = open_remote_ip;
     assign cam_wr_remote_port = open_remote_port;
-    assign cam_wr_local_port = open_local_port;
+    assign cam_wr_local_port  = open_local_port;
 
 endmodule

@@ -7,11 +7,11 @@ module coa_ctrl_cmd #(
     input wire rst,
 
     // Commands from the registers
-    input  wire        command_start,
-    input  wire [ 3:0] command_code,
-    input  wire [ 5:0] command_session,
-    output wire        busy,
-    output wire [ 3:0] command_result,
+    input  wire       command_start,
+    input  wire [3:0] command_code,
+    input  wire [5:0] command_session,
+    output wire       busy,
+    output wire [3:0] command_result,
 
     // Open parameters
     input wire [47:0] local_mac,
@@ -135,15 +135,6 @@ module coa_ctrl_cmd #(
     localparam [2:0] OWNER_COMMAND = 3'd4;
     localparam [2:0] OWNER_STATUS = 3'd5;
 
-    // Constant header fields, lane 0 first on the wire
-    localparam [31:0] WORD_ETHERTYPE_VERSION = 32'h00450008;
-    localparam [31:0] WORD_FLAGS_TTL_PROTOCOL = 32'h06400040;
-    localparam [15:0] IP_VERSION_TOS = 16'h4500;
-    localparam [15:0] IP_DONT_FRAGMENT = 16'h4000;
-    localparam [15:0] IP_TTL_PROTOCOL = 16'h4006;
-    localparam [15:0] TCP_PROTOCOL = 16'h0006;
-
-    localparam [3:0] SUM_LAST_ADD = 4'd6;
     localparam [3:0] SUM_LAST_FOLD = 4'd8;
     localparam [3:0] HEADER_LAST_WORD = HEADER_WORDS - 1;
 
@@ -159,11 +150,6 @@ module coa_ctrl_cmd #(
     reg open_quiet_reg;
     reg [3:0] step_reg;
     reg [3:0] step_next;
-    reg [18:0] ip_sum_reg;
-    reg [18:0] tcp_sum_reg;
-    reg [29:0] window_shift_reg;
-    reg [15:0] rcv_wnd_reg;
-    reg [15:0] syn_wnd_reg;
     reg init_valid_reg;
     reg init_valid_next;
     reg hdr_wr_valid_reg;
@@ -242,7 +228,7 @@ module coa_ctrl_cmd #(
             expire_pending_reg[expire_pick] <= 1'b0;
         end
         if (expire_valid) begin
-            expire_pending_reg[expire_session] <= 1'b1;
+            expire_pending_reg[expire_session]   <= 1'b1;
             expire_code_reg[2*expire_session+:2] <= expire_code;
         end
         if (rst) begin
@@ -382,10 +368,10 @@ module coa_ctrl_cmd #(
             end
             OWNER_COMMAND: begin
                 if (open_state_write) begin
-                    state_after = STATE_SYN_SENT;
+                    state_after   = STATE_SYN_SENT;
                     closing_after = 1'b0;
-                    request_type = REQUEST_SYN;
-                    request_fire = 1'b1;
+                    request_type  = REQUEST_SYN;
+                    request_fire  = 1'b1;
                 end else if (command_check && command_reg == COMMAND_ABORT &&
                              state_now != STATE_CLOSED) begin
                     state_after = STATE_CLOSED;
@@ -414,9 +400,9 @@ module coa_ctrl_cmd #(
 
     // Register the lookup key write; a close wins the port over the open
     always @* begin
-        cam_wr_valid_next = 1'b0;
+        cam_wr_valid_next   = 1'b0;
         cam_wr_session_next = cam_wr_session_reg;
-        cam_wr_enable_next = cam_wr_enable_reg;
+        cam_wr_enable_next  = cam_wr_enable_reg;
         if (session_closes) begin
             cam_wr_valid_next   = 1'b1;
             cam_wr_session_next = stage_session;
@@ -439,71 +425,31 @@ module coa_ctrl_cmd #(
         (inflight_valid[1] && inflight_session[2*SW-1:SW] == open_session);
     wire open_quiet = !inflight_hit && !bg_pending[open_session];
 
-    // Header template word in frame layout
+    // Header words and constant sums of the open
     wire [3:0] header_index = cmd_state_reg == CMD_HEADER ? step_reg + 4'd1 : 4'd0;
-    reg [31:0] header_word;
+    wire [31:0] header_word;
+    wire [15:0] ip_sum;
+    wire [15:0] tcp_sum;
 
-    always @* begin
-        case (header_index)
-            4'd0: begin
-                header_word = {
-                    open_remote_mac[23:16],
-                    open_remote_mac[31:24],
-                    open_remote_mac[39:32],
-                    open_remote_mac[47:40]
-                };
-            end
-            4'd1: begin
-                header_word = {
-                    local_mac[39:32], local_mac[47:40], open_remote_mac[7:0], open_remote_mac[15:8]
-                };
-            end
-            4'd2: header_word = {local_mac[7:0], local_mac[15:8], local_mac[23:16], local_mac[31:24]};
-            4'd3: header_word = WORD_ETHERTYPE_VERSION;
-            4'd5: header_word = WORD_FLAGS_TTL_PROTOCOL;
-            4'd6: header_word = {local_ip[23:16], local_ip[31:24], 16'd0};
-            4'd7: begin
-                header_word = {
-                    open_remote_ip[23:16], open_remote_ip[31:24], local_ip[7:0], local_ip[15:8]
-                };
-            end
-            4'd8: begin
-                header_word = {
-                    open_local_port[7:0],
-                    open_local_port[15:8],
-                    open_remote_ip[7:0],
-                    open_remote_ip[15:8]
-                };
-            end
-            4'd9: header_word = {16'd0, open_remote_port[7:0], open_remote_port[15:8]};
-            default: header_word = 32'd0;
-        endcase
-    end
-
-    // Checksum terms, one per sum step
-    reg [15:0] ip_term;
-    reg [15:0] tcp_term;
-
-    always @* begin
-        case (step_reg)
-            4'd0: ip_term = IP_VERSION_TOS;
-            4'd1: ip_term = IP_DONT_FRAGMENT;
-            4'd2: ip_term = IP_TTL_PROTOCOL;
-            4'd3: ip_term = local_ip[31:16];
-            4'd4: ip_term = local_ip[15:0];
-            4'd5: ip_term = open_remote_ip[31:16];
-            default: ip_term = open_remote_ip[15:0];
-        endcase
-        case (step_reg)
-            4'd0: tcp_term = local_ip[31:16];
-            4'd1: tcp_term = local_ip[15:0];
-            4'd2: tcp_term = open_remote_ip[31:16];
-            4'd3: tcp_term = open_remote_ip[15:0];
-            4'd4: tcp_term = TCP_PROTOCOL;
-            4'd5: tcp_term = open_local_port;
-            default: tcp_term = open_remote_port;
-        endcase
-    end
+    coa_ctrl_open u_open (
+        .clk             (clk),
+        .local_mac       (local_mac),
+        .local_ip        (local_ip),
+        .open_remote_mac (open_remote_mac),
+        .open_remote_ip  (open_remote_ip),
+        .open_remote_port(open_remote_port),
+        .open_local_port (open_local_port),
+        .open_window     (open_window),
+        .open_scale      (open_scale),
+        .sum_active      (cmd_state_reg == CMD_SUM),
+        .step            (step_reg),
+        .header_index    (header_index),
+        .header_word     (header_word),
+        .ip_sum          (ip_sum),
+        .tcp_sum         (tcp_sum),
+        .rcv_wnd         (init_rcv_wnd),
+        .syn_wnd         (init_syn_wnd)
+    );
 
     // Command sequence
     wire request_idle = !request_stage_valid_reg && !req_valid_reg;
@@ -731,25 +677,6 @@ module coa_ctrl_cmd #(
             command_session_reg <= command_session;
         end
 
-        // Accumulate the constant sums, then fold the carries
-        if (cmd_state_reg == CMD_SUM) begin
-            if (step_reg <= SUM_LAST_ADD) begin
-                ip_sum_reg  <= ip_sum_reg + {3'd0, ip_term};
-                tcp_sum_reg <= tcp_sum_reg + {3'd0, tcp_term};
-            end else begin
-                ip_sum_reg  <= {3'd0, ip_sum_reg[15:0]} + {16'd0, ip_sum_reg[18:16]};
-                tcp_sum_reg <= {3'd0, tcp_sum_reg[15:0]} + {16'd0, tcp_sum_reg[18:16]};
-            end
-        end else begin
-            ip_sum_reg  <= 19'd0;
-            tcp_sum_reg <= 19'd0;
-        end
-
-        // Scale and clamp the receive window
-        window_shift_reg <= open_window >> open_scale;
-        rcv_wnd_reg <= |window_shift_reg[29:16] ? 16'hFFFF : window_shift_reg[15:0];
-        syn_wnd_reg <= |open_window[29:16] ? 16'hFFFF : open_window[15:0];
-
         // Reset the registers behind control outputs, so they leave reset known
         if (rst) begin
             step_reg <= 4'd0;
@@ -785,10 +712,8 @@ module coa_ctrl_cmd #(
     assign init_isn = open_isn;
     assign init_loc_mss = open_mss;
     assign init_rcv_scale = open_scale;
-    assign init_rcv_wnd = rcv_wnd_reg;
-    assign init_syn_wnd = syn_wnd_reg;
-    assign init_ip_sum = ip_sum_reg[15:0];
-    assign init_tcp_sum = tcp_sum_reg[15:0];
+    assign init_ip_sum = ip_sum;
+    assign init_tcp_sum = tcp_sum;
     assign state_wr_valid = state_wr_valid_reg;
     assign state_wr_session = state_wr_session_reg;
     assign state_wr_state = state_wr_state_reg;

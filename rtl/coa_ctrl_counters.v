@@ -217,6 +217,8 @@ module coa_ctrl_counters #(
 
     // Keep timer expiries as one pending bit per session, because the wheel can fire every session
     // in consecutive cycles
+    integer i;
+    integer j;
     reg [SESSIONS-1:0] rto_pending_reg;
     reg [SESSIONS-1:0] give_up_pending_reg;
     reg [SW-1:0] timer_pick;
@@ -247,21 +249,19 @@ module coa_ctrl_counters #(
     reg [COUNTS-1:0] pick_left;
     reg [COUNTS-1:0] pick_served;
     reg [3:0] pick_index;
-    integer i;
-    integer j;
 
     always @* begin
-        pick_queue = {QUEUES{1'b0}};
-        pick_head = {QW{1'b0}};
+        pick_queue  = {QUEUES{1'b0}};
+        pick_head   = {QW{1'b0}};
         pick_served = {COUNTS{1'b0}};
         for (i = QUEUES - 1; i >= 0; i = i - 1) begin
             if (head_valid[i]) begin
-                pick_queue = {{(QUEUES - 1) {1'b0}}, 1'b1} << i;
-                pick_head = head_data[i*QW+:QW];
+                pick_queue  = {{(QUEUES - 1) {1'b0}}, 1'b1} << i;
+                pick_head   = head_data[i*QW+:QW];
                 pick_served = served_reg[i*COUNTS+:COUNTS];
             end
         end
-        pick_left = pick_head[SW+:COUNTS] & ~pick_served;
+        pick_left  = pick_head[SW+:COUNTS] & ~pick_served;
         pick_index = 4'd0;
         for (j = COUNTS - 1; j >= 0; j = j - 1) begin
             if (pick_left[j]) begin

@@ -59,18 +59,18 @@ module coa_ctrl_regs #(
     output wire [31:0] open_isn,
 
     // Commands
-    output wire        command_start,
-    output wire [ 3:0] command_code,
-    output wire [ 5:0] command_session,
-    input  wire        busy,
-    input  wire [ 3:0] command_result,
+    output wire       command_start,
+    output wire [3:0] command_code,
+    output wire [5:0] command_session,
+    input  wire       busy,
+    input  wire [3:0] command_result,
 
     // Session status through the table port
-    output wire                     status_request,
-    output wire [SESSION_WIDTH-1:0] status_session,
-    input  wire                     status_take,
-    input  wire [              3:0] present_state,
-    input  wire                     present_closing,
+    output wire                        status_request,
+    output wire [   SESSION_WIDTH-1:0] status_session,
+    input  wire                        status_take,
+    input  wire [                 3:0] present_state,
+    input  wire                        present_closing,
     input  wire [`COA_ENTRY_WIDTH-1:0] st_rd_entry,
 
     // Counters, error status and session events
@@ -82,15 +82,15 @@ module coa_ctrl_regs #(
     input  wire [31:0] counter_rdata,
 
     // Template store host access
-    output wire                                   tpl_valid,
-    input  wire                                   tpl_ready,
-    output wire                                   tpl_write,
-    output wire                                   tpl_desc,
+    output wire                                    tpl_valid,
+    input  wire                                    tpl_ready,
+    output wire                                    tpl_write,
+    output wire                                    tpl_desc,
     output wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] tpl_addr,
-    output wire [                           31:0] tpl_wdata,
-    input  wire                                   tpl_rsp_valid,
-    input  wire [                           31:0] tpl_rsp_data,
-    input  wire                                   tpl_rsp_error,
+    output wire [                            31:0] tpl_wdata,
+    input  wire                                    tpl_rsp_valid,
+    input  wire [                            31:0] tpl_rsp_data,
+    input  wire                                    tpl_rsp_error,
 
     // Ring host access
     output wire                                ring_valid,

@@ -148,20 +148,34 @@ module coa_ctrl_checker #(
     // FIN request held until taken or cancelled by a session reset
     assert property (@(posedge clk) disable iff (rst)
         fin_req_valid && !fin_req_ready |=>
-            (fin_req_valid && $stable(fin_req_session)) ||
-            (reset_valid && reset_session == $past(fin_req_session)))
+            (fin_req_valid && $stable(
+        fin_req_session
+    )) || (reset_valid && reset_session == $past(
+        fin_req_session
+    )))
     else $error("coa_ctrl: FIN request dropped without a session reset");
 
     // RST request in the cycle after its session reset
     assert property (@(posedge clk) disable iff (rst)
-        req_valid && req_type == REQUEST_RST |-> $past(reset_valid) && $past(reset_session) == req_session)
+        req_valid && req_type == REQUEST_RST |-> $past(
+        reset_valid
+    ) && $past(
+        reset_session
+    ) == req_session)
     else $error("coa_ctrl: RST request without a session reset before it");
 
     // FIN request after the state write that sends it
     assert property (@(posedge clk) disable iff (rst)
         req_valid && req_type == REQUEST_FIN |->
-            $past(state_wr_valid) && $past(state_wr_session) == req_session &&
-            ($past(state_wr_state) == STATE_FIN_WAIT_1 || $past(state_wr_state) == STATE_LAST_ACK))
+            $past(
+        state_wr_valid
+    ) && $past(
+        state_wr_session
+    ) == req_session && ($past(
+        state_wr_state
+    ) == STATE_FIN_WAIT_1 || $past(
+        state_wr_state
+    ) == STATE_LAST_ACK))
     else $error("coa_ctrl: FIN request without its state change");
 
     // Never a state write beside the init of the same session

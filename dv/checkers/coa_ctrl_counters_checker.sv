@@ -3,33 +3,38 @@
 module coa_ctrl_counters_checker #(
     parameter SESSION_WIDTH = 6
 ) (
-    input wire       clk,
-    input wire       rst,
-    input wire [4:0] push,
-    input wire                     rto_valid,
-    input wire [SESSION_WIDTH-1:0] rto_session,
-    input wire                     give_up_push,
-    input wire [SESSION_WIDTH-1:0] expire_session,
+    input wire                          clk,
+    input wire                          rst,
+    input wire [                   4:0] push,
+    input wire                          rto_valid,
+    input wire [     SESSION_WIDTH-1:0] rto_session,
+    input wire                          give_up_push,
+    input wire [     SESSION_WIDTH-1:0] expire_session,
     input wire [(1<<SESSION_WIDTH)-1:0] rto_pending_reg,
     input wire [(1<<SESSION_WIDTH)-1:0] give_up_pending_reg,
-    input wire                     timer_taken,
-    input wire                     timer_pick_give_up,
-    input wire [SESSION_WIDTH-1:0] timer_pick,
-    input wire [4:0] queue_ready,
-    input wire       host_valid,
-    input wire       host_done,
-    input wire       host_issue,
-    input wire       increment_issue,
-    input wire       s2_valid_reg,
-    input wire [1:0] s2_op_reg,
-    input wire [5:0] error_status_reg,
-    input wire [5:0] error_enable,
-    input wire       irq
+    input wire                          timer_taken,
+    input wire                          timer_pick_give_up,
+    input wire [     SESSION_WIDTH-1:0] timer_pick,
+    input wire [                   4:0] queue_ready,
+    input wire                          host_valid,
+    input wire                          host_done,
+    input wire                          host_issue,
+    input wire                          increment_issue,
+    input wire                          s2_valid_reg,
+    input wire [                   1:0] s2_op_reg,
+    input wire [                   5:0] error_status_reg,
+    input wire [                   5:0] error_enable,
+    input wire                          irq
 );
 
     // No counter queue overflows
     assert property (@(posedge clk) disable iff (rst) (push & ~queue_ready) == 5'd0)
-    else $error("coa_ctrl_counters: counter queue full, an increment is lost (push %b ready %b)", push, queue_ready);
+    else
+        $error(
+            "coa_ctrl_counters: counter queue full, an increment is lost (push %b ready %b)",
+            push,
+            queue_ready
+        );
 
     // A session's timer fires again only after its last expiry was counted
     assert property (@(posedge clk) disable iff (rst)
@@ -66,26 +71,26 @@ endmodule
 bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .SESSION_WIDTH(SESSION_WIDTH)
 ) u_coa_ctrl_counters_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .push            (push),
-    .rto_valid       (rto_valid),
-    .rto_session     (rto_session),
-    .give_up_push    (give_up_push),
-    .expire_session  (expire_session),
-    .rto_pending_reg (rto_pending_reg),
+    .clk                (clk),
+    .rst                (rst),
+    .push               (push),
+    .rto_valid          (rto_valid),
+    .rto_session        (rto_session),
+    .give_up_push       (give_up_push),
+    .expire_session     (expire_session),
+    .rto_pending_reg    (rto_pending_reg),
     .give_up_pending_reg(give_up_pending_reg),
-    .timer_taken     (timer_taken),
-    .timer_pick_give_up(timer_pick_give_up),
-    .timer_pick      (timer_pick),
-    .queue_ready     (queue_ready),
-    .host_valid      (host_valid),
-    .host_done       (host_done),
-    .host_issue      (host_issue),
-    .increment_issue (increment_issue),
-    .s2_valid_reg    (s2_valid_reg),
-    .s2_op_reg       (s2_op_reg),
-    .error_status_reg(error_status_reg),
-    .error_enable    (error_enable),
-    .irq             (irq)
+    .timer_taken        (timer_taken),
+    .timer_pick_give_up (timer_pick_give_up),
+    .timer_pick         (timer_pick),
+    .queue_ready        (queue_ready),
+    .host_valid         (host_valid),
+    .host_done          (host_done),
+    .host_issue         (host_issue),
+    .increment_issue    (increment_issue),
+    .s2_valid_reg       (s2_valid_reg),
+    .s2_op_reg          (s2_op_reg),
+    .error_status_reg   (error_status_reg),
+    .error_enable       (error_enable),
+    .irq                (irq)
 );

@@ -1921,7 +1921,7 @@ async def test_counter_read_first_cycle_after_reset(dut):
     dut._log.info("counter read answered %d cycles after reset", cycle + 2)
 
 
-CTRL_SOURCES = ["coa_ram_1r1w.v", "coa_fifo.v", "coa_ctrl_regs.v", "coa_ctrl_cmd.v",
+CTRL_SOURCES = ["coa_ram_1r1w.v", "coa_fifo.v", "coa_ctrl_regs.v", "coa_ctrl_open.v", "coa_ctrl_cmd.v",
                 "coa_ctrl_counters.v", "coa_ctrl.v"]
 CTRL_CHECKERS = ["coa_fifo_checker.sv", "coa_ctrl_checker.sv", "coa_ctrl_regs_checker.sv",
                  "coa_ctrl_cmd_checker.sv", "coa_ctrl_counters_checker.sv"]
