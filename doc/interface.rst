@@ -736,7 +736,11 @@ answers 2. It sets the closing flag, so further triggers are refused with
 of at least 1, SND.NXT advances by one for the FIN, the FIN is sent, and
 the state becomes FIN_WAIT_1 (from ESTABLISHED) or LAST_ACK (from
 CLOSE_WAIT). The command itself completes at once, so a FIN that waits for
-a window never holds the configuration port. A host abort cancels a FIN
+a window never holds the configuration port. Several sessions can wait for
+their FIN at once, and the FINs are sent one at a time. A close while the
+closing flag is already set answers 0 and changes nothing. If a peer FIN
+turns ESTABLISHED into CLOSE_WAIT before the FIN is sent, the FIN leads
+to LAST_ACK. A host abort, an accepted RST or a give-up cancels a FIN
 that has not been sent. The connection then follows RFC 9293:
 
 .. list-table::
@@ -783,11 +787,15 @@ Counters
 --------
 
 Each session has 16 counter words, of which 13 are used. Counters are 32
-bits, wrap at 2^32, and are not cleared by open or by reset. A write of
-any value to a counter address clears that counter. Counting never stops
-or loses an event, also while a counter is being read or cleared. A read
-returns a value at most a few cycles old. A clear and an increment of the
-same counter in one cycle leave the counter at zero.
+bits, wrap at 2^32, and are not cleared by open or by reset, so you must
+clear a counter before its first use. A write of any value to a counter
+address clears that counter. Counting never stops or loses an event, also
+while a counter is being read or cleared. A read returns a value at most a
+few cycles old. A clear takes effect in one cycle between the write's
+address handshake and its response. Events up to that cycle are cleared
+with the counter, so a clear and an increment of the same counter in one
+cycle leave it at zero, and events after it are counted. Counter words 13
+to 15 of a session are reserved.
 
 .. list-table::
    :header-rows: 1
@@ -847,7 +855,9 @@ Error status and interrupt
 ``ERROR_STATUS`` holds sticky bits that are set by events and cleared by
 writing 1 to them. Each session also has a sticky ``SESSION_EVENTS``
 register, cleared in the same way, and a ``SESSION_LAST_ERROR`` code that
-holds the most recent error of the session until the next one.
+holds the most recent error of the session until the next one. An event
+in the cycle of a write that clears its bit leaves the bit set. Reset
+clears all three, and open clears none of them.
 
 .. list-table::
    :header-rows: 1
@@ -860,13 +870,13 @@ holds the most recent error of the session until the next one.
      - ESTABLISHED reached
    * - 1
      - a session gave up on keepalive
-     - peer FIN received
+     - a peer FIN moved the state on (to CLOSE_WAIT, CLOSING or TIME_WAIT)
    * - 2
      - an RST was accepted from a peer
      - RST accepted from the peer
    * - 3
      - a segment was dropped for receive FIFO space
-     - session became CLOSED
+     - session became CLOSED, for any reason
    * - 4
      - a forced abort was reported
      - retransmission or keepalive give-up
@@ -938,15 +948,15 @@ an undefined sequence number.
    * - ``0x00002C``
      - ``RTO_MIN``
      - RW
-     - [19:0] minimum RTO in us (reset 1000)
+     - [19:0] minimum RTO in us, 50 to 1000000 (reset 1000). Other values are clamped.
    * - ``0x000030``
      - ``RTO_MAX``
      - RW
-     - [19:0] maximum RTO in us (reset 1000000); where it is below ``RTO_MIN`` it wins
+     - [19:0] maximum RTO in us, 50 to 1000000 (reset 1000000). Other values are clamped. Where it is below ``RTO_MIN``, it wins.
    * - ``0x000034``
      - ``RTO_INITIAL``
      - RW
-     - [19:0] RTO before the first RTT sample, in us (reset 1000000)
+     - [19:0] RTO before the first RTT sample in us, 50 to 1000000 (reset 1000000). Other values are clamped.
    * - ``0x000038``
      - ``RETRY_LIMIT``
      - RW
@@ -1186,7 +1196,8 @@ every queue and buffer, and holds every ready low. A frame in progress on
 treats as an underrun. A partly delivered host packet is cut the same
 way. Templates, descriptors and rings keep their memory contents, but
 every descriptor valid bit is cleared, so each descriptor must be written
-again. Configuration registers return to their reset values (zero except
-``BG_CAP``). In the first cycle after reset every ready is still low.
+again. Configuration registers return to the reset values of the register
+map (zero where none is given). In the first cycle after reset every ready
+is still low.
 From the second cycle the block accepts transfers on every port. The
 first receive beat accepted after reset is taken as the start of a frame.

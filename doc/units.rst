@@ -385,9 +385,141 @@ segment that acknowledges our FIN and carries the peer's FIN sends
 Control
 -------
 
-``coa_ctrl`` decodes AXI4-Lite, holds the configuration and the open
-registers, runs open, and is the only writer of the session state. It
-applies one state change per cycle, parser events first. It issues
-``reset_*`` when a session is reset and ``req_*`` to the arbiter, writes
-header templates through ``hdr_wr_*``, and forwards host accesses to the
-template store (``tpl_*``) and the rings (``ring_*``).
+``coa_ctrl`` is the unit that the top instantiates. It only wires four
+modules together:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``coa_ctrl_regs``
+     - AXI4-Lite, the configuration and open registers, the global read mux,
+       and the forwarding of host accesses to the template store
+       (``tpl_*``), the rings (``ring_*``), the session table, the counters
+       and the command sequencer
+   * - ``coa_ctrl_cmd``
+     - open, close and abort, the connection state machine, the pending
+       FINs, and the ``state_wr_*``, ``reset_*``, ``cam_wr_*``, ``req_*``
+       and ``hdr_wr_*`` writes; it contains ``coa_ctrl_open`` (header words,
+       constant sums and window clamps of an open)
+   * - ``coa_ctrl_counters``
+     - per-session counters, global drop counters, ``ERROR_STATUS``,
+       ``SESSION_EVENTS``, ``SESSION_LAST_ERROR`` and ``irq``
+
+Ports besides those of the other units' contracts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``cfg_tick_increment``, ``cfg_tick_modulus``, ``cfg_rto_min``,
+       ``cfg_rto_max``, ``cfg_rto_initial``, ``cfg_retry_limit``,
+       ``cfg_delack_time``, ``cfg_keepalive_idle``,
+       ``cfg_keepalive_interval``, ``cfg_keepalive_count``,
+       ``cfg_time_wait``
+     - the timer registers straight from their flops, as written (the RTO
+       registers already clamped); the timer wheel applies the rules "0
+       taken as 1" and "``RTO_MAX`` below ``RTO_MIN`` wins"
+   * - ``time_now``
+     - read back as ``TIME_NOW``
+   * - ``expire_valid``, ``expire_session``, ``expire_code``
+     - timer expiries, at most one per session until control has applied
+       it (one cycle later at the earliest)
+   * - ``rto_valid``, ``rto_session``
+     - counted in ``RTO_TIMEOUTS``, at most one per session until counted
+   * - ``rtx_sent_*``, ``rtx_fast_*``
+     - counted in ``SEGMENTS_RETRANSMITTED`` and ``FAST_RETRANSMITS``
+   * - ``seg_valid``, ``seg_session``, ``seg_dup``, ``seg_delivered``
+     - counted in ``SEGMENTS_RECEIVED``, ``DUP_ACKS`` and
+       ``BYTES_DELIVERED``
+   * - ``result_length``
+     - with ``result_*``, counted in ``BYTES_COMMITTED``
+   * - ``fin_req_*``
+     - one FIN request at a time, held until ``fin_req_ready`` unless the
+       session is reset; it then falls in the cycle of the ``reset_valid``
+       pulse
+
+State changes
+~~~~~~~~~~~~~
+
+The table read port is given to one owner per cycle, in this order: a
+parser event, a timer expiry, a finished FIN, the command sequencer, a
+host status read. Timer expiries wait as one pending bit per session
+(lowest session first), because the wheel can fire every session in
+consecutive cycles. Finished FINs wait in a two-entry queue. If the owner
+is picked in cycle n, the state is read in cycle n + 1 with the state
+write of cycle n forwarded, ``state_wr_*``, ``reset_*`` and ``cam_wr_*``
+come in cycle n + 2, and a SYN, FIN or RST request in cycle n + 3. So a
+session reset always precedes its RST request by one cycle.
+
+Close sets the closing flag with a state write and the session's pending
+FIN bit. The lowest pending session is offered on ``fin_req_*``. Its
+``fin_done`` moves ESTABLISHED to FIN_WAIT_1 and CLOSE_WAIT to LAST_ACK,
+and ``REQUEST_FIN`` follows. A session that has become CLOSED in the
+meantime ignores its ``fin_done``. Every change to CLOSED clears the
+pending bit and the closing flag and disables the lookup key.
+
+Counters
+~~~~~~~~
+
+The session counters sit in one ``coa_ram_1r1w`` of ``16 x 2^SESSION_WIDTH``
+words of 32 bits, addressed ``{session, counter}`` with the counter
+numbers of ``COUNT_*`` in ``coa_defs.vh`` (words 13 to 15 are not stored
+and read zero). The large build maps it to ``fakeregfile_128x64`` macros,
+the small one to flops. One operation enters per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - issue
+     - pick the operation and read the RAM
+   * - 1
+     - RAM data out
+   * - 2
+     - take the newest of the three writes that the read could not see
+       (write stage and the two writes before it), else the RAM data, and
+       add the amount (zero for a clear, none for a read)
+   * - write
+     - write the RAM; a host read is answered here
+
+Each source has its own queue, served in this order: results (up to three
+counters per entry), segments (up to three), session drops, retransmitted
+segments, fast retransmits. Each is a ``coa_fifo`` of 4 entries plus its
+output register. RTO expiries and retransmission give-ups are pending
+bits per session, served after the queues. A host read or clear takes a
+cycle in which no increment waits and none arrives, so a clear follows
+every event that came before it.
+
+The queues cannot overflow while each source keeps the spacing that the
+line gives it. Increments arriving faster trip the bound checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Minimum spacing
+   * - ``result_*``
+     - none (at most two results per order, and a refusal every 3 cycles)
+   * - ``seg_*``, ``drop_*``, ``rtx_fast_*``
+     - 15 cycles (one 60-byte frame)
+   * - ``rtx_sent_*``
+     - 14 cycles (one 54-byte frame)
+   * - ``rto_*``, ``expire_*``
+     - none across sessions, one per session until counted
+
+``ORDERS_ABORTED`` leaves out final ``ABORTED`` results of orders that had
+a forced abort. Control keeps a count per session of forced aborts whose
+order has not yet had its final result, and an ``ABORTED`` result
+decrements it instead of counting. While two orders of one session are in
+flight, the older aborted without a forced abort and the younger forced,
+the counter is one low until the younger order's final result.
+
+The global drop counters, ``FIELD_DROPS`` and ``DECISION_DROPS`` are
+flops that count in the cycle of their pulse. The error and event bits
+are flops too. ``irq`` is registered two cycles after a status or enable
+change, through the per-session enabled-event bits that
+``EVENT_SESSIONS_LO`` and ``EVENT_SESSIONS_HI`` show.

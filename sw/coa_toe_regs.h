@@ -10,8 +10,33 @@
 #define COA_LOCAL_MAC_HI            0x000014u
 #define COA_LOCAL_IP                0x000018u
 #define COA_BG_CAP                  0x000020u
+
+/* Timers */
+#define COA_TICK_INCREMENT          0x000024u
+#define COA_TICK_MODULUS            0x000028u
+#define COA_RTO_MIN                 0x00002Cu
+#define COA_RTO_MAX                 0x000030u
+#define COA_RTO_INITIAL             0x000034u
+#define COA_RETRY_LIMIT             0x000038u
+#define COA_DELACK_TIME             0x00003Cu
+#define COA_KEEPALIVE_IDLE          0x000040u
+#define COA_KEEPALIVE_INTERVAL      0x000044u
+#define COA_KEEPALIVE_COUNT         0x000048u
+#define COA_TIME_WAIT_TIME          0x00004Cu
+#define COA_TIME_NOW                0x000050u
+
+/* Error status and interrupt */
+#define COA_ERROR_STATUS            0x000080u
+#define COA_ERROR_ENABLE            0x000084u
+#define COA_EVENT_ENABLE            0x000088u
+#define COA_IRQ_STATUS              0x00008Cu
+#define COA_EVENT_SESSIONS_LO       0x000090u
+#define COA_EVENT_SESSIONS_HI       0x000094u
+
+/* Global counters; a write of any value clears one */
 #define COA_FIELD_DROPS             0x0000C0u
 #define COA_DECISION_DROPS          0x0000C4u
+#define COA_DROP_COUNT(r)           (0x0000C8u + 4u * ((r) - 1u))
 
 /* Open staging registers */
 #define COA_OPEN_REMOTE_MAC_LO      0x000100u
@@ -38,6 +63,25 @@
 #define COA_SESSION_RCV_NXT(s)      (COA_SESSION(s) + 0x10u)
 #define COA_SESSION_PEER(s)         (COA_SESSION(s) + 0x14u)
 #define COA_SESSION_CREDIT(s)       (COA_SESSION(s) + 0x18u)
+#define COA_SESSION_EVENTS(s)       (COA_SESSION(s) + 0x1Cu)
+#define COA_SESSION_LAST_ERROR(s)   (COA_SESSION(s) + 0x20u)
+
+/* Per-session counters; a write of any value clears one */
+#define COA_COUNTER_BASE            0x020000u
+#define COA_COUNTER(s, c)           (COA_COUNTER_BASE + 64u * (s) + 4u * (c))
+#define COA_COUNT_ORDERS_LAUNCHED   0u
+#define COA_COUNT_ORDERS_COMMITTED  1u
+#define COA_COUNT_ORDERS_ABORTED    2u
+#define COA_COUNT_ORDERS_FORCED     3u
+#define COA_COUNT_ORDERS_REFUSED    4u
+#define COA_COUNT_BYTES_COMMITTED   5u
+#define COA_COUNT_SEGMENTS_RETRANSMITTED 6u
+#define COA_COUNT_RTO_TIMEOUTS      7u
+#define COA_COUNT_FAST_RETRANSMITS  8u
+#define COA_COUNT_DUP_ACKS          9u
+#define COA_COUNT_SEGMENTS_RECEIVED 10u
+#define COA_COUNT_BYTES_DELIVERED   11u
+#define COA_COUNT_SEGMENTS_DROPPED  12u
 
 /* Descriptors, templates and rings */
 #define COA_DESC_BASE               0x040000u
@@ -67,6 +111,70 @@
 #define COA_BG_CAP_MIN              64u
 #define COA_BG_CAP_MAX              1518u
 #define COA_BG_CAP_RESET            1518u
+
+/* Timer fields and reset values */
+#define COA_TICK_INCREMENT_MASK     0x0000FFFFu
+#define COA_TICK_INCREMENT_RESET    64u
+#define COA_TICK_MODULUS_MASK       0x0000FFFFu
+#define COA_TICK_MODULUS_RESET      20625u
+#define COA_RTO_MASK                0x000FFFFFu
+#define COA_RTO_LIMIT_MIN           50u
+#define COA_RTO_LIMIT_MAX           1000000u
+#define COA_RTO_MIN_RESET           1000u
+#define COA_RTO_MAX_RESET           1000000u
+#define COA_RTO_INITIAL_RESET       1000000u
+#define COA_RETRY_LIMIT_MASK        0x000000FFu
+#define COA_RETRY_LIMIT_RESET       8u
+#define COA_DELACK_TIME_MASK        0x0000FFFFu
+#define COA_DELACK_TIME_RESET       200u
+#define COA_KEEPALIVE_IDLE_RESET    0u
+#define COA_KEEPALIVE_INTERVAL_RESET 1000000u
+#define COA_KEEPALIVE_COUNT_MASK    0x000000FFu
+#define COA_KEEPALIVE_COUNT_RESET   5u
+#define COA_TIME_WAIT_TIME_RESET    1000000u
+
+/* ERROR_STATUS and ERROR_ENABLE bits */
+#define COA_ERROR_RTX_GIVE_UP       0x00000001u
+#define COA_ERROR_KEEPALIVE_GIVE_UP 0x00000002u
+#define COA_ERROR_RST_RECEIVED      0x00000004u
+#define COA_ERROR_FIFO_DROP         0x00000008u
+#define COA_ERROR_FORCED_ABORT      0x00000010u
+#define COA_ERROR_STRATEGY_DROP     0x00000020u
+#define COA_ERROR_MASK              0x0000003Fu
+
+/* SESSION_EVENTS and EVENT_ENABLE bits */
+#define COA_EVENT_ESTABLISHED       0x00000001u
+#define COA_EVENT_PEER_FIN          0x00000002u
+#define COA_EVENT_RST               0x00000004u
+#define COA_EVENT_CLOSED            0x00000008u
+#define COA_EVENT_GIVE_UP           0x00000010u
+#define COA_EVENT_MASK              0x0000001Fu
+
+/* IRQ_STATUS bits */
+#define COA_IRQ_STATUS_ERROR        0x00000001u
+#define COA_IRQ_STATUS_EVENT        0x00000002u
+
+/* SESSION_LAST_ERROR codes */
+#define COA_LAST_ERROR_MASK         0x0000000Fu
+#define COA_LAST_ERROR_NONE         0u
+#define COA_LAST_ERROR_RST          1u
+#define COA_LAST_ERROR_RTX_GIVE_UP  2u
+#define COA_LAST_ERROR_KEEPALIVE    3u
+#define COA_LAST_ERROR_HOST_ABORT   4u
+
+/* Receive drop reasons, for COA_DROP_COUNT */
+#define COA_DROP_MAC_ERROR          1u
+#define COA_DROP_DEST_MAC           2u
+#define COA_DROP_ETHERTYPE          3u
+#define COA_DROP_IP_HEADER          4u
+#define COA_DROP_DEST_IP            5u
+#define COA_DROP_IP_CHECKSUM        6u
+#define COA_DROP_LENGTH             7u
+#define COA_DROP_TCP_CHECKSUM       8u
+#define COA_DROP_NO_SESSION         9u
+#define COA_DROP_SEQUENCE           10u
+#define COA_DROP_FIFO_FULL          11u
+#define COA_DROP_STATE              12u
 
 /* OPEN_PORTS */
 #define COA_OPEN_PORTS_LOCAL_SHIFT  0
@@ -103,6 +211,7 @@
 #define COA_RESULT_NOT_OPEN         2u
 #define COA_RESULT_BAD_PARAMETER    3u
 #define COA_RESULT_NOT_SUPPORTED    4u
+#define COA_RESULT_WRONG_STATE      5u
 
 /* SESSION_STATE fields and states */
 #define COA_SESSION_STATE_SHIFT     0
