@@ -1393,8 +1393,13 @@ async def test_close_many(dut):
             await harness.command(2, session)
             assert await harness.wait_idle() == RESULT_DONE
 
-        # Abort the waiting FIN request, then one still pending
-        aborted = sessions[:2] if round_index % 2 else sessions[:1]
+        # Abort the session offered on fin_req, and in odd rounds one still pending as well
+        assert int(dut.fin_req_valid.value), "no FIN offered"
+        offered = int(dut.fin_req_session.value)
+        assert offered == sessions[0], "first closed session not offered"
+        aborted = [offered]
+        if round_index % 2 and len(sessions) > 1:
+            aborted.append(sessions[-1])
         for session in aborted:
             await harness.command(3, session)
             assert await harness.wait_idle() == RESULT_DONE
@@ -1919,6 +1924,108 @@ async def test_counter_read_first_cycle_after_reset(dut):
     dut.s_axil_rready.value = 0
     await RisingEdge(dut.clk)
     dut._log.info("counter read answered %d cycles after reset", cycle + 2)
+
+
+def fin_outcome(state):
+    """State after launch reports the FIN sent."""
+    return {ESTABLISHED: FIN_WAIT_1, CLOSE_WAIT: LAST_ACK}.get(state, state)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_state_sources_random(dut):
+    """Parser events, timer expiries and sent FINs in the same cycles, against a cycle model."""
+    harness = await setup(dut, 28)
+    rng = harness.rng
+    sessions = list(range(min(harness.sessions, 4)))
+    states = {session: rng.choice(ALL_STATES) for session in sessions}
+    closing = {session: int(states[session] in (ESTABLISHED, CLOSE_WAIT)) for session in sessions}
+    for session in sessions:
+        harness.table[session]["state"] = states[session]
+        harness.table[session]["closing"] = closing[session]
+
+    # Plan the inputs and step the arbitration model alongside
+    pending = set()
+    expire_codes = {}
+    fins = []
+    blocked = {}
+    reopens = {}
+    expect_writes, expect_resets, expect_requests = [], [], []
+    plan = []
+    for index in range(400):
+        values = {}
+        if index in reopens:
+            session, state = reopens.pop(index)
+            values["_reopen"] = (session, state)
+            states[session] = state
+            closing[session] = 0
+        free = [session for session in sessions if blocked.get(session, -1) < index]
+        if free and rng.random() < 0.35:
+            values.update(ev_valid=1, ev_session=rng.choice(free),
+                          ev_code=rng.choice([EVENT_SYN_ACK, EVENT_FIN, EVENT_RST, EVENT_FIN_ACKED]))
+        session = rng.choice(sessions)
+        if rng.random() < 0.3 and session not in pending and session in free:
+            values.update(expire_valid=1, expire_session=session, expire_code=rng.randint(1, 3))
+        if free and rng.random() < 0.15 and not fins:
+            values.update(fin_done_valid=1, fin_done_session=rng.choice(free))
+        if index > 350:
+            values = {key: value for key, value in values.items() if key == "_reopen"}
+        plan.append(values)
+
+        # One state change at this edge, parser event first, then expiries, then FINs
+        owner = None
+        if values.get("ev_valid"):
+            owner = ("event", values["ev_session"], values["ev_code"])
+        elif pending:
+            session = min(pending)
+            pending.discard(session)
+            owner = ("expire", session, expire_codes[session])
+        elif fins:
+            owner = ("fin", fins.pop(0), None)
+        if owner:
+            kind, session, code = owner
+            state = states[session]
+            if kind == "fin":
+                after = fin_outcome(state)
+            else:
+                after = close_outcome(state, kind, code)[0]
+            keep = 0 if after == CLOSED else closing[session]
+            if after != state:
+                expect_writes.append((session, after, keep))
+                reset = after == CLOSED and (kind == "event" and code == EVENT_RST or
+                                             kind == "expire" and code != EXPIRE_TIME_WAIT)
+                if reset:
+                    expect_resets.append(session)
+                if reset and kind == "expire":
+                    expect_requests.append((session, REQUEST_RST))
+                if kind == "fin":
+                    expect_requests.append((session, REQUEST_FIN))
+            states[session] = after
+            closing[session] = keep
+            if after == CLOSED and state != CLOSED and index < 330:
+                # Reopen it behind the unit's back once the CLOSED write has landed
+                blocked[session] = index + 8
+                reopens[index + 6] = (session, rng.choice([SYN_SENT, ESTABLISHED, CLOSE_WAIT,
+                                                           FIN_WAIT_1, LAST_ACK]))
+        if values.get("expire_valid"):
+            pending.add(values["expire_session"])
+            expire_codes[values["expire_session"]] = values["expire_code"]
+        if values.get("fin_done_valid"):
+            fins.append(values["fin_done_session"])
+
+    mark = harness.mark()
+    for values in plan:
+        reopen = values.pop("_reopen", None)
+        if reopen:
+            harness.table[reopen[0]]["state"] = reopen[1]
+            harness.table[reopen[0]]["closing"] = 0
+        harness.stimulus.append(values)
+        await FallingEdge(dut.clk)
+    await harness.cycles(20)
+    writes = [w[1:] for w in harness.since(mark, "state_writes")]
+    assert writes == expect_writes, f"state writes differ at {next((i for i, (a, b) in enumerate(zip(writes, expect_writes)) if a != b), min(len(writes), len(expect_writes)))}"
+    assert [r[1] for r in harness.since(mark, "resets")] == expect_resets
+    assert [r[1:] for r in harness.since(mark, "requests")] == expect_requests
+    dut._log.info("%d state changes from three sources matched the model", len(writes))
 
 
 CTRL_SOURCES = ["coa_ram_1r1w.v", "coa_fifo.v", "coa_ctrl_regs.v", "coa_ctrl_open.v", "coa_ctrl_cmd.v",
