@@ -1184,8 +1184,17 @@ Where requests meet
    * - order and background frame
      - the order goes first; a background frame never starts while an
        accepted order waits
-   * - parser events and host commands in one cycle
-     - control applies one state change per cycle, parser events first
+   * - parser events, timer expiries, sent FINs and host commands in one
+       cycle
+     - control applies one state change per cycle, in that order; a later
+       change sees the state an earlier one wrote
+   * - close and a peer RST, a give-up or an abort of the same session
+     - whichever comes first; a session that has become CLOSED sends no
+       FIN and its pending FIN is dropped
+   * - counter clear and increments of that counter
+     - the clear follows every increment whose event came before it
+   * - sticky bit set and a write of 1 to it in one cycle
+     - the bit stays set
 
 Reset
 -----

@@ -387,7 +387,7 @@ module coa_ctrl_cmd #(
             default: state_after = state_now;
         endcase
 
-        // Close the session's side effects
+        // Mark a change to CLOSED
         if (state_after == STATE_CLOSED && state_now != STATE_CLOSED) begin
             closing_after = 1'b0;
             events_after[SESSION_EVENT_CLOSED] = 1'b1;
@@ -398,7 +398,7 @@ module coa_ctrl_cmd #(
     wire session_closes = state_after == STATE_CLOSED && state_now != STATE_CLOSED;
     wire [SW-1:0] stage_session = st_rd_session_reg;
 
-    // Register the lookup key write; a close wins the port over the open
+    // Register the lookup key write, where a close wins over the open
     always @* begin
         cam_wr_valid_next   = 1'b0;
         cam_wr_session_next = cam_wr_session_reg;

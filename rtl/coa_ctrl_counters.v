@@ -460,7 +460,7 @@ module coa_ctrl_counters #(
         end
     end
 
-    // Global counters; a clear wins over an increment in the same cycle
+    // Count global drops, a clear winning over an increment in the same cycle
     wire clear_field = host_flop_write && region_global && global_offset == ADDR_FIELD_DROPS;
     wire clear_decision = host_flop_write && region_global && global_offset == ADDR_DECISION_DROPS;
     wire drop_counted = drop_valid && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
@@ -491,7 +491,7 @@ module coa_ctrl_counters #(
         end
     end
 
-    // Sticky error bits; a set wins over a clear in the same cycle
+    // Set sticky error bits, which win over a clear in the same cycle
     reg [5:0] error_set;
 
     always @* begin
