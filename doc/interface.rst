@@ -1186,11 +1186,11 @@ Where requests meet
        accepted order waits
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
-     - control applies one state change per cycle, in that order; a later
-       change sees the state an earlier one wrote
+     - control applies one state change per cycle, in that order, and a
+       later change sees the state that an earlier one wrote
    * - close and a peer RST, a give-up or an abort of the same session
-     - whichever comes first; a session that has become CLOSED sends no
-       FIN and its pending FIN is dropped
+     - whichever comes first wins, and a session that has become CLOSED
+       drops its pending FIN and sends none
    * - counter clear and increments of that counter
      - the clear follows every increment whose event came before it
    * - sticky bit set and a write of 1 to it in one cycle
