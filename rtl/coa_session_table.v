@@ -1,5 +1,7 @@
 // Session table
 
+`include "coa_widths.vh"
+
 module coa_session_table #(
     parameter SESSION_WIDTH = 6,
     /* verilator lint_off UNUSEDPARAM */
@@ -7,122 +9,92 @@ module coa_session_table #(
     parameter RING_WIDTH    = 13
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    clk,
-    rst,
-    launch_rd_session,
-    launch_rd_entry,
-    arb_rd_session,
-    arb_rd_entry,
-    rx_rd_session,
-    rx_rd_entry,
-    ctrl_rd_session,
-    ctrl_rd_entry,
-    rtx_rd_session,
-    rtx_rd_entry,
-    nxt_wr_valid,
-    nxt_wr_session,
-    nxt_wr_value,
-    nxt_wr_fin,
-    rx_wr_valid,
-    rx_wr_session,
-    rx_wr_una_en,
-    rx_wr_una,
-    rx_wr_wnd_en,
-    rx_wr_wnd,
-    rx_wr_wl1,
-    rx_wr_wl2,
-    rx_wr_re_en,
-    rx_wr_re,
-    rx_wr_rcv_nxt_en,
-    rx_wr_rcv_nxt,
-    rx_wr_dup_en,
-    rx_wr_dup,
-    rx_wr_opt_en,
-    rx_wr_eff_mss,
-    rx_wr_peer_scale,
-    rx_wr_ws_ok,
-    init_valid,
-    init_session,
-    init_isn,
-    init_loc_mss,
-    init_rcv_scale,
-    init_rcv_wnd,
-    init_syn_wnd,
-    init_ip_sum,
-    init_tcp_sum,
-    state_wr_valid,
-    state_wr_session,
-    state_wr_state,
-    state_wr_closing,
-    rtx_wr_valid,
-    rtx_wr_session,
-    rtx_wr_ptr,
-    rtx_wr_recover
+    input wire clk,
+    input wire rst,
+
+    // Entry read ports
+    input  wire [   SESSION_WIDTH-1:0] launch_rd_session,
+    output wire [`COA_ENTRY_WIDTH-1:0] launch_rd_entry,
+    input  wire [   SESSION_WIDTH-1:0] arb_rd_session,
+    output wire [`COA_ENTRY_WIDTH-1:0] arb_rd_entry,
+    input  wire [   SESSION_WIDTH-1:0] rx_rd_session,
+    output wire [`COA_ENTRY_WIDTH-1:0] rx_rd_entry,
+    input  wire [   SESSION_WIDTH-1:0] ctrl_rd_session,
+    output wire [`COA_ENTRY_WIDTH-1:0] ctrl_rd_entry,
+    input  wire [   SESSION_WIDTH-1:0] rtx_rd_session,
+    output wire [`COA_ENTRY_WIDTH-1:0] rtx_rd_entry,
+
+    // Retransmit builder fields
+    output wire [ 3:0] rtx_rd_state,
+    output wire [31:0] rtx_rd_snd_una,
+    output wire [31:0] rtx_rd_snd_nxt,
+    output wire        rtx_rd_fin_sent,
+    output wire [10:0] rtx_rd_eff_mss,
+    output wire [31:0] rtx_rd_rcv_nxt,
+    output wire [15:0] rtx_rd_rcv_wnd,
+    output wire [15:0] rtx_rd_syn_wnd,
+    output wire        rtx_rd_ws_ok,
+    output wire [15:0] rtx_rd_ip_sum,
+    output wire [15:0] rtx_rd_tcp_sum,
+
+    // Timer wheel fields
+    input  wire [SESSION_WIDTH-1:0] tmr_rd_session,
+    output wire [              3:0] tmr_rd_state,
+    output wire [             31:0] tmr_rd_snd_una,
+    output wire [             31:0] tmr_rd_snd_nxt,
+    output wire [             13:0] tmr_rd_credit,
+    output wire [             10:0] tmr_rd_eff_mss,
+    output wire                     tmr_rd_fin_sent,
+
+    // SND.NXT writes
+    input wire                     nxt_wr_valid,
+    input wire [SESSION_WIDTH-1:0] nxt_wr_session,
+    input wire [             31:0] nxt_wr_value,
+    input wire                     nxt_wr_fin,
+
+    // Parser writes
+    input wire                     rx_wr_valid,
+    input wire [SESSION_WIDTH-1:0] rx_wr_session,
+    input wire                     rx_wr_una_en,
+    input wire [             31:0] rx_wr_una,
+    input wire                     rx_wr_wnd_en,
+    input wire [             31:0] rx_wr_wnd,
+    input wire [             31:0] rx_wr_wl1,
+    input wire [             31:0] rx_wr_wl2,
+    input wire                     rx_wr_re_en,
+    input wire [             31:0] rx_wr_re,
+    input wire                     rx_wr_rcv_nxt_en,
+    input wire [             31:0] rx_wr_rcv_nxt,
+    input wire                     rx_wr_dup_en,
+    input wire [              1:0] rx_wr_dup,
+    input wire                     rx_wr_opt_en,
+    input wire [             10:0] rx_wr_eff_mss,
+    input wire [              3:0] rx_wr_peer_scale,
+    input wire                     rx_wr_ws_ok,
+
+    // Control writes
+    input wire                     init_valid,
+    input wire [SESSION_WIDTH-1:0] init_session,
+    input wire [             31:0] init_isn,
+    input wire [             10:0] init_loc_mss,
+    input wire [              3:0] init_rcv_scale,
+    input wire [             15:0] init_rcv_wnd,
+    input wire [             15:0] init_syn_wnd,
+    input wire [             15:0] init_ip_sum,
+    input wire [             15:0] init_tcp_sum,
+    input wire                     state_wr_valid,
+    input wire [SESSION_WIDTH-1:0] state_wr_session,
+    input wire [              3:0] state_wr_state,
+    input wire                     state_wr_closing,
+
+    // Retransmit pointer writes
+    input wire                     rtx_wr_valid,
+    input wire [SESSION_WIDTH-1:0] rtx_wr_session,
+    input wire [             31:0] rtx_wr_ptr,
+    input wire [             31:0] rtx_wr_recover
 );
 
     `include "coa_defs.vh"
-
-    input wire clk;
-    input wire rst;
-
-    // Read ports
-    input wire [SESSION_WIDTH-1:0] launch_rd_session;
-    output wire [ENTRY_WIDTH-1:0] launch_rd_entry;
-    input wire [SESSION_WIDTH-1:0] arb_rd_session;
-    output wire [ENTRY_WIDTH-1:0] arb_rd_entry;
-    input wire [SESSION_WIDTH-1:0] rx_rd_session;
-    output wire [ENTRY_WIDTH-1:0] rx_rd_entry;
-    input wire [SESSION_WIDTH-1:0] ctrl_rd_session;
-    output wire [ENTRY_WIDTH-1:0] ctrl_rd_entry;
-    input wire [SESSION_WIDTH-1:0] rtx_rd_session;
-    output wire [ENTRY_WIDTH-1:0] rtx_rd_entry;
-
-    // SND.NXT writes
-    input wire nxt_wr_valid;
-    input wire [SESSION_WIDTH-1:0] nxt_wr_session;
-    input wire [31:0] nxt_wr_value;
-    input wire nxt_wr_fin;
-
-    // Parser writes
-    input wire rx_wr_valid;
-    input wire [SESSION_WIDTH-1:0] rx_wr_session;
-    input wire rx_wr_una_en;
-    input wire [31:0] rx_wr_una;
-    input wire rx_wr_wnd_en;
-    input wire [31:0] rx_wr_wnd;
-    input wire [31:0] rx_wr_wl1;
-    input wire [31:0] rx_wr_wl2;
-    input wire rx_wr_re_en;
-    input wire [31:0] rx_wr_re;
-    input wire rx_wr_rcv_nxt_en;
-    input wire [31:0] rx_wr_rcv_nxt;
-    input wire rx_wr_dup_en;
-    input wire [1:0] rx_wr_dup;
-    input wire rx_wr_opt_en;
-    input wire [10:0] rx_wr_eff_mss;
-    input wire [3:0] rx_wr_peer_scale;
-    input wire rx_wr_ws_ok;
-
-    // Control writes
-    input wire init_valid;
-    input wire [SESSION_WIDTH-1:0] init_session;
-    input wire [31:0] init_isn;
-    input wire [10:0] init_loc_mss;
-    input wire [3:0] init_rcv_scale;
-    input wire [15:0] init_rcv_wnd;
-    input wire [15:0] init_syn_wnd;
-    input wire [15:0] init_ip_sum;
-    input wire [15:0] init_tcp_sum;
-    input wire state_wr_valid;
-    input wire [SESSION_WIDTH-1:0] state_wr_session;
-    input wire [3:0] state_wr_state;
-    input wire state_wr_closing;
-
-    // Retransmit pointer writes
-    input wire rtx_wr_valid;
-    input wire [SESSION_WIDTH-1:0] rtx_wr_session;
-    input wire [31:0] rtx_wr_ptr;
-    input wire [31:0] rtx_wr_recover;
 
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam CREDIT_W = ENTRY_CREDIT_W;
@@ -291,5 +263,28 @@ module coa_session_table #(
     assign rx_rd_entry     = entries[rx_rd_session];
     assign ctrl_rd_entry   = entries[ctrl_rd_session];
     assign rtx_rd_entry    = entries[rtx_rd_session];
+
+    // Narrow read ports
+    wire [ENTRY_WIDTH-1:0] rtx_entry = entries[rtx_rd_session];
+    wire [ENTRY_WIDTH-1:0] tmr_entry = entries[tmr_rd_session];
+
+    assign rtx_rd_state    = rtx_entry[ENTRY_STATE+:ENTRY_STATE_W];
+    assign rtx_rd_snd_una  = rtx_entry[ENTRY_SND_UNA+:32];
+    assign rtx_rd_snd_nxt  = rtx_entry[ENTRY_SND_NXT+:32];
+    assign rtx_rd_fin_sent = rtx_entry[ENTRY_FIN_SENT];
+    assign rtx_rd_eff_mss  = rtx_entry[ENTRY_EFF_MSS+:ENTRY_MSS_W];
+    assign rtx_rd_rcv_nxt  = rtx_entry[ENTRY_RCV_NXT+:32];
+    assign rtx_rd_rcv_wnd  = rtx_entry[ENTRY_RCV_WND+:16];
+    assign rtx_rd_syn_wnd  = rtx_entry[ENTRY_SYN_WND+:16];
+    assign rtx_rd_ws_ok    = rtx_entry[ENTRY_WS_OK];
+    assign rtx_rd_ip_sum   = rtx_entry[ENTRY_IP_SUM+:16];
+    assign rtx_rd_tcp_sum  = rtx_entry[ENTRY_TCP_SUM+:16];
+
+    assign tmr_rd_state    = tmr_entry[ENTRY_STATE+:ENTRY_STATE_W];
+    assign tmr_rd_snd_una  = tmr_entry[ENTRY_SND_UNA+:32];
+    assign tmr_rd_snd_nxt  = tmr_entry[ENTRY_SND_NXT+:32];
+    assign tmr_rd_credit   = tmr_entry[ENTRY_CREDIT+:ENTRY_CREDIT_W];
+    assign tmr_rd_eff_mss  = tmr_entry[ENTRY_EFF_MSS+:ENTRY_MSS_W];
+    assign tmr_rd_fin_sent = tmr_entry[ENTRY_FIN_SENT];
 
 endmodule

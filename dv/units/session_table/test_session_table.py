@@ -14,8 +14,19 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 MASK32 = 0xFFFFFFFF
-READERS = ["launch", "arb", "rx", "ctrl", "rtx"]
+READERS = ["launch", "arb", "rx", "ctrl", "rtx", "tmr"]
+ENTRY_READERS = ["launch", "arb", "rx", "ctrl", "rtx"]
 STATE_CLOSED = 0
+
+# Narrow read ports: port suffix, entry field and port width
+NARROW = {
+    "rtx": [("state", "STATE", 4), ("snd_una", "SND_UNA", 32), ("snd_nxt", "SND_NXT", 32),
+            ("fin_sent", "FIN_SENT", 1), ("eff_mss", "EFF_MSS", 11), ("rcv_nxt", "RCV_NXT", 32),
+            ("rcv_wnd", "RCV_WND", 16), ("syn_wnd", "SYN_WND", 16), ("ws_ok", "WS_OK", 1),
+            ("ip_sum", "IP_SUM", 16), ("tcp_sum", "TCP_SUM", 16)],
+    "tmr": [("state", "STATE", 4), ("snd_una", "SND_UNA", 32), ("snd_nxt", "SND_NXT", 32),
+            ("credit", "CREDIT", 14), ("eff_mss", "EFF_MSS", 11), ("fin_sent", "FIN_SENT", 1)],
+}
 
 
 def entry_fields():
@@ -138,6 +149,7 @@ class Bench:
         self.sessions = 1 << int(os.environ["ST_SESSION_WIDTH"])
         self.model = SessionTableModel(self.sessions, int(os.environ["ST_RING_WIDTH"]))
         self.checked = 0
+        self.narrow_checked = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 3103, unit="ps", period_high=1552).start())
@@ -164,7 +176,10 @@ class Bench:
             getattr(self.dut, f"{name}_rd_session").value = session
         await ReadOnly()
         for name, session in zip(READERS, readers):
-            self.check(int(getattr(self.dut, f"{name}_rd_entry").value), session, name)
+            if name in ENTRY_READERS:
+                self.check(int(getattr(self.dut, f"{name}_rd_entry").value), session, name)
+            if name in NARROW:
+                self.check_narrow(name, session)
         await RisingEdge(self.dut.clk)
         self.model.apply(writes)
         await FallingEdge(self.dut.clk)
@@ -177,6 +192,18 @@ class Bench:
             got = (value >> lsb) & ((1 << width) - 1)
             assert got == expected[name], f"{reader} read of session {session}: {name} {got:#x}, expected {expected[name]:#x}"
             self.checked += 1
+
+    def check_narrow(self, reader, session):
+        expected = self.model.entries[session]
+        for suffix, name, width in NARROW[reader]:
+            port = getattr(self.dut, f"{reader}_rd_{suffix}")
+            assert len(port) == width, f"{reader}_rd_{suffix} is {len(port)} bits, expected {width}"
+            if expected[name] is None:
+                continue
+            got = int(port.value)
+            assert got == expected[name], (f"{reader}_rd_{suffix} of session {session}: {got:#x}, "
+                                           f"expected {expected[name]:#x}")
+            self.narrow_checked += 1
 
     def field(self, session, name):
         lsb, width = FIELDS[name]
@@ -249,6 +276,43 @@ async def right_edge_floor(dut):
     await bench.cycle(idle_writes(), readers=[session] * len(READERS))
     assert bench.field(session, "RE") == 1300 and bench.field(session, "CREDIT") == 200
     assert bench.checked > 0
+
+
+@cocotb.test(**WATCHDOG)
+async def narrow_ports_see_previous_edge(dut):
+    """The narrow ports show a write from the next cycle on, never in its own cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(3)
+    session = bench.sessions - 1
+    on_session = [session] * len(READERS)
+
+    # Open and read in the same cycle: the fields are still unknown to the model, so only state is checked
+    await bench.cycle(bench.open_writes(session, 0xFFFFFFF0, rng), readers=on_session)
+    await bench.cycle(idle_writes(), readers=on_session)
+    assert int(dut.tmr_rd_snd_nxt.value) == 0xFFFFFFF1 and int(dut.rtx_rd_snd_una.value) == 0xFFFFFFF0
+
+    # Raise RE, advance SND.NXT with a FIN and move RCV.NXT, each checked before and after its edge
+    steps = [
+        dict(rx_valid=1, rx_session=session, re_en=1, re=0x00000100, rcv_nxt_en=1, rcv_nxt=0x12345678),
+        dict(nxt_valid=1, nxt_session=session, nxt_value=0x00000040, nxt_fin=1),
+        dict(rx_valid=1, rx_session=session, una_en=1, una=0x00000040, opt_en=1, eff_mss=536, peer_scale=7,
+             ws_ok=1),
+        dict(state_valid=1, state_session=session, state=3, closing=1),
+    ]
+    for step in steps:
+        writes = idle_writes()
+        writes.update(step)
+        before = dict(bench.model.entries[session])
+        await bench.cycle(writes, readers=on_session)
+        await bench.cycle(idle_writes(), readers=on_session)
+        changed = [name for name in FIELDS if bench.model.entries[session][name] != before[name]]
+        dut._log.info("write %s changed %s", sorted(step), changed)
+        assert changed, "step changed nothing in the model"
+    assert int(dut.tmr_rd_credit.value) == 0x100 - 0x40
+    assert int(dut.tmr_rd_fin_sent.value) == 1 and int(dut.rtx_rd_fin_sent.value) == 1
+    assert int(dut.rtx_rd_eff_mss.value) == 536 and int(dut.rtx_rd_ws_ok.value) == 1
+    assert bench.narrow_checked > 0
 
 
 def random_writes(bench, rng, opened):
@@ -351,9 +415,11 @@ async def random_writes_all_ports(dut):
                 await bench.cycle(bench.open_writes(session, rng.getrandbits(32), rng))
                 opened.add(session)
         if step % 1000 == 999:
-            dut._log.info("step %d: %d field checks, %d floored, %d combined writes", step + 1, bench.checked, floors, combined)
+            dut._log.info("step %d: %d field checks, %d narrow port checks, %d floored, %d combined writes",
+                          step + 1, bench.checked, bench.narrow_checked, floors, combined)
     assert floors > 20, "too few credit floors"
     assert combined > 20, "too few same-cycle RE and SND.NXT writes"
+    assert bench.narrow_checked > 10000, "too few narrow port checks"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
