@@ -1,114 +1,84 @@
 // Transmit arbiter
 
+`include "coa_widths.vh"
+
 module coa_tx_arbiter #(
     parameter SESSION_WIDTH = 6
 ) (
-    clk,
-    rst,
-    s_order_tdata,
-    s_order_tkeep,
-    s_order_tvalid,
-    s_order_tready,
-    s_order_tlast,
-    s_order_tuser,
-    order_wait,
-    s_rtx_tdata,
-    s_rtx_tkeep,
-    s_rtx_tvalid,
-    s_rtx_tready,
-    s_rtx_tlast,
-    m_axis_tx_tdata,
-    m_axis_tx_tkeep,
-    m_axis_tx_tvalid,
-    m_axis_tx_tready,
-    m_axis_tx_tlast,
-    m_axis_tx_tuser,
-    ctl_req_valid,
-    ctl_req_session,
-    ctl_req_type,
-    rx_req_valid,
-    rx_req_session,
-    rx_req_type,
-    rx_req_seq_valid,
-    rx_req_seq,
-    reset_valid,
-    reset_session,
-    pending,
-    st_rd_session,
-    st_rd_entry,
-    nxt_wr_valid,
-    nxt_wr_session,
-    nxt_wr_value,
-    hdr_rd_en,
-    hdr_rd_addr,
-    hdr_rd_grant,
-    hdr_rd_data,
-    cfg_bg_cap
+    input wire clk,
+    input wire rst,
+
+    // Order stream from launch
+    input  wire [31:0] s_order_tdata,
+    input  wire [ 3:0] s_order_tkeep,
+    input  wire        s_order_tvalid,
+    output wire        s_order_tready,
+    input  wire        s_order_tlast,
+    input  wire        s_order_tuser,
+    input  wire        order_wait,
+
+    // Retransmit stream
+    input  wire [31:0] s_rtx_tdata,
+    input  wire [ 3:0] s_rtx_tkeep,
+    input  wire        s_rtx_tvalid,
+    output wire        s_rtx_tready,
+    input  wire        s_rtx_tlast,
+
+    // MAC transmit
+    output reg  [31:0] m_axis_tx_tdata,
+    output reg  [ 3:0] m_axis_tx_tkeep,
+    output reg         m_axis_tx_tvalid,
+    input  wire        m_axis_tx_tready,
+    output reg         m_axis_tx_tlast,
+    output reg         m_axis_tx_tuser,
+
+    // Control frame requests
+    input  wire                          ctl_req_valid,
+    input  wire [     SESSION_WIDTH-1:0] ctl_req_session,
+    input  wire [                   2:0] ctl_req_type,
+    input  wire                          rx_req_valid,
+    input  wire [     SESSION_WIDTH-1:0] rx_req_session,
+    input  wire [                   2:0] rx_req_type,
+    input  wire                          rx_req_seq_valid,
+    input  wire [                  31:0] rx_req_seq,
+    input  wire                          tmr_req_valid,
+    input  wire [     SESSION_WIDTH-1:0] tmr_req_session,
+    input  wire [                   2:0] tmr_req_type,
+    input  wire                          rtx_req_valid,
+    input  wire [     SESSION_WIDTH-1:0] rtx_req_session,
+    input  wire [                   2:0] rtx_req_type,
+    input  wire                          reset_valid,
+    input  wire [     SESSION_WIDTH-1:0] reset_session,
+    output wire [(1<<SESSION_WIDTH)-1:0] pending,
+
+    // Acknowledgment sent
+    output wire                     ack_sent_valid,
+    output wire [SESSION_WIDTH-1:0] ack_sent_session,
+    output wire [             31:0] ack_sent_value,
+
+    // Session table
+    output wire [   SESSION_WIDTH-1:0] st_rd_session,
+    input  wire [`COA_ENTRY_WIDTH-1:0] st_rd_entry,
+    input  wire                        nxt_wr_valid,
+    input  wire [   SESSION_WIDTH-1:0] nxt_wr_session,
+    input  wire [                31:0] nxt_wr_value,
+
+    // Header template
+    output wire                     hdr_rd_en,
+    output wire [SESSION_WIDTH+3:0] hdr_rd_addr,
+    input  wire                     hdr_rd_grant,
+    input  wire [             31:0] hdr_rd_data,
+
+    // Frames on the retransmit stream are already capped by their builder
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [10:0] cfg_bg_cap
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
     `include "coa_defs.vh"
 
     localparam SW = SESSION_WIDTH;
     localparam SESSIONS = 1 << SESSION_WIDTH;
-    localparam HDR_ADDR_W = SESSION_WIDTH + 4;
-
-    input wire clk;
-    input wire rst;
-
-    // Order stream from launch
-    input wire [31:0] s_order_tdata;
-    input wire [3:0] s_order_tkeep;
-    input wire s_order_tvalid;
-    output wire s_order_tready;
-    input wire s_order_tlast;
-    input wire s_order_tuser;
-    input wire order_wait;
-
-    // Retransmit stream
-    input wire [31:0] s_rtx_tdata;
-    input wire [3:0] s_rtx_tkeep;
-    input wire s_rtx_tvalid;
-    output wire s_rtx_tready;
-    input wire s_rtx_tlast;
-
-    // MAC transmit
-    output reg [31:0] m_axis_tx_tdata;
-    output reg [3:0] m_axis_tx_tkeep;
-    output reg m_axis_tx_tvalid;
-    input wire m_axis_tx_tready;
-    output reg m_axis_tx_tlast;
-    output reg m_axis_tx_tuser;
-
-    // Control frame requests
-    input wire ctl_req_valid;
-    input wire [SW-1:0] ctl_req_session;
-    input wire [2:0] ctl_req_type;
-    input wire rx_req_valid;
-    input wire [SW-1:0] rx_req_session;
-    input wire [2:0] rx_req_type;
-    input wire rx_req_seq_valid;
-    input wire [31:0] rx_req_seq;
-    input wire reset_valid;
-    input wire [SW-1:0] reset_session;
-    output wire [SESSIONS-1:0] pending;
-
-    // Session table
-    output wire [SW-1:0] st_rd_session;
-    input wire [ENTRY_WIDTH-1:0] st_rd_entry;
-    input wire nxt_wr_valid;
-    input wire [SW-1:0] nxt_wr_session;
-    input wire [31:0] nxt_wr_value;
-
-    // Header template
-    output wire hdr_rd_en;
-    output wire [HDR_ADDR_W-1:0] hdr_rd_addr;
-    input wire hdr_rd_grant;
-    input wire [31:0] hdr_rd_data;
-
-    // Frames on the retransmit stream are already capped by their builder
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [10:0] cfg_bg_cap;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Line sources
     localparam [1:0] SELECT_ORDER = 2'd0;
@@ -120,6 +90,7 @@ module coa_tx_arbiter #(
     localparam [2:0] KIND_SYN = REQUEST_SYN;
     localparam [2:0] KIND_FIN = REQUEST_FIN;
     localparam [2:0] KIND_RST = REQUEST_RST;
+    localparam [2:0] KIND_PROBE = REQUEST_PROBE;
     localparam [2:0] KIND_RST_SEQ = 3'd6;
 
     // Lowest set bit at or above the pointer, else the lowest set bit
@@ -144,6 +115,18 @@ module coa_tx_arbiter #(
         end
     endfunction
 
+    // Sessions that one source asks for a frame type
+    function [SESSIONS-1:0] requested;
+        input valid;
+        input [SW-1:0] session;
+        input [2:0] request;
+        input [2:0] wanted;
+        begin
+            requested = {SESSIONS{1'b0}};
+            requested[session] = valid && request == wanted;
+        end
+    endfunction
+
     // Pending requests per class
     reg [SESSIONS-1:0] req_rst_reg;
     reg [SESSIONS-1:0] req_rst_next;
@@ -155,6 +138,8 @@ module coa_tx_arbiter #(
     reg [SESSIONS-1:0] req_fin_next;
     reg [SESSIONS-1:0] req_ack_reg;
     reg [SESSIONS-1:0] req_ack_next;
+    reg [SESSIONS-1:0] req_probe_reg;
+    reg [SESSIONS-1:0] req_probe_next;
     reg [31:0] rst_seq_reg[0:SESSIONS-1];
     reg [SESSIONS-1:0] pending_reg;
     reg [SESSIONS-1:0] pending_next;
@@ -193,31 +178,67 @@ module coa_tx_arbiter #(
     assign pending = pending_reg;
 
     // Decode incoming requests
-    wire ctl_rst = ctl_req_valid && ctl_req_type == REQUEST_RST;
-    wire ctl_syn = ctl_req_valid && ctl_req_type == REQUEST_SYN;
-    wire ctl_fin = ctl_req_valid && ctl_req_type == REQUEST_FIN;
-    wire ctl_ack = ctl_req_valid && (ctl_req_type == REQUEST_ACK
-        || ctl_req_type == REQUEST_PROBE || ctl_req_type == REQUEST_KEEPALIVE);
-    wire rx_rst = rx_req_valid && rx_req_type == REQUEST_RST && !rx_req_seq_valid;
+    wire rx_plain = rx_req_valid && !rx_req_seq_valid;
     wire rx_rst_seq = rx_req_valid && rx_req_type == REQUEST_RST && rx_req_seq_valid;
-    wire rx_syn = rx_req_valid && rx_req_type == REQUEST_SYN;
-    wire rx_fin = rx_req_valid && rx_req_type == REQUEST_FIN;
-    wire rx_ack = rx_req_valid && (rx_req_type == REQUEST_ACK
-        || rx_req_type == REQUEST_PROBE || rx_req_type == REQUEST_KEEPALIVE);
+
+    wire [SESSIONS-1:0] ctl_rst = requested(
+        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_RST
+    );
+    wire [SESSIONS-1:0] rx_rst = requested(rx_plain, rx_req_session, rx_req_type, REQUEST_RST);
+
+    wire [SESSIONS-1:0] ctl_syn = requested(
+        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_SYN
+    );
+    wire [SESSIONS-1:0] rx_syn = requested(rx_req_valid, rx_req_session, rx_req_type, REQUEST_SYN);
+    wire [SESSIONS-1:0] rtx_syn = requested(
+        rtx_req_valid, rtx_req_session, rtx_req_type, REQUEST_SYN
+    );
+
+    wire [SESSIONS-1:0] ctl_fin = requested(
+        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_FIN
+    );
+    wire [SESSIONS-1:0] rx_fin = requested(rx_req_valid, rx_req_session, rx_req_type, REQUEST_FIN);
+    wire [SESSIONS-1:0] rtx_fin = requested(
+        rtx_req_valid, rtx_req_session, rtx_req_type, REQUEST_FIN
+    );
+
+    wire [SESSIONS-1:0] ctl_ack = requested(
+        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_ACK
+    );
+    wire [SESSIONS-1:0] rx_ack = requested(rx_req_valid, rx_req_session, rx_req_type, REQUEST_ACK);
+    wire [SESSIONS-1:0] tmr_ack = requested(
+        tmr_req_valid, tmr_req_session, tmr_req_type, REQUEST_ACK
+    );
+
+    wire [SESSIONS-1:0] ctl_probe = requested(
+        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_PROBE
+    ) | requested(
+        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_KEEPALIVE
+    );
+    wire [SESSIONS-1:0] rx_probe = requested(
+        rx_req_valid, rx_req_session, rx_req_type, REQUEST_PROBE
+    ) | requested(
+        rx_req_valid, rx_req_session, rx_req_type, REQUEST_KEEPALIVE
+    );
+    wire [SESSIONS-1:0] tmr_probe = requested(
+        tmr_req_valid, tmr_req_session, tmr_req_type, REQUEST_PROBE
+    ) | requested(
+        tmr_req_valid, tmr_req_session, tmr_req_type, REQUEST_KEEPALIVE
+    );
 
     localparam [SESSIONS-1:0] ONE = {{(SESSIONS - 1) {1'b0}}, 1'b1};
     localparam [SESSIONS-1:0] NONE = {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] ctl_select = ONE << ctl_req_session;
-    wire [SESSIONS-1:0] rx_select = ONE << rx_req_session;
     wire [SESSIONS-1:0] reset_select = reset_valid ? ONE << reset_session : NONE;
     wire [SESSIONS-1:0] requeue_select = requeue_syn ? ONE << requeue_session : NONE;
 
-    wire [SESSIONS-1:0] set_rst = (ctl_rst ? ctl_select : NONE) | (rx_rst ? rx_select : NONE);
-    wire [SESSIONS-1:0] set_rst_seq = rx_rst_seq ? rx_select : NONE;
-    wire [SESSIONS-1:0] set_syn = (ctl_syn ? ctl_select : NONE) | (rx_syn ? rx_select : NONE)
-        | requeue_select;
-    wire [SESSIONS-1:0] set_fin = (ctl_fin ? ctl_select : NONE) | (rx_fin ? rx_select : NONE);
-    wire [SESSIONS-1:0] set_ack = (ctl_ack ? ctl_select : NONE) | (rx_ack ? rx_select : NONE);
+    // Merge the sources per kind. A probe request also sets the ACK class bit,
+    // so the class vector that the pick scans stays one register wide.
+    wire [SESSIONS-1:0] set_rst = ctl_rst | rx_rst;
+    wire [SESSIONS-1:0] set_rst_seq = rx_rst_seq ? ONE << rx_req_session : NONE;
+    wire [SESSIONS-1:0] set_syn = ctl_syn | rx_syn | rtx_syn | requeue_select;
+    wire [SESSIONS-1:0] set_fin = ctl_fin | rx_fin | rtx_fin;
+    wire [SESSIONS-1:0] set_probe = ctl_probe | rx_probe | tmr_probe;
+    wire [SESSIONS-1:0] set_ack = ctl_ack | rx_ack | tmr_ack | set_probe;
 
     // Pick the next control frame
     wire [SESSIONS-1:0] class_rst = req_rst_reg | req_rst_seq_reg;
@@ -239,7 +260,7 @@ module coa_tx_arbiter #(
             pick_kind = req_syn_reg[pick_open_close[SW-1:0]] ? KIND_SYN : KIND_FIN;
         end else begin
             pick_session = pick_ack[SW-1:0];
-            pick_kind = KIND_ACK;
+            pick_kind = req_probe_reg[pick_ack[SW-1:0]] ? KIND_PROBE : KIND_ACK;
         end
     end
 
@@ -259,6 +280,7 @@ module coa_tx_arbiter #(
         req_syn_next = (req_syn_reg & ~reset_select) | set_syn;
         req_fin_next = (req_fin_reg & ~reset_select) | set_fin;
         req_ack_next = (req_ack_reg & ~reset_select) | set_ack;
+        req_probe_next = (req_probe_reg & ~reset_select) | set_probe;
         rr_rst_next = rr_rst_reg;
         rr_open_close_next = rr_open_close_reg;
         rr_ack_next = rr_ack_reg;
@@ -282,9 +304,11 @@ module coa_tx_arbiter #(
                     req_fin_next = (req_fin_reg & ~pick_select & ~reset_select) | set_fin;
                     rr_open_close_next = pick_session + 1'b1;
                 end
+                // A probe also acknowledges, so it takes a pending ACK along
                 default: begin
                     req_ack_next = (req_ack_reg & ~pick_select & ~reset_select) | set_ack;
-                    rr_ack_next  = pick_session + 1'b1;
+                    req_probe_next = (req_probe_reg & ~pick_select & ~reset_select) | set_probe;
+                    rr_ack_next = pick_session + 1'b1;
                 end
             endcase
         end
@@ -379,6 +403,9 @@ module coa_tx_arbiter #(
         .m_ctrl_tready    (ctrl_tready),
         .m_ctrl_tlast     (ctrl_tlast),
         .m_ctrl_tuser     (ctrl_tuser),
+        .ack_sent_valid   (ack_sent_valid),
+        .ack_sent_session (ack_sent_session),
+        .ack_sent_value   (ack_sent_value),
         .st_rd_session    (st_rd_session),
         .st_rd_entry      (st_rd_entry),
         .nxt_wr_valid     (nxt_wr_valid),
@@ -398,6 +425,7 @@ module coa_tx_arbiter #(
             req_syn_reg <= NONE;
             req_fin_reg <= NONE;
             req_ack_reg <= NONE;
+            req_probe_reg <= NONE;
             pending_reg <= NONE;
             rr_rst_reg <= {SW{1'b0}};
             rr_open_close_reg <= {SW{1'b0}};
@@ -410,6 +438,7 @@ module coa_tx_arbiter #(
             req_syn_reg <= req_syn_next;
             req_fin_reg <= req_fin_next;
             req_ack_reg <= req_ack_next;
+            req_probe_reg <= req_probe_next;
             pending_reg <= pending_next;
             rr_rst_reg <= rr_rst_next;
             rr_open_close_reg <= rr_open_close_next;

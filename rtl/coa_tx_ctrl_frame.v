@@ -1,101 +1,73 @@
 // Control frame builder
 
+`include "coa_widths.vh"
+
 module coa_tx_ctrl_frame #(
     parameter SESSION_WIDTH = 6
 ) (
-    clk,
-    rst,
-    pick_valid,
-    pick_session,
-    pick_kind,
-    pick_rst_seq,
-    idle,
-    frame_ready,
-    frame_start,
-    frame_session,
-    busy_next,
-    busy_session_next,
-    line_busy_next,
-    line_session_next,
-    requeue_syn,
-    requeue_session,
-    order_wait,
-    reset_valid,
-    reset_session,
-    m_ctrl_tdata,
-    m_ctrl_tkeep,
-    m_ctrl_tvalid,
-    m_ctrl_tready,
-    m_ctrl_tlast,
-    m_ctrl_tuser,
-    st_rd_session,
-    st_rd_entry,
-    nxt_wr_valid,
-    nxt_wr_session,
-    nxt_wr_value,
-    hdr_rd_en,
-    hdr_rd_addr,
-    hdr_rd_grant,
-    hdr_rd_data
+    input wire clk,
+    input wire rst,
+
+    // Picked request
+    input wire                     pick_valid,
+    input wire [SESSION_WIDTH-1:0] pick_session,
+    input wire [              2:0] pick_kind,
+    input wire [             31:0] pick_rst_seq,
+
+    // Builder status and frame start
+    output wire                     idle,
+    output wire                     frame_ready,
+    input  wire                     frame_start,
+    output wire [SESSION_WIDTH-1:0] frame_session,
+    output wire                     busy_next,
+    output wire [SESSION_WIDTH-1:0] busy_session_next,
+    output wire                     line_busy_next,
+    output wire [SESSION_WIDTH-1:0] line_session_next,
+    output wire                     requeue_syn,
+    output wire [SESSION_WIDTH-1:0] requeue_session,
+    input  wire                     order_wait,
+    input  wire                     reset_valid,
+    input  wire [SESSION_WIDTH-1:0] reset_session,
+
+    // Frame stream
+    output wire [31:0] m_ctrl_tdata,
+    output wire [ 3:0] m_ctrl_tkeep,
+    output wire        m_ctrl_tvalid,
+    input  wire        m_ctrl_tready,
+    output wire        m_ctrl_tlast,
+    output wire        m_ctrl_tuser,
+
+    // Acknowledgment sent
+    output reg                     ack_sent_valid,
+    output reg [SESSION_WIDTH-1:0] ack_sent_session,
+    output reg [             31:0] ack_sent_value,
+
+    // Session table, of which the builder reads a few fields
+    output wire [   SESSION_WIDTH-1:0] st_rd_session,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`COA_ENTRY_WIDTH-1:0] st_rd_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        nxt_wr_valid,
+    input  wire [   SESSION_WIDTH-1:0] nxt_wr_session,
+    input  wire [                31:0] nxt_wr_value,
+
+    // Header template
+    output wire                     hdr_rd_en,
+    output wire [SESSION_WIDTH+3:0] hdr_rd_addr,
+    input  wire                     hdr_rd_grant,
+    input  wire [             31:0] hdr_rd_data
 );
 
     `include "coa_defs.vh"
 
     localparam SW = SESSION_WIDTH;
-    localparam HDR_ADDR_W = SESSION_WIDTH + 4;
-
-    input wire clk;
-    input wire rst;
-
-    // Picked request
-    input wire pick_valid;
-    input wire [SW-1:0] pick_session;
-    input wire [2:0] pick_kind;
-    input wire [31:0] pick_rst_seq;
-
-    // Builder status and frame start
-    output wire idle;
-    output wire frame_ready;
-    input wire frame_start;
-    output wire [SW-1:0] frame_session;
-    output wire busy_next;
-    output wire [SW-1:0] busy_session_next;
-    output wire line_busy_next;
-    output wire [SW-1:0] line_session_next;
-    output wire requeue_syn;
-    output wire [SW-1:0] requeue_session;
-    input wire order_wait;
-    input wire reset_valid;
-    input wire [SW-1:0] reset_session;
-
-    // Frame stream
-    output wire [31:0] m_ctrl_tdata;
-    output wire [3:0] m_ctrl_tkeep;
-    output wire m_ctrl_tvalid;
-    input wire m_ctrl_tready;
-    output wire m_ctrl_tlast;
-    output wire m_ctrl_tuser;
-
-    // Session table, of which the builder reads a few fields
-    output wire [SW-1:0] st_rd_session;
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ENTRY_WIDTH-1:0] st_rd_entry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire nxt_wr_valid;
-    input wire [SW-1:0] nxt_wr_session;
-    input wire [31:0] nxt_wr_value;
-
-    // Header template
-    output wire hdr_rd_en;
-    output wire [HDR_ADDR_W-1:0] hdr_rd_addr;
-    input wire hdr_rd_grant;
-    input wire [31:0] hdr_rd_data;
 
     // Frame kinds, the request codes plus a bare RST
     localparam [2:0] KIND_ACK = REQUEST_ACK;
     localparam [2:0] KIND_SYN = REQUEST_SYN;
     localparam [2:0] KIND_FIN = REQUEST_FIN;
     localparam [2:0] KIND_RST = REQUEST_RST;
+    localparam [2:0] KIND_PROBE = REQUEST_PROBE;
     localparam [2:0] KIND_RST_SEQ = 3'd6;
 
     // Builder states
@@ -368,6 +340,10 @@ module coa_tx_ctrl_frame #(
         endcase
     end
 
+    // Kinds sent one below SND.NXT, and kinds carrying the ACK flag
+    wire send_steps_back = send_kind_reg == KIND_FIN || send_kind_reg == KIND_PROBE;
+    wire send_acknowledges = send_kind_reg != KIND_SYN && send_kind_reg != KIND_RST_SEQ;
+
     // Per-frame checksum terms, added after the start
     wire send_stepping = send_active_reg && send_step_reg != STEP_DONE;
     reg [15:0] send_term;
@@ -503,9 +479,9 @@ module coa_tx_ctrl_frame #(
             end
         end
 
-        // Step the FIN back over its own sequence number
+        // Step the FIN back over its own sequence number, and a probe below the window
         if (send_stepping && send_step_reg == STEP_WINDOW) begin
-            seq_next = send_kind_reg == KIND_FIN ? seq_raw_reg - 1'b1 : seq_raw_reg;
+            seq_next = send_steps_back ? seq_raw_reg - 1'b1 : seq_raw_reg;
         end
 
         // Add the per-frame terms and fold
@@ -572,6 +548,21 @@ module coa_tx_ctrl_frame #(
         if (beat_final) begin
             send_active_next = 1'b0;
         end
+    end
+
+    // Report the acknowledgment once the first beat is taken
+    wire first_beat_sent = beat_advance && beat_index == 4'd1;
+    always @(posedge clk) begin
+        if (rst) begin
+            ack_sent_valid <= 1'b0;
+        end else begin
+            ack_sent_valid <= first_beat_sent && send_acknowledges;
+        end
+    end
+
+    always @(posedge clk) begin
+        ack_sent_session <= send_session_reg;
+        ack_sent_value   <= ack_reg;
     end
 
     // Control state

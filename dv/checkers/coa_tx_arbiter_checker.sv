@@ -15,11 +15,20 @@ module coa_tx_arbiter_checker #(
     input wire        m_axis_tx_tuser,
 
     // Sources
-    input wire s_order_tvalid,
-    input wire s_order_tready,
-    input wire s_rtx_tvalid,
-    input wire s_rtx_tready,
-    input wire order_wait,
+    input wire        s_order_tvalid,
+    input wire        s_order_tready,
+    input wire        s_rtx_tvalid,
+    input wire        s_rtx_tready,
+    input wire        s_rtx_tlast,
+    input wire [31:0] s_rtx_tdata,
+    input wire        order_wait,
+
+    // Background requests and reports
+    input wire       tmr_req_valid,
+    input wire [2:0] tmr_req_type,
+    input wire       rtx_req_valid,
+    input wire [2:0] rtx_req_type,
+    input wire       ack_sent_valid,
 
     // Header reads
     input wire                     hdr_rd_en,
@@ -27,16 +36,57 @@ module coa_tx_arbiter_checker #(
     input wire                     hdr_rd_grant,
 
     // Internal state
-    input wire [1:0] select_reg,
-    input wire       frame_open_reg,
-    input wire       line_boundary,
-    input wire       send_active_reg,
-    input wire [3:0] load_index_reg,
-    input wire       out_valid_reg,
-    input wire       out_last_reg
+    input wire [                   1:0] select_reg,
+    input wire                          frame_open_reg,
+    input wire                          line_boundary,
+    input wire                          send_active_reg,
+    input wire [                   3:0] load_index_reg,
+    input wire                          out_valid_reg,
+    input wire                          out_last_reg,
+    input wire                          frame_ready,
+    input wire [(1<<SESSION_WIDTH)-1:0] req_ack_reg,
+    input wire [(1<<SESSION_WIDTH)-1:0] req_probe_reg
 );
 
+    `include "coa_defs.vh"
+
     localparam [1:0] SELECT_ORDER = 2'd0;
+    localparam [1:0] SELECT_CTRL = 2'd1;
+    localparam [1:0] SELECT_RTX = 2'd2;
+
+    // Take only the request types each background source may send
+    tmr_request_type :
+    assert property (@(posedge clk) disable iff (rst)
+        tmr_req_valid |-> tmr_req_type == REQUEST_ACK || tmr_req_type == REQUEST_PROBE
+        || tmr_req_type == REQUEST_KEEPALIVE);
+    rtx_request_type :
+    assert property (@(posedge clk) disable iff (rst)
+        rtx_req_valid |-> rtx_req_type == REQUEST_SYN || rtx_req_type == REQUEST_FIN);
+
+    // Offer whole retransmitted frames and hold each beat
+    rtx_valid_held :
+    assert property (@(posedge clk) disable iff (rst)
+        s_rtx_tvalid && !s_rtx_tready |=> s_rtx_tvalid && $stable(
+        {s_rtx_tdata, s_rtx_tlast}
+    ));
+    rtx_no_gap :
+    assert property (@(posedge clk) disable iff (rst)
+        s_rtx_tvalid && s_rtx_tready && !s_rtx_tlast |=> s_rtx_tvalid);
+
+    // Keep retransmissions below a ready control frame
+    rtx_below_control :
+    assert property (@(posedge clk) disable iff (rst)
+        line_boundary && frame_ready && !order_wait |=> select_reg == SELECT_CTRL);
+
+    // Keep the ACK class bit with every pending probe
+    probe_in_ack_class :
+    assert property (@(posedge clk) disable iff (rst) (req_probe_reg & ~req_ack_reg) == 0);
+
+    // Report an acknowledgment only after a control frame's first beat
+    ack_report_after_start :
+    assert property (@(posedge clk) disable iff (rst) ack_sent_valid |-> $past(
+        m_axis_tx_tvalid && m_axis_tx_tready && select_reg == SELECT_CTRL && load_index_reg == 4'd1
+    ));
 
     // Hold a beat until the MAC takes it
     tx_valid_held :
@@ -112,6 +162,10 @@ module coa_tx_arbiter_checker #(
     cover property (@(posedge clk) disable iff (rst) s_rtx_tvalid && s_rtx_tready);
     cover_order :
     cover property (@(posedge clk) disable iff (rst) s_order_tvalid && s_order_tready);
+    cover_ack_report :
+    cover property (@(posedge clk) disable iff (rst) ack_sent_valid);
+    cover_probe_with_ack :
+    cover property (@(posedge clk) disable iff (rst) (req_probe_reg & req_ack_reg) != 0);
 
 endmodule
 
@@ -130,7 +184,14 @@ bind coa_tx_arbiter coa_tx_arbiter_checker #(
     .s_order_tready  (s_order_tready),
     .s_rtx_tvalid    (s_rtx_tvalid),
     .s_rtx_tready    (s_rtx_tready),
+    .s_rtx_tlast     (s_rtx_tlast),
+    .s_rtx_tdata     (s_rtx_tdata),
     .order_wait      (order_wait),
+    .tmr_req_valid   (tmr_req_valid),
+    .tmr_req_type    (tmr_req_type),
+    .rtx_req_valid   (rtx_req_valid),
+    .rtx_req_type    (rtx_req_type),
+    .ack_sent_valid  (ack_sent_valid),
     .hdr_rd_en       (hdr_rd_en),
     .hdr_rd_addr     (hdr_rd_addr),
     .hdr_rd_grant    (hdr_rd_grant),
@@ -140,5 +201,8 @@ bind coa_tx_arbiter coa_tx_arbiter_checker #(
     .send_active_reg (u_ctrl_frame.send_active_reg),
     .load_index_reg  (u_ctrl_frame.load_index_reg),
     .out_valid_reg   (u_ctrl_frame.out_valid_reg),
-    .out_last_reg    (u_ctrl_frame.out_last_reg)
+    .out_last_reg    (u_ctrl_frame.out_last_reg),
+    .frame_ready     (u_ctrl_frame.frame_ready),
+    .req_ack_reg     (req_ack_reg),
+    .req_probe_reg   (req_probe_reg)
 );

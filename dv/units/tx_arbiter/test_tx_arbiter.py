@@ -17,9 +17,11 @@ DEFS = Path(__file__).resolve().parents[3] / "rtl" / "coa_defs.vh"
 
 # Request types and frame kinds
 REQUEST = {"ACK": 0, "SYN": 1, "FIN": 2, "RST": 3, "PROBE": 4, "KEEPALIVE": 5}
-FLAGS = {"ACK": 0x10, "SYN": 0x02, "FIN": 0x11, "RST": 0x14, "RST_SEQ": 0x04}
-KIND_OF_FLAGS = {value: kind for kind, value in FLAGS.items()}
-CLASSES = [["RST_SEQ", "RST"], ["SYN", "FIN"], ["ACK"]]
+FLAGS = {"ACK": 0x10, "SYN": 0x02, "FIN": 0x11, "RST": 0x14, "RST_SEQ": 0x04, "PROBE": 0x10}
+ACKNOWLEDGING = {"ACK", "FIN", "RST", "PROBE"}
+
+# Classes in priority order, and the kinds of a class in the order one session's requests are served
+CLASSES = [["RST_SEQ", "RST"], ["SYN", "FIN"], ["PROBE", "ACK"]]
 CLASS_OF = {kind: index for index, kinds in enumerate(CLASSES) for kind in kinds}
 
 ORDER_MARK = 0xD0
@@ -143,7 +145,7 @@ def expected_frame(session, kind, state, rst_seq=None):
         seq = state["snd_una"]
     elif kind == "RST_SEQ":
         seq = rst_seq
-    elif kind == "FIN":
+    elif kind in ("FIN", "PROBE"):
         seq = (state["snd_nxt"] - 1) & MASK32
     else:
         seq = state["snd_nxt"]
@@ -207,8 +209,11 @@ class Bench:
         self.nxt_on_order_end = 0.7
         self.force_trigger = False
         self.order_beats = (2, 30)
+        self.rtx_beats = (1, 20)
         self.ctl_queue = []
         self.rx_queue = []
+        self.tmr_queue = []
+        self.rtx_req_queue = []
         self.reset_queue = []
 
         # Fake launch and retransmit sources
@@ -241,6 +246,13 @@ class Bench:
         self.forwarded = 0
         self.errors = []
 
+        # Acknowledgment reports and order latency
+        self.ack_expected = {}
+        self.ack_reports = 0
+        self.last_end = None
+        self.last_end_source = None
+        self.order_latency = []
+
     def error(self, text):
         self.log.error(text)
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -250,7 +262,8 @@ class Bench:
         for name in ("s_order_tvalid", "s_order_tlast", "s_order_tuser", "order_wait", "s_rtx_tvalid",
                      "s_rtx_tlast", "ctl_req_valid", "rx_req_valid", "rx_req_seq_valid", "reset_valid",
                      "nxt_wr_valid", "hdr_rd_grant", "ctl_req_session", "ctl_req_type", "rx_req_session",
-                     "rx_req_type", "reset_session", "nxt_wr_session"):
+                     "rx_req_type", "reset_session", "nxt_wr_session", "tmr_req_valid", "tmr_req_session",
+                     "tmr_req_type", "rtx_req_valid", "rtx_req_session", "rtx_req_type"):
             getattr(d, name).value = 0
         d.s_order_tdata.value = 0
         d.s_order_tkeep.value = 0
@@ -303,6 +316,7 @@ class Bench:
             "keep": keep,
             "user": self.rng.random() < 0.2,
             "avail": self.cycle + 3,
+            "trigger": self.cycle,
             "refused": refused,
             "index": 0,
             "started": False,
@@ -377,7 +391,7 @@ class Bench:
         # Offer a retransmitted frame
         if self.rtx_frame is None and rng.random() < self.rtx_probability:
             self.rtx_id += 1
-            beats = rng.randint(1, 20)
+            beats = rng.randint(*self.rtx_beats)
             self.rtx_frame = [((RTX_MARK << 24) | ((self.rtx_id & 0xFFF) << 12) | i) for i in range(beats)]
             self.rtx_index = 0
         d.s_rtx_tvalid.value = int(self.rtx_frame is not None)
@@ -394,11 +408,18 @@ class Bench:
             kind = rng.choice(["ACK"] * 6 + ["PROBE", "KEEPALIVE", "RST", "RST_SEQ"])
             seq = rng.getrandbits(32) if kind == "RST_SEQ" else None
             self.rx_queue.append((self.any_session(), kind, seq))
+        if rng.random() < self.request_probability:
+            kind = rng.choice(["ACK", "ACK", "PROBE", "KEEPALIVE"])
+            self.tmr_queue.append((self.any_session(), kind, None))
+        if rng.random() < self.request_probability / 2:
+            self.rtx_req_queue.append((self.any_session(), rng.choice(["SYN", "FIN"]), None))
         if rng.random() < self.reset_probability:
             self.reset_queue.append(self.any_session())
 
         ctl = self.ctl_queue.pop(0) if self.ctl_queue else None
         rx = self.rx_queue.pop(0) if self.rx_queue else None
+        tmr = self.tmr_queue.pop(0) if self.tmr_queue else None
+        rtx_req = self.rtx_req_queue.pop(0) if self.rtx_req_queue else None
         reset = self.reset_queue.pop(0) if self.reset_queue else None
         d.ctl_req_valid.value = int(ctl is not None)
         if ctl is not None:
@@ -410,6 +431,14 @@ class Bench:
             d.rx_req_session.value = rx[0]
             d.rx_req_type.value = REQUEST["RST" if rx[1] == "RST_SEQ" else rx[1]]
             d.rx_req_seq.value = rx[2] if rx[2] is not None else rng.getrandbits(32)
+        for port, request in (("tmr", tmr), ("rtx", rtx_req)):
+            getattr(d, f"{port}_req_valid").value = int(request is not None)
+            if request is not None:
+                getattr(d, f"{port}_req_session").value = request[0]
+                getattr(d, f"{port}_req_type").value = REQUEST[request[1]]
+            else:
+                getattr(d, f"{port}_req_session").value = rng.randrange(self.count)
+                getattr(d, f"{port}_req_type").value = rng.randrange(8)
         d.reset_valid.value = int(reset is not None)
         if reset is not None:
             d.reset_session.value = reset
@@ -423,6 +452,8 @@ class Bench:
         self.history[self.cycle] = {
             "ctl": ctl,
             "rx": rx,
+            "tmr": tmr,
+            "rtx_req": rtx_req,
             "reset": reset,
             "order_wait": order_wait,
             "order_valid": order_valid,
@@ -448,6 +479,7 @@ class Bench:
             "order_transfer": int(d.s_order_tvalid.value) and int(d.s_order_tready.value),
             "rtx_transfer": int(d.s_rtx_tvalid.value) and int(d.s_rtx_tready.value),
             "hdr_en": int(d.hdr_rd_en.value),
+            "ack_sent": int(d.ack_sent_valid.value),
         }
         hdr_addr = int(d.hdr_rd_addr.value)
 
@@ -506,8 +538,13 @@ class Bench:
             kind = next(k for k in kinds if (chosen, k) in self.pending)
             self.pointers[index] = (chosen + 1) % self.count
             del self.pending[(chosen, kind)]
+
+            # A probe acknowledges as well, so it serves a pending ACK of its session
+            if kind == "PROBE":
+                self.pending.pop((chosen, "ACK"), None)
             if chosen != session:
                 self.error(f"pick of session {session} in cycle {cycle}, model expects {kind} of session {chosen}")
+
             # The sequence register is read after the pick, so a same-cycle RST lands in it
             seqs = [seq for (c, seq) in self.rst_seqs[chosen] if c <= cycle]
             rx = self.history[cycle]["rx"]
@@ -530,13 +567,13 @@ class Bench:
             self.resets[s].append(cycle)
             for key in [key for key in self.pending if key[0] == s]:
                 del self.pending[key]
-        for port in ("ctl", "rx"):
+        for port in ("ctl", "rx", "tmr", "rtx_req"):
             request = event[port]
             if request is None:
                 continue
             s, kind, seq = request
-            if kind in ("PROBE", "KEEPALIVE"):
-                kind = "ACK"
+            if kind == "KEEPALIVE":
+                kind = "PROBE"
             if kind == "RST_SEQ":
                 self.rst_seqs[s].append((cycle, seq))
             self.pending[(s, kind)] = True
@@ -560,6 +597,20 @@ class Bench:
         tvalid = sample["tvalid"]
         prev = self.prev
 
+        # Match acknowledgment reports to control frames that started one cycle before
+        expected = self.ack_expected.pop(self.cycle, None)
+        if sample["ack_sent"]:
+            if expected is None:
+                self.error("ack_sent pulse with no acknowledging control frame")
+            else:
+                session, value = int(d.ack_sent_session.value), int(d.ack_sent_value.value)
+                if (session, value) != expected:
+                    self.error(f"ack_sent session {session} value {value:#x}, expected {expected[0]} "
+                               f"{expected[1]:#x}")
+                self.ack_reports += 1
+        elif expected is not None:
+            self.error(f"no ack_sent pulse for the control frame of session {expected[0]}")
+
         # No gap inside a frame
         if self.frame is not None and self.frame["beats"] and not tvalid:
             self.error("tvalid gap inside a frame")
@@ -581,6 +632,8 @@ class Bench:
                     self.frame["back_to_back"] = True
                 if self.frame["source"] == "ctrl":
                     self.frame["build"] = self.match_build(self.cycle)
+                if self.frame["source"] == "order":
+                    self.note_order_start(data)
             if fresh:
                 self.frame["loads"].append(self.cycle)
                 cut = int(d.m_axis_tx_tuser.value) and self.frame["source"] == "ctrl"
@@ -595,8 +648,12 @@ class Bench:
                     "cycle": self.cycle,
                     "order_wait": now["order_wait"],
                 }
+                if not self.frame["beats"] and self.frame["source"] == "ctrl":
+                    self.expect_ack_report(self.frame)
                 self.frame["beats"].append(beat)
                 if beat["last"]:
+                    self.last_end = self.cycle
+                    self.last_end_source = self.frame["source"]
                     self.finish_frame(self.frame)
                     self.frame = None
 
@@ -604,6 +661,28 @@ class Bench:
         if prev is not None and prev["transfer"] and prev["tlast"] and self.history[self.cycle - 1]["order_wait"]:
             if now["order_valid"] and not (tvalid and self.classify(int(d.m_axis_tx_tdata.value)) == "order"):
                 self.error("waiting order did not follow the last beat")
+
+    def expect_ack_report(self, frame):
+        """Expect a report in the next cycle when the frame carries the ACK flag."""
+        build = frame["build"]
+        if build is None or build["kind"] not in ACKNOWLEDGING:
+            return
+        state = self.history[frame["first"] - 1]["states"][build["session"]]
+        self.ack_expected[self.cycle + 1] = (build["session"], state["rcv_nxt"])
+
+    def note_order_start(self, data):
+        """Bound an order's first beat by its trigger and the end of the frame it waited for."""
+        ident = (data >> 12) & 0xFFF
+        order = next((o for o in self.orders if (o["id"] & 0xFFF) == ident), None)
+        if order is None:
+            return
+        behind = self.last_end if self.last_end is not None and self.last_end >= order["trigger"] else None
+        bound = order["trigger"] + 3 if behind is None else max(order["trigger"] + 3, behind + 1)
+        waited_for = self.last_end_source if behind is not None and bound > order["trigger"] + 3 else None
+        self.order_latency.append((self.cycle - order["trigger"], bound - order["trigger"], waited_for))
+        if self.cycle > bound:
+            self.error(f"order {order['id']} first beat {self.cycle - order['trigger']} cycles after its trigger, "
+                       f"bound {bound - order['trigger']}")
 
     def match_build(self, first):
         """Take the oldest build, skipping those a session reset cancelled before the start."""
@@ -664,7 +743,7 @@ class Bench:
             self.error(f"frame {data[:12].hex()} from cycle {frame['first']} is not for session "
                        f"{build['session']} picked in cycle {build['pick']}")
             return
-        if len(data) > 47 and KIND_OF_FLAGS.get(data[47]) != build["kind"]:
+        if len(data) > 47 and data[47] != FLAGS[build["kind"]]:
             self.error(f"frame flags {data[47]:#x} but {build['kind']} was picked")
             return
 
@@ -714,13 +793,15 @@ class Bench:
         self.ready_probability = max(self.ready_probability, 0.5)
         for _ in range(limit):
             await self.run(1)
-            quiet = (not self.ctl_queue and not self.rx_queue and not self.orders and self.rtx_frame is None
+            quiet = (not self.ctl_queue and not self.rx_queue and not self.tmr_queue and not self.rtx_req_queue
+                     and not self.orders and self.rtx_frame is None
                      and self.frame is None and int(self.dut.pending.value) == 0)
             if quiet:
                 break
         await self.run(40)
         assert int(self.dut.pending.value) == 0, "pending still set after the drain"
         assert not self.pending, f"requests never served: {sorted(self.pending)}"
+        assert not self.ack_expected, "acknowledgment report missing at the end"
         left = [b for b in self.builds if b["kind"] in ("RST", "RST_SEQ")
                 or not self.resets[b["session"]] or self.resets[b["session"]][-1] < b["pick"]]
         self.builds = []
@@ -771,6 +852,7 @@ async def test_control_frames(dut):
         dut._log.info(f"{kind} request sent, {bench.checked_frames} frames checked")
     await bench.drain()
     assert bench.checked_frames == 7, f"{bench.checked_frames} control frames"
+    assert bench.ack_reports == 5, f"{bench.ack_reports} acknowledgment reports for 5 acknowledging frames"
     for build, frame in bench.control_frames:
         check_with_scapy(frame["bytes"])
         if build["kind"] == "RST_SEQ":
@@ -926,6 +1008,8 @@ async def test_random_traffic(dut):
         kinds[build["kind"]] = kinds.get(build["kind"], 0) + 1
     dut._log.info(f"control frames by kind {kinds}, {bench.cuts} SYN cuts")
     assert bench.checked_frames > 100
+    assert bench.ack_reports > 50, f"only {bench.ack_reports} acknowledgment reports"
+    assert kinds.get("PROBE", 0) > 5, "too few probes"
     assert any(f["source"] == "rtx" for f in bench.frames)
     assert sum(1 for f in bench.frames if f["source"] == "order") > 50
     bench.finish()
@@ -954,6 +1038,175 @@ async def test_reset_in_traffic(dut):
     assert int(dut.pending.value) == 1, "request after reset was lost"
     await bench.drain()
     assert bench.checked_frames == 1
+    bench.finish()
+
+
+async def hold_line(bench):
+    """Stall the MAC under an ACK of session 0 and park a FIN of session 0 in the builder."""
+    bench.ready_probability = 0.0
+    bench.rx_queue.append((0, "ACK", None))
+    await bench.run(40)
+    bench.ctl_queue.append((0, "FIN", None))
+    await bench.run(40)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_four_sources(dut):
+    """Requests from control, parser, timer wheel and retransmit builder in one cycle merge and leave in class order."""
+    bench = await setup(dut, 11)
+    s = [i % bench.count for i in range(4)]
+    await hold_line(bench)
+
+    # Every source in each of two cycles
+    bench.ctl_queue += [(s[2], "RST", None), (s[1], "FIN", None)]
+    bench.rx_queue += [(s[0], "ACK", None), (s[1], "ACK", None)]
+    bench.tmr_queue += [(s[1], "PROBE", None), (s[3], "ACK", None)]
+    bench.rtx_req_queue += [(s[3], "SYN", None), (s[0], "FIN", None)]
+    await bench.run(1)
+    both = [bench.history[bench.cycle][port] is not None for port in ("ctl", "rx", "tmr", "rtx_req")]
+    assert all(both), "the four sources did not request in one cycle"
+    await bench.run(20)
+    bench.ready_probability = 1.0
+    await bench.drain()
+    order = [(b["kind"], b["session"]) for b, _ in bench.control_frames]
+    dut._log.info(f"frames left in order {order}")
+    wanted = [("ACK", s[0]), ("FIN", s[0]), ("RST", s[2]), ("FIN", s[1]), ("SYN", s[3]), ("FIN", s[0]),
+              ("PROBE", s[1]), ("ACK", s[3]), ("ACK", s[0])]
+    assert order == wanted, f"order {order}, expected {wanted}"
+    bench.finish()
+
+
+@cocotb.test(**WATCHDOG)
+async def test_probe_and_ack(dut):
+    """A probe serves a pending ACK of its session, but an ACK never replaces a probe."""
+    bench = await setup(dut, 12)
+    session = bench.count - 1
+
+    # ACK and probe pending together leave as one probe
+    await hold_line(bench)
+    bench.tmr_queue += [(session, "ACK", None), (session, "KEEPALIVE", None)]
+    bench.rx_queue.append((session, "ACK", None))
+    await bench.run(10)
+    bench.ready_probability = 1.0
+    await bench.drain()
+    kinds = [(b["kind"], b["session"]) for b, _ in bench.control_frames]
+    dut._log.info(f"ACK then keepalive pending: {kinds}")
+    assert kinds == [("ACK", 0), ("FIN", 0), ("PROBE", session)], kinds
+
+    # An ACK already being built leaves the probe pending
+    bench.control_frames = []
+    bench.grant_probability = 0.0
+    bench.tmr_queue.append((session, "ACK", None))
+    await bench.run(6)
+    bench.tmr_queue.append((session, "PROBE", None))
+    await bench.run(6)
+    bench.grant_probability = 1.0
+    await bench.drain()
+    kinds = [b["kind"] for b, _ in bench.control_frames]
+    dut._log.info(f"probe behind an ACK in the builder: {kinds}")
+    assert kinds == ["ACK", "PROBE"], kinds
+
+    # A probe in the builder with an ACK arriving behind it sends both
+    bench.control_frames = []
+    bench.grant_probability = 0.0
+    bench.tmr_queue.append((session, "PROBE", None))
+    await bench.run(6)
+    bench.rx_queue.append((session, "ACK", None))
+    await bench.run(6)
+    bench.grant_probability = 1.0
+    await bench.drain()
+    kinds = [b["kind"] for b, _ in bench.control_frames]
+    dut._log.info(f"ACK behind a probe in the builder: {kinds}")
+    assert kinds == ["PROBE", "ACK"], kinds
+    assert bench.ack_reports == 7
+    bench.finish()
+
+
+@cocotb.test(**WATCHDOG)
+async def test_probe_forwarding(dut):
+    """A probe that starts as an order ends sits one below the SND.NXT written in that cycle."""
+    bench = await setup(dut, 13)
+    session = 0
+    bench.order_beats = (40, 40)
+    bench.nxt_on_order_end = 1.0
+    bench.force_trigger = True
+    await bench.run(1)
+    bench.orders[0]["session"] = session
+    await bench.run(3)
+    bench.tmr_queue.append((session, "PROBE", None))
+    before = bench.sessions[session].snd_nxt
+    await bench.drain()
+    build, frame = bench.control_frames[-1]
+    assert build["kind"] == "PROBE"
+    seq = int.from_bytes(frame["bytes"][38:42], "big")
+    after = bench.sessions[session].snd_nxt
+    assert after != before, "the order did not move SND.NXT"
+    assert seq == (after - 1) & MASK32, f"probe sequence {seq:#x}, SND.NXT {after:#x}"
+    assert frame["first"] == bench.frames[0]["beats"][-1]["cycle"] + 1, "probe did not start at the order's end"
+    assert bench.forwarded >= 1, "no same-cycle write met the start"
+    check_with_scapy(frame["bytes"])
+    dut._log.info(f"probe sequence {seq:#x} took the write made in its start cycle")
+    bench.finish()
+
+
+@cocotb.test(**WATCHDOG)
+async def test_saturating_retransmission(dut):
+    """Orders behind retransmitted frames start within the rest of that frame plus 3 cycles."""
+    bench = await setup(dut, 14)
+    bench.rtx_probability = 1.0
+    bench.trigger_probability = 0.03
+    bench.request_probability = 0.01
+    bench.poke_probability = 0.1
+    bench.nxt_probability = 0.02
+    for block, (ready, beats) in enumerate([(1.0, (16, 16)), (0.6, (16, 16)), (0.8, (16, 380))]):
+        bench.ready_probability = ready
+        bench.rtx_beats = beats
+        await bench.run(4000)
+        behind = [entry for entry in bench.order_latency if entry[2] == "rtx"]
+        worst = max((entry[0] - entry[1] for entry in bench.order_latency), default=0)
+        dut._log.info(f"block {block}: {len(bench.order_latency)} orders, {len(behind)} behind a retransmitted "
+                      f"frame, worst first beat {worst} cycles against the bound")
+        assert not bench.errors, "\n".join(bench.errors[:10])
+    await bench.drain()
+    rtx = sum(1 for f in bench.frames if f["source"] == "rtx")
+    behind_rtx = sum(1 for entry in bench.order_latency if entry[2] == "rtx")
+    dut._log.info(f"{rtx} retransmitted frames, {behind_rtx} orders waited for one")
+    assert rtx > 50 and behind_rtx > 30
+    bench.finish()
+
+
+@cocotb.test(**WATCHDOG)
+async def test_reset_in_retransmission(dut):
+    """A reset inside a retransmitted frame drops the line at once, and every source works after it."""
+    bench = await setup(dut, 15)
+    bench.rtx_probability = 1.0
+    bench.rtx_beats = (30, 30)
+    bench.ready_probability = 0.8
+    bench.request_probability = 0.2
+    while bench.frame is None or bench.frame["source"] != "rtx" or len(bench.frame["beats"]) < 5:
+        await bench.run(1)
+    dut._log.info(f"reset in cycle {bench.cycle} at beat {len(bench.frame['beats'])} of a retransmitted frame")
+    bench.idle_inputs()
+    dut.s_rtx_tvalid.value = 1
+    dut.m_axis_tx_tready.value = 1
+    dut.rst.value = 1
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.m_axis_tx_tvalid.value) == 0, "tvalid held in reset"
+    assert int(dut.s_rtx_tready.value) == 0, "retransmit stream taken in reset"
+    bench = Bench(dut, 16)
+    bench.tmr_queue.append((0, "PROBE", None))
+    bench.rtx_req_queue.append((1 % bench.count, "FIN", None))
+    await bench.start(clock=False)
+    await bench.run(1)
+    assert int(dut.pending.value) != 0, "requests after reset were lost"
+    bench.rtx_probability = 1.0
+    bench.rtx_beats = (5, 5)
+    await bench.run(200)
+    await bench.drain()
+    kinds = sorted(b["kind"] for b, _ in bench.control_frames)
+    assert kinds == ["FIN", "PROBE"], kinds
+    assert any(f["source"] == "rtx" for f in bench.frames), "no retransmitted frame after reset"
     bench.finish()
 
 
