@@ -73,9 +73,48 @@ Writes:
      - retransmission
      - retransmit pointer and recovery point
 
-The retransmit builder and the timer wheel have read ports that carry
-only the fields they use, named ``rtx_rd_<field>`` and ``tmr_rd_<field>``
-with the same timing as the entry ports.
+The retransmit builder and the timer wheel have narrow read ports that
+carry only the fields they use. Each is a mux addressed by the reader's
+registered index, with the same timing as the entry ports. The
+retransmit port shares ``rtx_rd_session`` with the retransmit entry
+port, and the timer port has its own ``tmr_rd_session``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Field
+   * - ``rtx_rd_state``, ``tmr_rd_state``
+     - 4
+     - connection state
+   * - ``rtx_rd_snd_una``, ``tmr_rd_snd_una``
+     - 32
+     - SND.UNA
+   * - ``rtx_rd_snd_nxt``, ``tmr_rd_snd_nxt``
+     - 32
+     - SND.NXT
+   * - ``rtx_rd_fin_sent``, ``tmr_rd_fin_sent``
+     - 1
+     - FIN_SENT
+   * - ``rtx_rd_eff_mss``, ``tmr_rd_eff_mss``
+     - 11
+     - effective MSS
+   * - ``tmr_rd_credit``
+     - 14
+     - credit
+   * - ``rtx_rd_rcv_nxt``
+     - 32
+     - RCV.NXT
+   * - ``rtx_rd_rcv_wnd``, ``rtx_rd_syn_wnd``
+     - 16
+     - advertised windows
+   * - ``rtx_rd_ws_ok``
+     - 1
+     - WS_OK
+   * - ``rtx_rd_ip_sum``, ``rtx_rd_tcp_sum``
+     - 16
+     - header template sums
 
 RE and credit are recomputed in the cycle that ``rx_wr_re_en`` or
 ``nxt_wr_valid`` writes the session (or ``init_valid``), from the values
@@ -332,16 +371,16 @@ start with a same-cycle ``nxt_wr_*`` forwarded.
        (RST without ACK at that sequence number)
    * - ``tmr_req_*``
      - timer wheel: ``REQUEST_ACK``, ``REQUEST_PROBE``,
-       ``REQUEST_KEEPALIVE``; a probe and a keepalive are one frame kind
-       (ACK at SND.NXT - 1) in the ACK class
+       ``REQUEST_KEEPALIVE``
    * - ``rtx_req_*``
      - retransmit builder: ``REQUEST_SYN``, ``REQUEST_FIN``
    * - ``s_rtx_*``
      - retransmitted frames, started only at a frame boundary with no
        order waiting and no control frame ready
    * - ``ack_sent_*``
-     - pulse when a control frame with the ACK flag starts on the line,
-       with its acknowledgment number
+     - one-cycle pulse in the cycle after the first beat of a control
+       frame with the ACK flag is transferred, with its session and
+       acknowledgment number
    * - ``reset_*``
      - clears every pending request of the session
    * - ``pending``
@@ -351,6 +390,36 @@ start with a same-cycle ``nxt_wr_*`` forwarded.
      - header template reads through the template store's arbiter port
    * - ``cfg_bg_cap``
      - background frame cap
+
+The four request ports can all be valid in one cycle, for the same or
+different sessions. Each request sets a pending bit of its session and
+kind, so a request that is already pending merges with it. Requests are
+served in three classes, highest first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Kinds, in the order one session's bits are served
+   * - Reset
+     - RST without ACK (parser, with sequence number), RST with ACK
+   * - Open and close
+     - SYN, FIN
+   * - Acknowledgment
+     - probe (``REQUEST_PROBE`` and ``REQUEST_KEEPALIVE`` from any
+       source), ACK
+
+A probe is an ACK segment at SND.NXT - 1 with RCV.NXT and the
+advertised window, 54 bytes long like the other control frames. When a
+session has both a probe and an ACK pending, one probe is sent and
+clears both bits, because it carries the same acknowledgment. An ACK
+that is picked alone never clears a probe, so a probe that arrives while
+an ACK of its session is built or sent still goes out afterwards.
+
+Within each class the sessions are served round-robin. The pointer of
+a class moves to the session after the one last picked in that class.
+A retransmitted frame waits while any control frame is ready, and every
+background frame waits while ``order_wait`` is high.
 
 Receive parser
 --------------
