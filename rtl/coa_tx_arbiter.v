@@ -115,15 +115,11 @@ module coa_tx_arbiter #(
         end
     endfunction
 
-    // Sessions that one source asks for a frame type
-    function [SESSIONS-1:0] requested;
-        input valid;
-        input [SW-1:0] session;
+    // Probe and keepalive requests make one frame kind
+    function is_probe;
         input [2:0] request;
-        input [2:0] wanted;
         begin
-            requested = {SESSIONS{1'b0}};
-            requested[session] = valid && request == wanted;
+            is_probe = request == REQUEST_PROBE || request == REQUEST_KEEPALIVE;
         end
     endfunction
 
@@ -163,7 +159,6 @@ module coa_tx_arbiter #(
     wire frame_ready;
     wire [SW-1:0] frame_session;
     wire frame_busy_next;
-    wire [SW-1:0] frame_session_next;
     wire send_busy_next;
     wire [SW-1:0] send_session_next;
     wire requeue_syn;
@@ -178,67 +173,36 @@ module coa_tx_arbiter #(
     assign pending = pending_reg;
 
     // Decode incoming requests
-    wire rx_plain = rx_req_valid && !rx_req_seq_valid;
-    wire rx_rst_seq = rx_req_valid && rx_req_type == REQUEST_RST && rx_req_seq_valid;
-
-    wire [SESSIONS-1:0] ctl_rst = requested(
-        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_RST
-    );
-    wire [SESSIONS-1:0] rx_rst = requested(rx_plain, rx_req_session, rx_req_type, REQUEST_RST);
-
-    wire [SESSIONS-1:0] ctl_syn = requested(
-        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_SYN
-    );
-    wire [SESSIONS-1:0] rx_syn = requested(rx_req_valid, rx_req_session, rx_req_type, REQUEST_SYN);
-    wire [SESSIONS-1:0] rtx_syn = requested(
-        rtx_req_valid, rtx_req_session, rtx_req_type, REQUEST_SYN
-    );
-
-    wire [SESSIONS-1:0] ctl_fin = requested(
-        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_FIN
-    );
-    wire [SESSIONS-1:0] rx_fin = requested(rx_req_valid, rx_req_session, rx_req_type, REQUEST_FIN);
-    wire [SESSIONS-1:0] rtx_fin = requested(
-        rtx_req_valid, rtx_req_session, rtx_req_type, REQUEST_FIN
-    );
-
-    wire [SESSIONS-1:0] ctl_ack = requested(
-        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_ACK
-    );
-    wire [SESSIONS-1:0] rx_ack = requested(rx_req_valid, rx_req_session, rx_req_type, REQUEST_ACK);
-    wire [SESSIONS-1:0] tmr_ack = requested(
-        tmr_req_valid, tmr_req_session, tmr_req_type, REQUEST_ACK
-    );
-
-    wire [SESSIONS-1:0] ctl_probe = requested(
-        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_PROBE
-    ) | requested(
-        ctl_req_valid, ctl_req_session, ctl_req_type, REQUEST_KEEPALIVE
-    );
-    wire [SESSIONS-1:0] rx_probe = requested(
-        rx_req_valid, rx_req_session, rx_req_type, REQUEST_PROBE
-    ) | requested(
-        rx_req_valid, rx_req_session, rx_req_type, REQUEST_KEEPALIVE
-    );
-    wire [SESSIONS-1:0] tmr_probe = requested(
-        tmr_req_valid, tmr_req_session, tmr_req_type, REQUEST_PROBE
-    ) | requested(
-        tmr_req_valid, tmr_req_session, tmr_req_type, REQUEST_KEEPALIVE
-    );
-
     localparam [SESSIONS-1:0] ONE = {{(SESSIONS - 1) {1'b0}}, 1'b1};
     localparam [SESSIONS-1:0] NONE = {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] ctl_select = ctl_req_valid ? ONE << ctl_req_session : NONE;
+    wire [SESSIONS-1:0] rx_select = rx_req_valid ? ONE << rx_req_session : NONE;
+    wire [SESSIONS-1:0] tmr_select = tmr_req_valid ? ONE << tmr_req_session : NONE;
+    wire [SESSIONS-1:0] rtx_select = rtx_req_valid ? ONE << rtx_req_session : NONE;
     wire [SESSIONS-1:0] reset_select = reset_valid ? ONE << reset_session : NONE;
     wire [SESSIONS-1:0] requeue_select = requeue_syn ? ONE << requeue_session : NONE;
+    wire rx_rst_seq = rx_req_valid && rx_req_type == REQUEST_RST && rx_req_seq_valid;
+    wire ctl_probe = is_probe(ctl_req_type);
+    wire rx_probe = is_probe(rx_req_type);
+    wire tmr_probe = is_probe(tmr_req_type);
 
-    // Merge the sources per kind. A probe request also sets the ACK class bit,
-    // so the class vector that the pick scans stays one register wide.
-    wire [SESSIONS-1:0] set_rst = ctl_rst | rx_rst;
-    wire [SESSIONS-1:0] set_rst_seq = rx_rst_seq ? ONE << rx_req_session : NONE;
-    wire [SESSIONS-1:0] set_syn = ctl_syn | rx_syn | rtx_syn | requeue_select;
-    wire [SESSIONS-1:0] set_fin = ctl_fin | rx_fin | rtx_fin;
-    wire [SESSIONS-1:0] set_probe = ctl_probe | rx_probe | tmr_probe;
-    wire [SESSIONS-1:0] set_ack = ctl_ack | rx_ack | tmr_ack | set_probe;
+    // Merge the sources per kind
+    wire [SESSIONS-1:0] set_rst = (ctl_req_type == REQUEST_RST ? ctl_select : NONE)
+        | (rx_req_type == REQUEST_RST && !rx_req_seq_valid ? rx_select : NONE);
+    wire [SESSIONS-1:0] set_rst_seq = rx_rst_seq ? rx_select : NONE;
+    wire [SESSIONS-1:0] set_syn = (ctl_req_type == REQUEST_SYN ? ctl_select : NONE)
+        | (rx_req_type == REQUEST_SYN ? rx_select : NONE)
+        | (rtx_req_type == REQUEST_SYN ? rtx_select : NONE) | requeue_select;
+    wire [SESSIONS-1:0] set_fin = (ctl_req_type == REQUEST_FIN ? ctl_select : NONE)
+        | (rx_req_type == REQUEST_FIN ? rx_select : NONE)
+        | (rtx_req_type == REQUEST_FIN ? rtx_select : NONE);
+    wire [SESSIONS-1:0] set_probe = (ctl_probe ? ctl_select : NONE) | (rx_probe ? rx_select : NONE)
+        | (tmr_probe ? tmr_select : NONE);
+
+    // A probe request also sets the ACK class bit, so the pick scans one vector per class
+    wire [SESSIONS-1:0] set_ack = (ctl_req_type == REQUEST_ACK ? ctl_select : NONE)
+        | (rx_req_type == REQUEST_ACK ? rx_select : NONE)
+        | (tmr_req_type == REQUEST_ACK ? tmr_select : NONE) | set_probe;
 
     // Pick the next control frame
     wire [SESSIONS-1:0] class_rst = req_rst_reg | req_rst_seq_reg;
@@ -264,8 +228,6 @@ module coa_tx_arbiter #(
         end
     end
 
-    wire [SESSIONS-1:0] pick_select = pick ? ONE << pick_session : NONE;
-
     // Line handshakes and frame boundary
     wire line_transfer = m_axis_tx_tvalid && m_axis_tx_tready;
     wire line_boundary = line_transfer ? m_axis_tx_tlast : !frame_open_reg && !m_axis_tx_tvalid;
@@ -273,52 +235,43 @@ module coa_tx_arbiter #(
     wire rtx_start = line_boundary && !order_wait && !frame_ready && s_rtx_tvalid;
     assign ctrl_tready = m_axis_tx_tready && select_reg == SELECT_CTRL;
 
-    // Request bits and round-robin pointers
-    always @(*) begin
-        req_rst_next = (req_rst_reg & ~reset_select) | set_rst;
-        req_rst_seq_next = (req_rst_seq_reg & ~reset_select) | set_rst_seq;
-        req_syn_next = (req_syn_reg & ~reset_select) | set_syn;
-        req_fin_next = (req_fin_reg & ~reset_select) | set_fin;
-        req_ack_next = (req_ack_reg & ~reset_select) | set_ack;
-        req_probe_next = (req_probe_reg & ~reset_select) | set_probe;
-        rr_rst_next = rr_rst_reg;
-        rr_open_close_next = rr_open_close_reg;
-        rr_ack_next = rr_ack_reg;
+    // Decode each class's grant straight from its own pick. Clearing by class
+    // and pending bit keeps the kind and session muxes off the next-state path.
+    wire take_rst = pick && pick_rst[SW];
+    wire take_open_close = pick && !pick_rst[SW] && pick_open_close[SW];
+    wire take_ack = pick && !pick_rst[SW] && !pick_open_close[SW];
+    wire [SESSIONS-1:0] grant_rst = take_rst ? ONE << pick_rst[SW-1:0] : NONE;
+    wire [SESSIONS-1:0] grant_open_close = take_open_close ? ONE << pick_open_close[SW-1:0] : NONE;
+    wire [SESSIONS-1:0] grant_ack = take_ack ? ONE << pick_ack[SW-1:0] : NONE;
 
-        // Take the picked request, keeping one that arrives in the same cycle
-        if (pick) begin
-            case (pick_kind)
-                KIND_RST: begin
-                    req_rst_next = (req_rst_reg & ~pick_select & ~reset_select) | set_rst;
-                    rr_rst_next  = pick_session + 1'b1;
-                end
-                KIND_RST_SEQ: begin
-                    req_rst_seq_next = (req_rst_seq_reg & ~pick_select & ~reset_select) | set_rst_seq;
-                    rr_rst_next = pick_session + 1'b1;
-                end
-                KIND_SYN: begin
-                    req_syn_next = (req_syn_reg & ~pick_select & ~reset_select) | set_syn;
-                    rr_open_close_next = pick_session + 1'b1;
-                end
-                KIND_FIN: begin
-                    req_fin_next = (req_fin_reg & ~pick_select & ~reset_select) | set_fin;
-                    rr_open_close_next = pick_session + 1'b1;
-                end
-                // A probe also acknowledges, so it takes a pending ACK along
-                default: begin
-                    req_ack_next = (req_ack_reg & ~pick_select & ~reset_select) | set_ack;
-                    req_probe_next = (req_probe_reg & ~pick_select & ~reset_select) | set_probe;
-                    rr_ack_next = pick_session + 1'b1;
-                end
-            endcase
-        end
+    // Take the picked request, keeping one that arrives in the same cycle. A
+    // probe also acknowledges, so it takes a pending ACK of its session along.
+    always @(*) begin
+        req_rst_seq_next = (req_rst_seq_reg & ~grant_rst & ~reset_select) | set_rst_seq;
+        req_rst_next = (req_rst_reg & ~(grant_rst & ~req_rst_seq_reg) & ~reset_select) | set_rst;
+        req_syn_next = (req_syn_reg & ~grant_open_close & ~reset_select) | set_syn;
+        req_fin_next = (req_fin_reg & ~(grant_open_close & ~req_syn_reg) & ~reset_select) | set_fin;
+        req_ack_next = (req_ack_reg & ~grant_ack & ~reset_select) | set_ack;
+        req_probe_next = (req_probe_reg & ~grant_ack & ~reset_select) | set_probe;
     end
 
-    // Pending per session
+    // Move the round-robin pointer of the class served
     always @(*) begin
-        pending_next = req_rst_next | req_rst_seq_next | req_syn_next | req_fin_next | req_ack_next;
-        if (frame_busy_next) begin
-            pending_next = pending_next | (ONE << frame_session_next);
+        rr_rst_next = take_rst ? pick_rst[SW-1:0] + 1'b1 : rr_rst_reg;
+        rr_open_close_next = take_open_close ? pick_open_close[SW-1:0] + 1'b1 : rr_open_close_reg;
+        rr_ack_next = take_ack ? pick_ack[SW-1:0] + 1'b1 : rr_ack_reg;
+    end
+
+    // Pending per session. A picked session stays pending through its build,
+    // so the pick's session mux is not needed here.
+    wire [SESSIONS-1:0] grant_any = grant_rst | grant_open_close | grant_ack;
+    wire [SESSIONS-1:0] requests = req_rst_reg | req_rst_seq_reg | req_syn_reg | req_fin_reg
+        | req_ack_reg;
+    wire [SESSIONS-1:0] arrivals = set_rst | set_rst_seq | set_syn | set_fin | set_ack;
+    always @(*) begin
+        pending_next = (requests & ~(reset_select & ~grant_any)) | arrivals;
+        if (frame_busy_next && !pick) begin
+            pending_next = pending_next | (ONE << frame_session);
         end
         if (send_busy_next) begin
             pending_next = pending_next | (ONE << send_session_next);
@@ -389,7 +342,6 @@ module coa_tx_arbiter #(
         .frame_start      (ctrl_start),
         .frame_session    (frame_session),
         .busy_next        (frame_busy_next),
-        .busy_session_next(frame_session_next),
         .line_busy_next   (send_busy_next),
         .line_session_next(send_session_next),
         .requeue_syn      (requeue_syn),

@@ -20,7 +20,6 @@ module coa_tx_ctrl_frame #(
     input  wire                     frame_start,
     output wire [SESSION_WIDTH-1:0] frame_session,
     output wire                     busy_next,
-    output wire [SESSION_WIDTH-1:0] busy_session_next,
     output wire                     line_busy_next,
     output wire [SESSION_WIDTH-1:0] line_session_next,
     output wire                     requeue_syn,
@@ -236,7 +235,6 @@ module coa_tx_ctrl_frame #(
     assign idle = build_state_reg == BUILD_IDLE;
     assign frame_session = build_session_reg;
     assign busy_next = build_state_next != BUILD_IDLE;
-    assign busy_session_next = build_session_next;
     assign line_busy_next = out_valid_next;
     assign line_session_next = send_session_next;
     assign requeue_session = send_session_reg;

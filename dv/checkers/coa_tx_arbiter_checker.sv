@@ -44,6 +44,10 @@ module coa_tx_arbiter_checker #(
     input wire                          out_valid_reg,
     input wire                          out_last_reg,
     input wire                          frame_ready,
+    input wire                          build_idle,
+    input wire [     SESSION_WIDTH-1:0] build_session,
+    input wire [     SESSION_WIDTH-1:0] send_session,
+    input wire [(1<<SESSION_WIDTH)-1:0] pending,
     input wire [(1<<SESSION_WIDTH)-1:0] req_ack_reg,
     input wire [(1<<SESSION_WIDTH)-1:0] req_probe_reg
 );
@@ -81,6 +85,12 @@ module coa_tx_arbiter_checker #(
     // Keep the ACK class bit with every pending probe
     probe_in_ack_class :
     assert property (@(posedge clk) disable iff (rst) (req_probe_reg & ~req_ack_reg) == 0);
+
+    // Keep a session pending while its frame is built or sent
+    pending_while_built :
+    assert property (@(posedge clk) disable iff (rst) !build_idle |-> pending[build_session]);
+    pending_while_sent :
+    assert property (@(posedge clk) disable iff (rst) out_valid_reg |-> pending[send_session]);
 
     // Report an acknowledgment only after a control frame's first beat
     ack_report_after_start :
@@ -203,6 +213,10 @@ bind coa_tx_arbiter coa_tx_arbiter_checker #(
     .out_valid_reg   (u_ctrl_frame.out_valid_reg),
     .out_last_reg    (u_ctrl_frame.out_last_reg),
     .frame_ready     (u_ctrl_frame.frame_ready),
+    .build_idle      (u_ctrl_frame.idle),
+    .build_session   (u_ctrl_frame.build_session_reg),
+    .send_session    (u_ctrl_frame.send_session_reg),
+    .pending         (pending),
     .req_ack_reg     (req_ack_reg),
     .req_probe_reg   (req_probe_reg)
 );

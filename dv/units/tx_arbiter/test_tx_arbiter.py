@@ -1210,6 +1210,28 @@ async def test_reset_in_retransmission(dut):
     bench.finish()
 
 
+@cocotb.test(**WATCHDOG)
+async def test_reset_at_pick(dut):
+    """A session reset in the cycle its request is picked drops the frame but keeps the session pending meanwhile."""
+    bench = await setup(dut, 17)
+    for delay, kind in [(1, "PROBE"), (1, "ACK"), (1, "FIN"), (2, "SYN"), (3, "ACK")]:
+        session = bench.rng.randrange(bench.count)
+        port = bench.tmr_queue if kind in ("PROBE", "ACK") else bench.rtx_req_queue
+        port.append((session, kind, None))
+        await bench.run(1)
+        for _ in range(delay - 1):
+            await bench.run(1)
+        bench.reset_queue.append(session)
+        await bench.run(1)
+        await bench.run(1)
+        building = (int(dut.pending.value) >> session) & 1
+        dut._log.info(f"{kind} of session {session} reset {delay} cycles after its request, pending {building}")
+        assert building, "session not pending while its cancelled build runs"
+        await bench.drain()
+    assert not bench.control_frames, f"cancelled frames were sent: {[b['kind'] for b, _ in bench.control_frames]}"
+    bench.finish()
+
+
 BUILDS = {"small": 2, "large": 6}
 
 
