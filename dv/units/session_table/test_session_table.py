@@ -287,7 +287,7 @@ async def narrow_ports_see_previous_edge(dut):
     session = bench.sessions - 1
     on_session = [session] * len(READERS)
 
-    # Open and read in the same cycle: the fields are still unknown to the model, so only state is checked
+    # Read in the open cycle, when the model knows only the state
     await bench.cycle(bench.open_writes(session, 0xFFFFFFF0, rng), readers=on_session)
     await bench.cycle(idle_writes(), readers=on_session)
     assert int(dut.tmr_rd_snd_nxt.value) == 0xFFFFFFF1 and int(dut.rtx_rd_snd_una.value) == 0xFFFFFFF0

@@ -597,7 +597,7 @@ class Bench:
         tvalid = sample["tvalid"]
         prev = self.prev
 
-        # Match acknowledgment reports to control frames that started one cycle before
+        # Match each acknowledgment report to the control frame whose first beat left a cycle earlier
         expected = self.ack_expected.pop(self.cycle, None)
         if sample["ack_sent"]:
             if expected is None:
