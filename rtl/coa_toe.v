@@ -95,7 +95,28 @@ module coa_toe #(
     wire [SW-1:0]          ctrl_st_session;
     wire [ENTRY_WIDTH-1:0] ctrl_st_entry;
     wire [SW-1:0]          rtx_st_session;
+    // The wide entry port of the retransmit reader is left over from the wide read ports
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [ENTRY_WIDTH-1:0] rtx_st_entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [3:0]             rtx_st_state;
+    wire [31:0]            rtx_st_snd_una;
+    wire [31:0]            rtx_st_snd_nxt;
+    wire                   rtx_st_fin_sent;
+    wire [10:0]            rtx_st_eff_mss;
+    wire [31:0]            rtx_st_rcv_nxt;
+    wire [15:0]            rtx_st_rcv_wnd;
+    wire [15:0]            rtx_st_syn_wnd;
+    wire                   rtx_st_ws_ok;
+    wire [15:0]            rtx_st_ip_sum;
+    wire [15:0]            rtx_st_tcp_sum;
+    wire [SW-1:0]          tmr_st_session;
+    wire [3:0]             tmr_st_state;
+    wire [31:0]            tmr_st_snd_una;
+    wire [31:0]            tmr_st_snd_nxt;
+    wire [13:0]            tmr_st_credit;
+    wire [10:0]            tmr_st_eff_mss;
+    wire                   tmr_st_fin_sent;
 
     // SND.NXT writes from launch
     wire          nxt_wr_valid;
@@ -138,11 +159,6 @@ module coa_toe #(
     wire [3:0]    state_wr_state;
     wire          state_wr_closing;
 
-    // Retransmit pointer writes
-    wire          rtx_wr_valid;
-    wire [SW-1:0] rtx_wr_session;
-    wire [31:0]   rtx_wr_ptr;
-    wire [31:0]   rtx_wr_recover;
 
     // Template store, launch side
     wire                  desc_rd_en;
@@ -260,6 +276,45 @@ module coa_toe #(
     wire          launch_ack_valid;
     wire [SW-1:0] launch_ack_session;
     wire [31:0]   launch_ack_value;
+    wire          arb_ack_valid;
+    wire [SW-1:0] arb_ack_session;
+    wire [31:0]   arb_ack_value;
+    wire          rtx_ack_valid;
+    wire [SW-1:0] rtx_ack_session;
+    wire [31:0]   rtx_ack_value;
+
+    // Retransmission events
+    wire          rto_valid;
+    wire [SW-1:0] rto_session;
+    wire          rtx_sent_valid;
+    wire [SW-1:0] rtx_sent_session;
+    wire          rtx_fast_valid;
+    wire [SW-1:0] rtx_fast_session;
+    wire          rtx_req_valid;
+    wire [SW-1:0] rtx_req_session;
+    wire [2:0]    rtx_req_type;
+
+    // Timer requests and expiries
+    wire          tmr_req_valid;
+    wire [SW-1:0] tmr_req_session;
+    wire [2:0]    tmr_req_type;
+    wire          expire_valid;
+    wire [SW-1:0] expire_session;
+    wire [1:0]    expire_code;
+    wire [31:0]   time_now;
+
+    // Timer configuration
+    wire [15:0] cfg_tick_increment;
+    wire [15:0] cfg_tick_modulus;
+    wire [19:0] cfg_rto_min;
+    wire [19:0] cfg_rto_max;
+    wire [19:0] cfg_rto_initial;
+    wire [7:0]  cfg_retry_limit;
+    wire [15:0] cfg_delack_time;
+    wire [31:0] cfg_keepalive_idle;
+    wire [31:0] cfg_keepalive_interval;
+    wire [7:0]  cfg_keepalive_count;
+    wire [31:0] cfg_time_wait;
 
     // Parser and control
     wire          cam_wr_valid;
@@ -310,6 +365,24 @@ module coa_toe #(
         .ctrl_rd_entry    (ctrl_st_entry),
         .rtx_rd_session   (rtx_st_session),
         .rtx_rd_entry     (rtx_st_entry),
+        .rtx_rd_state     (rtx_st_state),
+        .rtx_rd_snd_una   (rtx_st_snd_una),
+        .rtx_rd_snd_nxt   (rtx_st_snd_nxt),
+        .rtx_rd_fin_sent  (rtx_st_fin_sent),
+        .rtx_rd_eff_mss   (rtx_st_eff_mss),
+        .rtx_rd_rcv_nxt   (rtx_st_rcv_nxt),
+        .rtx_rd_rcv_wnd   (rtx_st_rcv_wnd),
+        .rtx_rd_syn_wnd   (rtx_st_syn_wnd),
+        .rtx_rd_ws_ok     (rtx_st_ws_ok),
+        .rtx_rd_ip_sum    (rtx_st_ip_sum),
+        .rtx_rd_tcp_sum   (rtx_st_tcp_sum),
+        .tmr_rd_session   (tmr_st_session),
+        .tmr_rd_state     (tmr_st_state),
+        .tmr_rd_snd_una   (tmr_st_snd_una),
+        .tmr_rd_snd_nxt   (tmr_st_snd_nxt),
+        .tmr_rd_credit    (tmr_st_credit),
+        .tmr_rd_eff_mss   (tmr_st_eff_mss),
+        .tmr_rd_fin_sent  (tmr_st_fin_sent),
         .nxt_wr_valid     (nxt_wr_valid),
         .nxt_wr_session   (nxt_wr_session),
         .nxt_wr_value     (nxt_wr_value),
@@ -345,10 +418,10 @@ module coa_toe #(
         .state_wr_session (state_wr_session),
         .state_wr_state   (state_wr_state),
         .state_wr_closing (state_wr_closing),
-        .rtx_wr_valid     (rtx_wr_valid),
-        .rtx_wr_session   (rtx_wr_session),
-        .rtx_wr_ptr       (rtx_wr_ptr),
-        .rtx_wr_recover   (rtx_wr_recover)
+        .rtx_wr_valid     (1'b0),
+        .rtx_wr_session   ({SW{1'b0}}),
+        .rtx_wr_ptr       (32'd0),
+        .rtx_wr_recover   (32'd0)
     );
 
     coa_template_store #(
@@ -470,32 +543,128 @@ module coa_toe #(
         .SESSION_WIDTH(SESSION_WIDTH),
         .RING_WIDTH   (RING_WIDTH)
     ) u_rtx (
-        .clk               (clk),
-        .rst               (rst),
-        .tap_valid         (tap_valid),
-        .tap_session       (tap_session),
-        .tap_seq           (tap_seq),
-        .tap_data          (tap_data),
-        .tap_keep          (tap_keep),
-        .tap_first         (tap_first),
-        .tap_last          (tap_last),
-        .tap_commit        (tap_commit),
-        .host_valid        (ring_host_valid),
-        .host_ready        (ring_host_ready),
-        .host_addr         (ring_host_addr),
-        .host_rsp_valid    (ring_host_rsp_valid),
-        .host_rsp_data     (ring_host_rsp_data),
-        .st_rd_session     (rtx_st_session),
-        .st_rd_entry       (rtx_st_entry),
-        .rtx_wr_valid      (rtx_wr_valid),
-        .rtx_wr_session    (rtx_wr_session),
-        .rtx_wr_ptr        (rtx_wr_ptr),
-        .rtx_wr_recover    (rtx_wr_recover),
-        .m_rtx_tdata       (rtx_tdata),
-        .m_rtx_tkeep       (rtx_tkeep),
-        .m_rtx_tvalid      (rtx_tvalid),
-        .m_rtx_tready      (rtx_tready),
-        .m_rtx_tlast       (rtx_tlast)
+        .clk             (clk),
+        .rst             (rst),
+        .tap_valid       (tap_valid),
+        .tap_session     (tap_session),
+        .tap_seq         (tap_seq),
+        .tap_data        (tap_data),
+        .tap_keep        (tap_keep),
+        .tap_first       (tap_first),
+        .tap_last        (tap_last),
+        .tap_commit      (tap_commit),
+        .host_valid      (ring_host_valid),
+        .host_ready      (ring_host_ready),
+        .host_addr       (ring_host_addr),
+        .host_rsp_valid  (ring_host_rsp_valid),
+        .host_rsp_data   (ring_host_rsp_data),
+        .st_rd_session   (rtx_st_session),
+        .st_state        (rtx_st_state),
+        .st_snd_una      (rtx_st_snd_una),
+        .st_snd_nxt      (rtx_st_snd_nxt),
+        .st_fin_sent     (rtx_st_fin_sent),
+        .st_eff_mss      (rtx_st_eff_mss),
+        .st_rcv_nxt      (rtx_st_rcv_nxt),
+        .st_rcv_wnd      (rtx_st_rcv_wnd),
+        .st_syn_wnd      (rtx_st_syn_wnd),
+        .st_ws_ok        (rtx_st_ws_ok),
+        .st_ip_sum       (rtx_st_ip_sum),
+        .st_tcp_sum      (rtx_st_tcp_sum),
+        .rto_valid       (rto_valid),
+        .rto_session     (rto_session),
+        .seg_valid       (seg_valid),
+        .seg_session     (seg_session),
+        .seg_una_en      (seg_una_en),
+        .seg_una         (seg_una),
+        .seg_dup_third   (seg_dup_third),
+        .init_valid      (init_valid),
+        .init_session    (init_session),
+        .init_isn        (init_isn),
+        .reset_valid     (reset_valid),
+        .reset_session   (reset_session),
+        .cfg_bg_cap      (cfg_bg_cap),
+        .hdr_rd_en       (rtx_hdr_rd_en),
+        .hdr_rd_addr     (rtx_hdr_rd_addr),
+        .hdr_rd_grant    (rtx_hdr_rd_grant),
+        .hdr_rd_data     (rtx_hdr_rd_data),
+        .m_rtx_tdata     (rtx_tdata),
+        .m_rtx_tkeep     (rtx_tkeep),
+        .m_rtx_tvalid    (rtx_tvalid),
+        .m_rtx_tready    (rtx_tready),
+        .m_rtx_tlast     (rtx_tlast),
+        .req_valid       (rtx_req_valid),
+        .req_session     (rtx_req_session),
+        .req_type        (rtx_req_type),
+        .sent_valid      (rtx_sent_valid),
+        .sent_session    (rtx_sent_session),
+        .fast_valid      (rtx_fast_valid),
+        .fast_session    (rtx_fast_session),
+        .ack_sent_valid  (rtx_ack_valid),
+        .ack_sent_session(rtx_ack_session),
+        .ack_sent_value  (rtx_ack_value)
+    );
+
+    coa_timer_wheel #(
+        .SESSION_WIDTH(SESSION_WIDTH)
+    ) u_timer_wheel (
+        .clk                   (clk),
+        .rst                   (rst),
+        .cfg_tick_increment    (cfg_tick_increment),
+        .cfg_tick_modulus      (cfg_tick_modulus),
+        .cfg_rto_min           (cfg_rto_min),
+        .cfg_rto_max           (cfg_rto_max),
+        .cfg_rto_initial       (cfg_rto_initial),
+        .cfg_retry_limit       (cfg_retry_limit),
+        .cfg_delack_time       (cfg_delack_time),
+        .cfg_keepalive_idle    (cfg_keepalive_idle),
+        .cfg_keepalive_interval(cfg_keepalive_interval),
+        .cfg_keepalive_count   (cfg_keepalive_count),
+        .cfg_time_wait         (cfg_time_wait),
+        .time_now              (time_now),
+        .st_rd_session         (tmr_st_session),
+        .st_state              (tmr_st_state),
+        .st_snd_una            (tmr_st_snd_una),
+        .st_snd_nxt            (tmr_st_snd_nxt),
+        .st_credit             (tmr_st_credit),
+        .st_eff_mss            (tmr_st_eff_mss),
+        .st_fin_sent           (tmr_st_fin_sent),
+        .init_valid            (init_valid),
+        .init_session          (init_session),
+        .state_wr_valid        (state_wr_valid),
+        .state_wr_session      (state_wr_session),
+        .state_wr_state        (state_wr_state),
+        .nxt_wr_valid          (nxt_wr_valid),
+        .nxt_wr_session        (nxt_wr_session),
+        .nxt_wr_value          (nxt_wr_value),
+        .seg_valid             (seg_valid),
+        .seg_session           (seg_session),
+        .seg_una_en            (seg_una_en),
+        .seg_una               (seg_una),
+        .seg_ack_delay         (seg_ack_delay),
+        .seg_ack_full          (seg_ack_full),
+        .seg_rcv_nxt           (seg_rcv_nxt),
+        .rtx_sent_valid        (rtx_sent_valid),
+        .rtx_sent_session      (rtx_sent_session),
+        .launch_ack_valid      (launch_ack_valid),
+        .launch_ack_session    (launch_ack_session),
+        .launch_ack_value      (launch_ack_value),
+        .arb_ack_valid         (arb_ack_valid),
+        .arb_ack_session       (arb_ack_session),
+        .arb_ack_value         (arb_ack_value),
+        .rtx_ack_valid         (rtx_ack_valid),
+        .rtx_ack_session       (rtx_ack_session),
+        .rtx_ack_value         (rtx_ack_value),
+        .result_valid          (result_valid),
+        .result_code           (result_code),
+        .result_session        (result_session),
+        .rto_valid             (rto_valid),
+        .rto_session           (rto_session),
+        .req_valid             (tmr_req_valid),
+        .req_session           (tmr_req_session),
+        .req_type              (tmr_req_type),
+        .expire_valid          (expire_valid),
+        .expire_session        (expire_session),
+        .expire_code           (expire_code)
     );
 
     coa_tx_arbiter #(
@@ -529,9 +698,18 @@ module coa_toe #(
         .rx_req_type      (rx_req_type),
         .rx_req_seq_valid (rx_req_seq_valid),
         .rx_req_seq       (rx_req_seq),
+        .tmr_req_valid    (tmr_req_valid),
+        .tmr_req_session  (tmr_req_session),
+        .tmr_req_type     (tmr_req_type),
+        .rtx_req_valid    (rtx_req_valid),
+        .rtx_req_session  (rtx_req_session),
+        .rtx_req_type     (rtx_req_type),
         .reset_valid      (reset_valid),
         .reset_session    (reset_session),
         .pending          (bg_pending),
+        .ack_sent_valid   (arb_ack_valid),
+        .ack_sent_session (arb_ack_session),
+        .ack_sent_value   (arb_ack_value),
         .st_rd_session    (arb_st_session),
         .st_rd_entry      (arb_st_entry),
         .nxt_wr_valid     (nxt_wr_valid),
@@ -646,6 +824,32 @@ module coa_toe #(
         .cfg_local_mac      (cfg_local_mac),
         .cfg_local_ip       (cfg_local_ip),
         .cfg_bg_cap         (cfg_bg_cap),
+        .cfg_tick_increment    (cfg_tick_increment),
+        .cfg_tick_modulus      (cfg_tick_modulus),
+        .cfg_rto_min           (cfg_rto_min),
+        .cfg_rto_max           (cfg_rto_max),
+        .cfg_rto_initial       (cfg_rto_initial),
+        .cfg_retry_limit       (cfg_retry_limit),
+        .cfg_delack_time       (cfg_delack_time),
+        .cfg_keepalive_idle    (cfg_keepalive_idle),
+        .cfg_keepalive_interval(cfg_keepalive_interval),
+        .cfg_keepalive_count   (cfg_keepalive_count),
+        .cfg_time_wait         (cfg_time_wait),
+        .time_now           (time_now),
+        .expire_valid       (expire_valid),
+        .expire_session     (expire_session),
+        .expire_code        (expire_code),
+        .rto_valid          (rto_valid),
+        .rto_session        (rto_session),
+        .rtx_sent_valid     (rtx_sent_valid),
+        .rtx_sent_session   (rtx_sent_session),
+        .rtx_fast_valid     (rtx_fast_valid),
+        .rtx_fast_session   (rtx_fast_session),
+        .seg_valid          (seg_valid),
+        .seg_session        (seg_session),
+        .seg_dup            (seg_dup),
+        .seg_delivered      (seg_delivered),
+        .result_length      (result_length),
         .st_rd_session      (ctrl_st_session),
         .st_rd_entry        (ctrl_st_entry),
         .init_valid         (init_valid),
