@@ -4,85 +4,89 @@ module coa_rtx #(
     parameter SESSION_WIDTH = 6,
     parameter RING_WIDTH    = 13
 ) (
-    clk,
-    rst,
-    tap_valid,
-    tap_session,
-    tap_seq,
-    tap_data,
-    tap_keep,
-    tap_first,
-    tap_last,
-    tap_commit,
-    host_valid,
-    host_ready,
-    host_addr,
-    host_rsp_valid,
-    host_rsp_data,
-    st_rd_session,
-    st_rd_entry,
-    rtx_wr_valid,
-    rtx_wr_session,
-    rtx_wr_ptr,
-    rtx_wr_recover,
-    m_rtx_tdata,
-    m_rtx_tkeep,
-    m_rtx_tvalid,
-    m_rtx_tready,
-    m_rtx_tlast
-);
+    input wire clk,
+    input wire rst,
 
-    `include "coa_defs.vh"
+    // Ring tap from launch
+    input wire                     tap_valid,
+    input wire [SESSION_WIDTH-1:0] tap_session,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the ring index bits address the ring
+    input wire [             31:0] tap_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [             31:0] tap_data,
+    input wire [              3:0] tap_keep,
+    input wire                     tap_first,
+    input wire                     tap_last,
+    input wire                     tap_commit,
+
+    // Host ring reads
+    input  wire                                host_valid,
+    output wire                                host_ready,
+    input  wire [SESSION_WIDTH+RING_WIDTH-3:0] host_addr,
+    output wire                                host_rsp_valid,
+    output wire [                        31:0] host_rsp_data,
+
+    // Session table
+    output wire [SESSION_WIDTH-1:0] st_rd_session,
+    input  wire [              3:0] st_state,
+    input  wire [             31:0] st_snd_una,
+    input  wire [             31:0] st_snd_nxt,
+    input  wire                     st_fin_sent,
+    input  wire [             10:0] st_eff_mss,
+    input  wire [             31:0] st_rcv_nxt,
+    input  wire [             15:0] st_rcv_wnd,
+    input  wire [             15:0] st_syn_wnd,
+    input  wire                     st_ws_ok,
+    input  wire [             15:0] st_ip_sum,
+    input  wire [             15:0] st_tcp_sum,
+
+    // Session events
+    input wire                     rto_valid,
+    input wire [SESSION_WIDTH-1:0] rto_session,
+    input wire                     seg_valid,
+    input wire [SESSION_WIDTH-1:0] seg_session,
+    input wire                     seg_una_en,
+    input wire [             31:0] seg_una,
+    input wire                     seg_dup_third,
+    input wire                     init_valid,
+    input wire [SESSION_WIDTH-1:0] init_session,
+    input wire [             31:0] init_isn,
+    input wire                     reset_valid,
+    input wire [SESSION_WIDTH-1:0] reset_session,
+    input wire [             10:0] cfg_bg_cap,
+
+    // Header template
+    output wire                     hdr_rd_en,
+    output wire [SESSION_WIDTH+3:0] hdr_rd_addr,
+    input  wire                     hdr_rd_grant,
+    input  wire [             31:0] hdr_rd_data,
+
+    // Retransmit stream
+    output wire [31:0] m_rtx_tdata,
+    output wire [ 3:0] m_rtx_tkeep,
+    output wire        m_rtx_tvalid,
+    input  wire        m_rtx_tready,
+    output wire        m_rtx_tlast,
+
+    // Requests and reports
+    output wire                     req_valid,
+    output wire [SESSION_WIDTH-1:0] req_session,
+    output wire [              2:0] req_type,
+    output wire                     sent_valid,
+    output wire [SESSION_WIDTH-1:0] sent_session,
+    output wire                     fast_valid,
+    output wire [SESSION_WIDTH-1:0] fast_session,
+    output wire                     ack_sent_valid,
+    output wire [SESSION_WIDTH-1:0] ack_sent_session,
+    output wire [             31:0] ack_sent_value
+);
 
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam WORD_WIDTH = RING_WIDTH - 2;
     localparam ADDR_WIDTH = SESSION_WIDTH + WORD_WIDTH;
     localparam DEPTH = 1 << ADDR_WIDTH;
     localparam TAIL_WIDTH = 24;
-
-    input wire clk;
-    input wire rst;
-
-    // Ring tap from launch
-    input wire tap_valid;
-    input wire [SESSION_WIDTH-1:0] tap_session;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the ring index bits address the ring
-    input wire [31:0] tap_seq;
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [31:0] tap_data;
-    input wire [3:0] tap_keep;
-    input wire tap_first;
-    input wire tap_last;
-    input wire tap_commit;
-
-    // Host ring reads
-    input wire host_valid;
-    output wire host_ready;
-    input wire [ADDR_WIDTH-1:0] host_addr;
-    output wire host_rsp_valid;
-    output wire [31:0] host_rsp_data;
-
-    // Session table
-    output wire [SESSION_WIDTH-1:0] st_rd_session;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read by the retransmit builder only
-    input wire [ENTRY_WIDTH-1:0] st_rd_entry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire rtx_wr_valid;
-    output wire [SESSION_WIDTH-1:0] rtx_wr_session;
-    output wire [31:0] rtx_wr_ptr;
-    output wire [31:0] rtx_wr_recover;
-
-    // Retransmit stream
-    output wire [31:0] m_rtx_tdata;
-    output wire [3:0] m_rtx_tkeep;
-    output wire m_rtx_tvalid;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read by the retransmit builder only
-    input wire m_rtx_tready;
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire m_rtx_tlast;
 
     // Saved low lanes of every session's partly filled last word
     reg [TAIL_WIDTH-1:0] tail_mem[0:SESSIONS-1];
@@ -120,6 +124,28 @@ module coa_rtx #(
     reg read_reg;
     reg rsp_valid_reg;
     reg [31:0] rsp_data_reg;
+
+    // Builder ring reads
+    wire builder_rd_en;
+    wire [ADDR_WIDTH-1:0] builder_rd_addr;
+    wire builder_rd_grant;
+
+    // Builder jobs
+    wire job_ready;
+    wire job_valid;
+    wire [SESSION_WIDTH-1:0] job_session;
+    wire [31:0] job_start;
+    wire [10:0] job_length;
+    wire [31:0] job_ack;
+    wire [15:0] job_window;
+    wire [15:0] job_ip_sum;
+    wire [15:0] job_tcp_sum;
+    wire job_discard;
+    wire job_end_valid;
+    wire job_end_built;
+    wire [1:0] held_valid;
+    wire [SESSION_WIDTH-1:0] held_session_0;
+    wire [SESSION_WIDTH-1:0] held_session_1;
 
     wire [31:0] ram_rdata;
 
@@ -314,28 +340,130 @@ module coa_rtx #(
     assign host_rsp_valid = rsp_valid_reg;
     assign host_rsp_data  = rsp_data_reg;
 
+    // Give the builder the cycles left by tap writes and host reads
+    wire builder_read = builder_rd_en && builder_rd_grant;
+
+    assign builder_rd_grant = !write_valid_reg && !host_read && !rst;
+
+    reg [ADDR_WIDTH-1:0] ram_addr;
+    always @(*) begin
+        if (write_valid_reg) begin
+            ram_addr = write_addr_reg;
+        end else if (host_read) begin
+            ram_addr = host_addr;
+        end else begin
+            ram_addr = builder_rd_addr;
+        end
+    end
+
     coa_ram_sp #(
         .WIDTH     (32),
         .DEPTH     (DEPTH),
         .ADDR_WIDTH(ADDR_WIDTH)
     ) u_ring (
         .clk  (clk),
-        .en   (write_valid_reg || host_read),
+        .en   (write_valid_reg || host_read || builder_read),
         .we   (write_valid_reg),
-        .addr (write_valid_reg ? write_addr_reg : host_addr),
+        .addr (ram_addr),
         .wdata(write_data_reg),
         .rdata(ram_rdata)
     );
 
-    // The retransmit builder is not built yet, so its stream and pointer writes stay idle
-    assign st_rd_session  = {SESSION_WIDTH{1'b0}};
-    assign rtx_wr_valid   = 1'b0;
-    assign rtx_wr_session = {SESSION_WIDTH{1'b0}};
-    assign rtx_wr_ptr     = 32'd0;
-    assign rtx_wr_recover = 32'd0;
-    assign m_rtx_tdata    = 32'd0;
-    assign m_rtx_tkeep    = 4'd0;
-    assign m_rtx_tvalid   = 1'b0;
-    assign m_rtx_tlast    = 1'b0;
+    coa_rtx_sched #(
+        .SESSION_WIDTH(SESSION_WIDTH)
+    ) u_sched (
+        .clk           (clk),
+        .rst           (rst),
+        .st_rd_session (st_rd_session),
+        .st_state      (st_state),
+        .st_snd_una    (st_snd_una),
+        .st_snd_nxt    (st_snd_nxt),
+        .st_fin_sent   (st_fin_sent),
+        .st_eff_mss    (st_eff_mss),
+        .st_rcv_nxt    (st_rcv_nxt),
+        .st_rcv_wnd    (st_rcv_wnd),
+        .st_syn_wnd    (st_syn_wnd),
+        .st_ws_ok      (st_ws_ok),
+        .st_ip_sum     (st_ip_sum),
+        .st_tcp_sum    (st_tcp_sum),
+        .rto_valid     (rto_valid),
+        .rto_session   (rto_session),
+        .seg_valid     (seg_valid),
+        .seg_session   (seg_session),
+        .seg_una_en    (seg_una_en),
+        .seg_una       (seg_una),
+        .seg_dup_third (seg_dup_third),
+        .init_valid    (init_valid),
+        .init_session  (init_session),
+        .init_isn      (init_isn),
+        .reset_valid   (reset_valid),
+        .reset_session (reset_session),
+        .cfg_bg_cap    (cfg_bg_cap),
+        .req_valid     (req_valid),
+        .req_session   (req_session),
+        .req_type      (req_type),
+        .fast_valid    (fast_valid),
+        .fast_session  (fast_session),
+        .job_ready     (job_ready),
+        .job_valid     (job_valid),
+        .job_session   (job_session),
+        .job_start     (job_start),
+        .job_length    (job_length),
+        .job_ack       (job_ack),
+        .job_window    (job_window),
+        .job_ip_sum    (job_ip_sum),
+        .job_tcp_sum   (job_tcp_sum),
+        .job_discard   (job_discard),
+        .job_end_valid (job_end_valid),
+        .job_end_built (job_end_built),
+        .held_valid    (held_valid),
+        .held_session_0(held_session_0),
+        .held_session_1(held_session_1)
+    );
+
+    coa_rtx_builder #(
+        .SESSION_WIDTH(SESSION_WIDTH),
+        .RING_WIDTH   (RING_WIDTH)
+    ) u_builder (
+        .clk             (clk),
+        .rst             (rst),
+        .job_ready       (job_ready),
+        .job_valid       (job_valid),
+        .job_session     (job_session),
+        .job_start       (job_start),
+        .job_length      (job_length),
+        .job_ack         (job_ack),
+        .job_window      (job_window),
+        .job_ip_sum      (job_ip_sum),
+        .job_tcp_sum     (job_tcp_sum),
+        .job_discard     (job_discard),
+        .job_end_valid   (job_end_valid),
+        .job_end_built   (job_end_built),
+        .held_valid      (held_valid),
+        .held_session_0  (held_session_0),
+        .held_session_1  (held_session_1),
+        .init_valid      (init_valid),
+        .init_session    (init_session),
+        .reset_valid     (reset_valid),
+        .reset_session   (reset_session),
+        .ring_rd_en      (builder_rd_en),
+        .ring_rd_addr    (builder_rd_addr),
+        .ring_rd_grant   (builder_rd_grant),
+        .ring_rd_data    (ram_rdata),
+        .hdr_rd_en       (hdr_rd_en),
+        .hdr_rd_addr     (hdr_rd_addr),
+        .hdr_rd_grant    (hdr_rd_grant),
+        .hdr_rd_data     (hdr_rd_data),
+        .m_rtx_tdata     (m_rtx_tdata),
+        .m_rtx_tkeep     (m_rtx_tkeep),
+        .m_rtx_tvalid    (m_rtx_tvalid),
+        .m_rtx_tready    (m_rtx_tready),
+        .m_rtx_tlast     (m_rtx_tlast),
+        .sent_valid      (sent_valid),
+        .sent_session    (sent_session),
+        .ack_sent_valid  (ack_sent_valid),
+        .ack_sent_session(ack_sent_session),
+        .ack_sent_value  (ack_sent_value)
+    );
 
 endmodule

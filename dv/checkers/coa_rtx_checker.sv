@@ -1,4 +1,4 @@
-// Retransmit ring checker
+// Retransmit ring and builder checkers
 
 module coa_rtx_checker #(
     parameter SESSION_WIDTH = 6,
@@ -14,12 +14,25 @@ module coa_rtx_checker #(
     input wire                                host_ready,
     input wire [SESSION_WIDTH+RING_WIDTH-3:0] host_addr,
     input wire                                host_rsp_valid,
-    input wire                                m_rtx_tvalid,
-    input wire                                rtx_wr_valid,
     input wire                                write_valid_reg,
     input wire                                flush_reg,
-    input wire                                tap_valid_reg
+    input wire                                tap_valid_reg,
+    input wire                                builder_read,
+    input wire                                host_read,
+    input wire [                        10:0] cfg_bg_cap,
+    input wire [                        31:0] m_rtx_tdata,
+    input wire [                         3:0] m_rtx_tkeep,
+    input wire                                m_rtx_tvalid,
+    input wire                                m_rtx_tready,
+    input wire                                m_rtx_tlast,
+    input wire                                hdr_rd_en,
+    input wire [               SESSION_WIDTH+3:0] hdr_rd_addr,
+    input wire                                hdr_rd_grant,
+    input wire                                req_valid,
+    input wire [                         2:0] req_type
 );
+
+    `include "coa_defs.vh"
 
     // Hold a refused request until it is taken
     host_request_held :
@@ -43,6 +56,10 @@ module coa_rtx_checker #(
     // Leave the ring port to a tap write
     host_yields_to_tap :
     assert property (@(posedge clk) disable iff (rst) host_ready |-> !write_valid_reg);
+    builder_yields_to_tap :
+    assert property (@(posedge clk) disable iff (rst) builder_read |-> !write_valid_reg);
+    builder_yields_to_host :
+    assert property (@(posedge clk) disable iff (rst) builder_read |-> !host_read);
 
     // Flush a carried word only between frames
     flush_between_frames :
@@ -55,9 +72,140 @@ module coa_rtx_checker #(
     assert property (@(posedge clk) disable iff (rst)
         tap_valid && tap_first && !tap_last |=> !(tap_valid && tap_first));
 
-    // Keep the retransmit builder's outputs idle
-    builder_idle :
-    assert property (@(posedge clk) disable iff (rst) !m_rtx_tvalid && !rtx_wr_valid);
+    // Hold a stalled beat
+    stream_held :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rtx_tvalid && !m_rtx_tready |=> m_rtx_tvalid && $stable(
+        {m_rtx_tdata, m_rtx_tkeep, m_rtx_tlast}
+    ));
+
+    // Keep tvalid high to the last beat
+    stream_no_gap :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rtx_tvalid && m_rtx_tready && !m_rtx_tlast |=> m_rtx_tvalid);
+
+    // Fill every beat but the last, whose lanes start at lane 0
+    stream_keep_full :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rtx_tvalid && !m_rtx_tlast |-> m_rtx_tkeep == 4'b1111);
+    stream_keep_last :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rtx_tvalid && m_rtx_tlast |-> m_rtx_tkeep == 4'b0001 || m_rtx_tkeep == 4'b0011 ||
+        m_rtx_tkeep == 4'b0111 || m_rtx_tkeep == 4'b1111);
+
+    // Offer nothing in reset or in the cycle after it
+    stream_idle_after_reset :
+    assert property (@(posedge clk) rst |=> !m_rtx_tvalid);
+
+    // Count frame bytes against the cap, which counts the FCS
+    reg [11:0] beat_bytes;
+    reg [11:0] frame_bytes;
+    wire [10:0] cap = cfg_bg_cap < 11'd64 ? 11'd64 : cfg_bg_cap;
+    always @(*) begin
+        beat_bytes = {9'd0, 3'(m_rtx_tkeep[0]) + 3'(m_rtx_tkeep[1]) + 3'(m_rtx_tkeep[2]) +
+            3'(m_rtx_tkeep[3])};
+    end
+    always @(posedge clk) begin
+        if (rst) begin
+            frame_bytes <= 12'd0;
+        end else if (m_rtx_tvalid && m_rtx_tready) begin
+            frame_bytes <= m_rtx_tlast ? 12'd0 : frame_bytes + beat_bytes;
+        end
+    end
+    frame_within_cap :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rtx_tvalid && m_rtx_tready && m_rtx_tlast |-> frame_bytes + beat_bytes + 12'd4 <= {
+        1'b0, cap
+    });
+
+    // Hold a header read until it is granted
+    header_read_held :
+    assert property (@(posedge clk) disable iff (rst)
+        hdr_rd_en && !hdr_rd_grant |=> hdr_rd_en && $stable(
+        hdr_rd_addr
+    ));
+
+    // Ask only for a SYN or a FIN
+    request_kind :
+    assert property (@(posedge clk) disable iff (rst)
+        req_valid |-> req_type == REQUEST_SYN || req_type == REQUEST_FIN);
+
+endmodule
+
+module coa_rtx_sched_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire        clk,
+    input wire        rst,
+    input wire        job_valid,
+    input wire [31:0] job_start,
+    input wire [10:0] job_length,
+    input wire [31:0] plan_una_reg,
+    input wire [31:0] plan_nxt_reg,
+    input wire [10:0] cap_payload_reg,
+    input wire [10:0] plan_mss_reg,
+    input wire        job_end_valid,
+    input wire [ 2:0] plan_state_reg
+);
+
+    wire [31:0] start_past_una = job_start - plan_una_reg;
+    wire [31:0] end_past_nxt = job_start + {21'd0, job_length} - plan_nxt_reg;
+
+    // Resend only bytes of [SND.UNA, SND.NXT) as read for the segment
+    segment_after_una :
+    assert property (@(posedge clk) disable iff (rst) job_valid |-> !start_past_una[31]);
+    segment_before_nxt :
+    assert property (@(posedge clk) disable iff (rst)
+        job_valid |-> end_past_nxt[31] || end_past_nxt == 32'd0);
+
+    // Keep every segment within the MSS and the cap
+    segment_length :
+    assert property (@(posedge clk) disable iff (rst)
+        job_valid |-> job_length != 11'd0 && job_length <= cap_payload_reg &&
+        job_length <= plan_mss_reg);
+
+    // Hear back from the builder only for a job it holds
+    job_end_when_busy :
+    assert property (@(posedge clk) disable iff (rst) job_end_valid |-> plan_state_reg == 3'd6);
+
+endmodule
+
+module coa_rtx_builder_checker (
+    input wire       clk,
+    input wire       rst,
+    input wire       job_valid,
+    input wire       job_ready,
+    input wire       fetch_pending_reg,
+    input wire [1:0] spare_count_reg,
+    input wire       out_valid_reg,
+    input wire       m_rtx_tvalid,
+    input wire [1:0] slot_full_reg,
+    input wire       send_slot_reg,
+    input wire       stage_wr_en,
+    input wire       fetch,
+    input wire       build_slot_reg,
+    input wire       send_active_reg
+);
+
+    // Take a job only when idle with a free slot
+    job_accepted :
+    assert property (@(posedge clk) disable iff (rst) job_valid |-> job_ready);
+
+    // Never push into a full output queue
+    queue_room :
+    assert property (@(posedge clk) disable iff (rst)
+        fetch_pending_reg |-> {1'b0, spare_count_reg} + {2'b00, out_valid_reg} <= 3'd2);
+
+    // Offer only beats of a complete frame
+    stream_from_full_slot :
+    assert property (@(posedge clk) disable iff (rst) m_rtx_tvalid |-> slot_full_reg[send_slot_reg]);
+
+    // Never build into the slot being sent
+    build_apart_from_send :
+    assert property (@(posedge clk) disable iff (rst)
+        stage_wr_en && send_active_reg |-> build_slot_reg != send_slot_reg);
+    fetch_only_when_sending :
+    assert property (@(posedge clk) disable iff (rst) fetch |-> send_active_reg);
 
 endmodule
 
@@ -75,9 +223,53 @@ bind coa_rtx coa_rtx_checker #(
     .host_ready     (host_ready),
     .host_addr      (host_addr),
     .host_rsp_valid (host_rsp_valid),
-    .m_rtx_tvalid   (m_rtx_tvalid),
-    .rtx_wr_valid   (rtx_wr_valid),
     .write_valid_reg(write_valid_reg),
     .flush_reg      (flush_reg),
-    .tap_valid_reg  (tap_valid_reg)
+    .tap_valid_reg  (tap_valid_reg),
+    .builder_read   (builder_read),
+    .host_read      (host_read),
+    .cfg_bg_cap     (cfg_bg_cap),
+    .m_rtx_tdata    (m_rtx_tdata),
+    .m_rtx_tkeep    (m_rtx_tkeep),
+    .m_rtx_tvalid   (m_rtx_tvalid),
+    .m_rtx_tready   (m_rtx_tready),
+    .m_rtx_tlast    (m_rtx_tlast),
+    .hdr_rd_en      (hdr_rd_en),
+    .hdr_rd_addr    (hdr_rd_addr),
+    .hdr_rd_grant   (hdr_rd_grant),
+    .req_valid      (req_valid),
+    .req_type       (req_type)
+);
+
+bind coa_rtx_sched coa_rtx_sched_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .job_valid      (job_valid),
+    .job_start      (job_start),
+    .job_length     (job_length),
+    .plan_una_reg   (plan_una_reg),
+    .plan_nxt_reg   (plan_nxt_reg),
+    .cap_payload_reg(cap_payload_reg),
+    .plan_mss_reg   (plan_mss_reg),
+    .job_end_valid  (job_end_valid),
+    .plan_state_reg (plan_state_reg)
+);
+
+bind coa_rtx_builder coa_rtx_builder_checker u_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .job_valid        (job_valid),
+    .job_ready        (job_ready),
+    .fetch_pending_reg(fetch_pending_reg),
+    .spare_count_reg  (spare_count_reg),
+    .out_valid_reg    (out_valid_reg),
+    .m_rtx_tvalid     (m_rtx_tvalid),
+    .slot_full_reg    (slot_full_reg),
+    .send_slot_reg    (send_slot_reg),
+    .stage_wr_en      (stage_wr_en),
+    .fetch            (fetch),
+    .build_slot_reg   (build_slot_reg),
+    .send_active_reg  (send_active_reg)
 );

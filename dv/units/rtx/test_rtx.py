@@ -112,12 +112,19 @@ class Bench:
         self.stats = {"orders": 0, "commits": 0, "aborts": 0, "reads": 0, "bytes_checked": 0, "merges": 0}
 
     async def start(self):
+        self.dut.rst.value = 1
         cocotb.start_soon(Clock(self.dut.clk, 3103, unit="ps", period_high=1552).start())
         self.idle()
         self.dut.host_valid.value = 0
         self.dut.host_addr.value = 0
         self.dut.m_rtx_tready.value = 1
-        self.dut.st_rd_entry.value = 0
+        for name in ("st_state", "st_snd_una", "st_snd_nxt", "st_fin_sent", "st_eff_mss", "st_rcv_nxt",
+                     "st_rcv_wnd", "st_syn_wnd", "st_ws_ok", "st_ip_sum", "st_tcp_sum", "rto_valid",
+                     "rto_session", "seg_valid", "seg_session", "seg_una_en", "seg_una", "seg_dup_third",
+                     "init_valid", "init_session", "init_isn", "reset_valid", "reset_session",
+                     "hdr_rd_grant", "hdr_rd_data"):
+            getattr(self.dut, name).value = 0
+        self.dut.cfg_bg_cap.value = 1518
         await self.reset()
 
     async def reset(self, cycles=3):
@@ -368,11 +375,15 @@ async def reset_mid_order(dut):
 def test_rtx_runner(build):
     from sim import DV, LARGE, RTL, SMALL, run
 
+    RTX_SOURCES = [RTL / f"{name}.v" for name in ("coa_ram_sp", "coa_ram_1r1w", "coa_rtx_sched",
+                                                   "coa_rtx_builder", "coa_rtx")]
+    RTX_CHECKERS = [DV / "checkers" / "coa_rtx_checker.sv"]
+
     params = LARGE if build == "large" else SMALL
     models = sorted((DV / "models").glob("*.v"))
     run(
         top="coa_rtx",
-        sources=[RTL / "coa_rtx.v", RTL / "coa_ram_sp.v", *models, DV / "checkers" / "coa_rtx_checker.sv"],
+        sources=[*RTX_SOURCES, *models, *RTX_CHECKERS],
         test_module="test_rtx",
         build_name=f"core/rtx_{build}",
         parameters={"SESSION_WIDTH": params["SESSION_WIDTH"], "RING_WIDTH": params["RING_WIDTH"]},

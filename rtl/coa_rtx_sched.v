@@ -1,0 +1,589 @@
+// Retransmit scheduler
+
+module coa_rtx_sched #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire clk,
+    input wire rst,
+
+    // Session table
+    output wire [SESSION_WIDTH-1:0] st_rd_session,
+    input  wire [              3:0] st_state,
+    input  wire [             31:0] st_snd_una,
+    input  wire [             31:0] st_snd_nxt,
+    input  wire                     st_fin_sent,
+    input  wire [             10:0] st_eff_mss,
+    input  wire [             31:0] st_rcv_nxt,
+    input  wire [             15:0] st_rcv_wnd,
+    input  wire [             15:0] st_syn_wnd,
+    input  wire                     st_ws_ok,
+    input  wire [             15:0] st_ip_sum,
+    input  wire [             15:0] st_tcp_sum,
+
+    // Session events
+    input wire                     rto_valid,
+    input wire [SESSION_WIDTH-1:0] rto_session,
+    input wire                     seg_valid,
+    input wire [SESSION_WIDTH-1:0] seg_session,
+    input wire                     seg_una_en,
+    input wire [             31:0] seg_una,
+    input wire                     seg_dup_third,
+    input wire                     init_valid,
+    input wire [SESSION_WIDTH-1:0] init_session,
+    input wire [             31:0] init_isn,
+    input wire                     reset_valid,
+    input wire [SESSION_WIDTH-1:0] reset_session,
+    input wire [             10:0] cfg_bg_cap,
+
+    // Requests and reports
+    output wire                     req_valid,
+    output wire [SESSION_WIDTH-1:0] req_session,
+    output wire [              2:0] req_type,
+    output wire                     fast_valid,
+    output wire [SESSION_WIDTH-1:0] fast_session,
+
+    // Builder jobs
+    input  wire                     job_ready,
+    output wire                     job_valid,
+    output wire [SESSION_WIDTH-1:0] job_session,
+    output wire [             31:0] job_start,
+    output wire [             10:0] job_length,
+    output wire [             31:0] job_ack,
+    output wire [             15:0] job_window,
+    output wire [             15:0] job_ip_sum,
+    output wire [             15:0] job_tcp_sum,
+    output wire                     job_discard,
+    input  wire                     job_end_valid,
+    input  wire                     job_end_built,
+    input  wire [              1:0] held_valid,
+    input  wire [SESSION_WIDTH-1:0] held_session_0,
+    input  wire [SESSION_WIDTH-1:0] held_session_1
+);
+
+    `include "coa_defs.vh"
+
+    localparam SW = SESSION_WIDTH;
+    localparam SESSIONS = 1 << SESSION_WIDTH;
+
+    // Planner states
+    localparam [2:0] PLAN_PICK = 3'd0;
+    localparam [2:0] PLAN_TABLE = 3'd1;
+    localparam [2:0] PLAN_START = 3'd2;
+    localparam [2:0] PLAN_AVAIL = 3'd3;
+    localparam [2:0] PLAN_LENGTH = 3'd4;
+    localparam [2:0] PLAN_HANDOFF = 3'd5;
+    localparam [2:0] PLAN_BUSY = 3'd6;
+
+    // Resolver stages
+    localparam [1:0] RESOLVE_IDLE = 2'd0;
+    localparam [1:0] RESOLVE_TABLE = 2'd1;
+    localparam [1:0] RESOLVE_COMPARE = 2'd2;
+    localparam [1:0] RESOLVE_APPLY = 2'd3;
+
+    // Background cap, which counts the 54 header bytes and the FCS
+    localparam [10:0] CAP_MIN = 11'd64;
+    localparam [10:0] CAP_OVERHEAD = 11'd58;
+
+    localparam [SESSIONS-1:0] ONE_HOT = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+
+    function seq_less;
+        input [31:0] a;
+        input [31:0] b;
+        /* verilator lint_off UNUSEDSIGNAL */
+        // Only the sign of the difference is kept
+        reg [31:0] difference;
+        /* verilator lint_on UNUSEDSIGNAL */
+        begin
+            difference = a - b;
+            seq_less   = difference[31];
+        end
+    endfunction
+
+    function [SW:0] round_robin;
+        input [SESSIONS-1:0] requests;
+        input [SW-1:0] pointer;
+        reg [SESSIONS-1:0] upper;
+        integer i;
+        begin
+            round_robin = {(SW + 1) {1'b0}};
+            for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
+                upper[i] = requests[i] && ($unsigned(i) >= pointer);
+                if (requests[i]) begin
+                    round_robin = {1'b1, i[SW-1:0]};
+                end
+            end
+            for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
+                if (upper[i]) begin
+                    round_robin = {1'b1, i[SW-1:0]};
+                end
+            end
+        end
+    endfunction
+
+    // Per-session go-back state
+    reg [31:0] resend_reg[0:SESSIONS-1];
+    reg [31:0] end_reg[0:SESSIONS-1];
+    reg [31:0] recover_reg[0:SESSIONS-1];
+    reg [SESSIONS-1:0] work_reg;
+    reg [SESSIONS-1:0] work_next;
+    reg [SESSIONS-1:0] fast_reg;
+    reg [SESSIONS-1:0] fast_next;
+    reg [SESSIONS-1:0] fin_after_reg;
+    reg [SESSIONS-1:0] fin_after_next;
+    reg [SESSIONS-1:0] rto_pending_reg;
+    reg [SESSIONS-1:0] rto_pending_next;
+    reg [SESSIONS-1:0] dup_pending_reg;
+    reg [SESSIONS-1:0] dup_pending_next;
+    reg [SESSIONS-1:0] syn_req_reg;
+    reg [SESSIONS-1:0] syn_req_next;
+    reg [SESSIONS-1:0] fin_req_reg;
+    reg [SESSIONS-1:0] fin_req_next;
+
+    // Table port
+    reg [SW-1:0] st_session_reg;
+    reg [10:0] cap_payload_reg;
+
+    // Planner
+    reg [2:0] plan_state_reg;
+    reg [2:0] plan_state_next;
+    reg [SW-1:0] plan_session_reg;
+    reg [SW-1:0] plan_pointer_reg;
+    reg plan_fast_reg;
+    reg plan_restart_reg;
+    reg plan_drop_reg;
+    reg snoop_valid_reg;
+    reg [31:0] snoop_una_reg;
+    reg discard_reg;
+    reg [3:0] plan_st_state_reg;
+    reg [31:0] plan_una_reg;
+    reg [31:0] plan_nxt_reg;
+    reg plan_fin_sent_reg;
+    reg [10:0] plan_mss_reg;
+    reg [31:0] plan_ack_reg;
+    reg [15:0] plan_window_reg;
+    reg [15:0] plan_ip_sum_reg;
+    reg [15:0] plan_tcp_sum_reg;
+    reg [31:0] plan_resend_reg;
+    reg [31:0] plan_end_reg;
+    reg [31:0] start_reg;
+    reg [31:0] data_end_reg;
+    reg [10:0] seg_max_reg;
+    reg fin_open_reg;
+    reg [31:0] avail_reg;
+    reg [10:0] length_reg;
+    reg [31:0] resend_after_reg;
+
+    // Resolver
+    reg [1:0] res_stage_reg;
+    reg [SW-1:0] res_session_reg;
+    reg [SW-1:0] res_pointer_reg;
+    reg res_rto_reg;
+    reg res_dup_reg;
+    reg res_cancel_reg;
+    reg [3:0] res_st_state_reg;
+    reg [31:0] res_una_reg;
+    reg [31:0] res_nxt_reg;
+    reg res_fin_reg;
+    reg [31:0] res_recover_reg;
+    reg [31:0] res_outstanding_reg;
+    reg res_above_reg;
+    reg [31:0] res_data_end_reg;
+
+    // Requests and reports
+    reg [SW-1:0] req_pointer_reg;
+    reg req_valid_reg;
+    reg [SW-1:0] req_session_reg;
+    reg [2:0] req_type_reg;
+    reg fast_valid_reg;
+    reg [SW-1:0] fast_session_reg;
+
+    // Event decode
+    wire [SESSIONS-1:0] init_hit = init_valid ? ONE_HOT << init_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] reset_hit = reset_valid ? ONE_HOT << reset_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] clear_hit = init_hit | reset_hit;
+    wire [SESSIONS-1:0] rto_hit = rto_valid ? ONE_HOT << rto_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] dup_hit = seg_valid && seg_dup_third ? ONE_HOT << seg_session :
+        {SESSIONS{1'b0}};
+
+    // Hold a FIN back while a data frame of its session waits in a slot, so that it
+    // follows the resent data on the line
+    wire [SESSIONS-1:0] held_mask = (held_valid[0] ? ONE_HOT << held_session_0 : {SESSIONS{1'b0}}) |
+        (held_valid[1] ? ONE_HOT << held_session_1 : {SESSIONS{1'b0}});
+
+    // Pick the next session for the planner, the resolver and the request port
+    wire [SW:0] plan_pick = round_robin(work_reg | fast_reg, plan_pointer_reg);
+    wire [SW:0] res_pick = round_robin(rto_pending_reg | dup_pending_reg, res_pointer_reg);
+    wire [SW:0] req_pick = round_robin(syn_req_reg | (fin_req_reg & ~held_mask), req_pointer_reg);
+    wire plan_load = plan_state_reg == PLAN_PICK && plan_pick[SW] && job_ready;
+    wire res_load = res_stage_reg == RESOLVE_IDLE && res_pick[SW] && !plan_load;
+    wire [SW-1:0] plan_pick_session = plan_pick[SW-1:0];
+    wire [SW-1:0] res_pick_session = res_pick[SW-1:0];
+    wire [SW-1:0] req_pick_session = req_pick[SW-1:0];
+
+    // Sequence differences
+    wire [31:0] snoop_past = snoop_una_reg - start_reg;
+    wire plan_resend_behind = seq_less(plan_resend_reg, plan_una_reg);
+    wire [31:0] plan_nxt_before_fin = plan_nxt_reg - 32'd1;
+    wire [31:0] res_una_past = res_una_reg - res_recover_reg;
+
+    // Resolve the outcome of an RTO or a third duplicate ACK
+    wire res_drop = res_cancel_reg || clear_hit[res_session_reg];
+    wire res_apply = res_stage_reg == RESOLVE_APPLY && !res_drop;
+    wire res_open = res_st_state_reg != STATE_CLOSED && res_st_state_reg != STATE_SYN_SENT;
+    wire res_nothing = res_outstanding_reg == 32'd0;
+    wire res_fin_only = res_fin_reg && res_outstanding_reg == 32'd1;
+    wire rto_syn = res_rto_reg && res_st_state_reg == STATE_SYN_SENT;
+    wire rto_fin = res_rto_reg && res_open && res_fin_only;
+    wire rto_go_back = res_rto_reg && res_open && !res_nothing && !res_fin_only;
+    wire dup_take = res_dup_reg && res_open && !res_nothing && res_above_reg;
+    wire dup_fin = dup_take && res_fin_only;
+    wire dup_fast = dup_take && !res_fin_only;
+    wire res_restart = res_apply && (rto_go_back || rto_fin);
+
+    // Abandon a plan whose session was reset, restarted or acknowledged past the start
+    wire plan_holds = plan_state_reg != PLAN_PICK;
+    wire plan_drop = plan_drop_reg || clear_hit[plan_session_reg];
+    wire plan_restart = plan_restart_reg || (res_restart && res_session_reg == plan_session_reg);
+    wire plan_abandon = plan_drop || plan_restart || discard_reg;
+
+    // Keep SND.UNA of the planned session from the cycle its table entry is read
+    always @(posedge clk) begin
+        if (plan_holds && seg_valid && seg_una_en && seg_session == plan_session_reg) begin
+            snoop_una_reg <= seg_una;
+        end
+    end
+
+    // Decide the segment length, or find the go-back finished
+    wire plan_dead = plan_st_state_reg == STATE_CLOSED || plan_st_state_reg == STATE_SYN_SENT;
+    wire plan_empty = avail_reg[31] || avail_reg == 32'd0;
+    wire plan_long = |avail_reg[31:11] || avail_reg[10:0] > seg_max_reg;
+    wire plan_finish = plan_state_reg == PLAN_LENGTH && !plan_abandon && (plan_dead || plan_empty);
+    wire plan_end_built = plan_state_reg == PLAN_BUSY && job_end_valid && job_end_built;
+    wire plan_end_lost = plan_state_reg == PLAN_BUSY && job_end_valid && !job_end_built;
+    wire plan_early_stop = plan_state_reg >= PLAN_TABLE && plan_state_reg <= PLAN_HANDOFF &&
+        plan_abandon;
+    wire plan_restore_fast = plan_fast_reg && !plan_drop &&
+        ((plan_early_stop && plan_state_reg != PLAN_TABLE) || plan_end_lost);
+    wire plan_advance = plan_end_built && !plan_fast_reg && !plan_restart && !plan_drop;
+
+    assign st_rd_session = st_session_reg;
+    assign job_valid = plan_state_reg == PLAN_HANDOFF && !plan_abandon;
+    assign job_session = plan_session_reg;
+    assign job_start = start_reg;
+    assign job_length = length_reg;
+    assign job_ack = plan_ack_reg;
+    assign job_window = plan_window_reg;
+    assign job_ip_sum = plan_ip_sum_reg;
+    assign job_tcp_sum = plan_tcp_sum_reg;
+    assign job_discard = plan_state_reg == PLAN_BUSY && discard_reg;
+    assign req_valid = req_valid_reg;
+    assign req_session = req_session_reg;
+    assign req_type = req_type_reg;
+    assign fast_valid = fast_valid_reg;
+    assign fast_session = fast_session_reg;
+
+    // Planner steps
+    always @(*) begin
+        plan_state_next = plan_state_reg;
+        case (plan_state_reg)
+            PLAN_PICK: begin
+                if (plan_load) begin
+                    plan_state_next = PLAN_TABLE;
+                end
+            end
+            PLAN_TABLE:   plan_state_next = PLAN_START;
+            PLAN_START:   plan_state_next = PLAN_AVAIL;
+            PLAN_AVAIL:   plan_state_next = PLAN_LENGTH;
+            PLAN_LENGTH:  plan_state_next = plan_dead || plan_empty ? PLAN_PICK : PLAN_HANDOFF;
+            PLAN_HANDOFF: plan_state_next = PLAN_BUSY;
+            default: begin
+                if (job_end_valid) begin
+                    plan_state_next = PLAN_PICK;
+                end
+            end
+        endcase
+        if (plan_early_stop) begin
+            plan_state_next = PLAN_PICK;
+        end
+    end
+
+    // Per-session flags
+    always @(*) begin
+        work_next = work_reg;
+        fast_next = fast_reg;
+        fin_after_next = fin_after_reg;
+        rto_pending_next = rto_pending_reg;
+        dup_pending_next = dup_pending_reg;
+        syn_req_next = syn_req_reg;
+        fin_req_next = fin_req_reg;
+
+        // Take a resolver pick and an issued request
+        if (res_load) begin
+            rto_pending_next[res_pick_session] = 1'b0;
+            dup_pending_next[res_pick_session] = 1'b0;
+        end
+        if (req_pick[SW] && syn_req_reg[req_pick_session]) begin
+            syn_req_next[req_pick_session] = 1'b0;
+        end else if (req_pick[SW]) begin
+            fin_req_next[req_pick_session] = 1'b0;
+        end
+
+        // Consume a fast retransmit as the planner reads it
+        if (plan_state_reg == PLAN_TABLE && !plan_abandon) begin
+            fast_next[plan_session_reg] = 1'b0;
+        end
+
+        // Close a finished go-back and ask for the FIN after its data
+        if (plan_finish && !plan_fast_reg) begin
+            work_next[plan_session_reg] = 1'b0;
+            fin_after_next[plan_session_reg] = 1'b0;
+            if (!plan_dead && fin_after_reg[plan_session_reg] && fin_open_reg) begin
+                fin_req_next[plan_session_reg] = 1'b1;
+            end
+        end
+        if (plan_restore_fast) begin
+            fast_next[plan_session_reg] = 1'b1;
+        end
+
+        // Apply the resolved event
+        if (res_apply) begin
+            if (rto_syn) begin
+                syn_req_next[res_session_reg] = 1'b1;
+            end
+            if (rto_fin) begin
+                work_next[res_session_reg] = 1'b0;
+                fin_after_next[res_session_reg] = 1'b0;
+                fin_req_next[res_session_reg] = 1'b1;
+            end
+            if (rto_go_back) begin
+                work_next[res_session_reg] = 1'b1;
+                fin_after_next[res_session_reg] = res_fin_reg;
+            end
+            if (dup_fin) begin
+                fin_req_next[res_session_reg] = 1'b1;
+            end
+            if (dup_fast) begin
+                fast_next[res_session_reg] = 1'b1;
+            end
+        end
+
+        // Note new events
+        rto_pending_next = rto_pending_next | rto_hit;
+        dup_pending_next = dup_pending_next | dup_hit;
+
+        // Clear everything of a session that opens or resets
+        work_next = work_next & ~clear_hit;
+        fast_next = fast_next & ~clear_hit;
+        fin_after_next = fin_after_next & ~clear_hit;
+        rto_pending_next = rto_pending_next & ~clear_hit;
+        dup_pending_next = dup_pending_next & ~clear_hit;
+        syn_req_next = syn_req_next & ~clear_hit;
+        fin_req_next = fin_req_next & ~clear_hit;
+    end
+
+    // Control state
+    always @(posedge clk) begin
+        if (rst) begin
+            work_reg <= {SESSIONS{1'b0}};
+            fast_reg <= {SESSIONS{1'b0}};
+            fin_after_reg <= {SESSIONS{1'b0}};
+            rto_pending_reg <= {SESSIONS{1'b0}};
+            dup_pending_reg <= {SESSIONS{1'b0}};
+            syn_req_reg <= {SESSIONS{1'b0}};
+            fin_req_reg <= {SESSIONS{1'b0}};
+            st_session_reg <= {SW{1'b0}};
+            plan_state_reg <= PLAN_PICK;
+            plan_session_reg <= {SW{1'b0}};
+            plan_pointer_reg <= {SW{1'b0}};
+            plan_fast_reg <= 1'b0;
+            plan_restart_reg <= 1'b0;
+            plan_drop_reg <= 1'b0;
+            snoop_valid_reg <= 1'b0;
+            discard_reg <= 1'b0;
+            res_stage_reg <= RESOLVE_IDLE;
+            res_session_reg <= {SW{1'b0}};
+            res_pointer_reg <= {SW{1'b0}};
+            res_cancel_reg <= 1'b0;
+            req_pointer_reg <= {SW{1'b0}};
+            req_valid_reg <= 1'b0;
+            fast_valid_reg <= 1'b0;
+        end else begin
+            work_reg <= work_next;
+            fast_reg <= fast_next;
+            fin_after_reg <= fin_after_next;
+            rto_pending_reg <= rto_pending_next;
+            dup_pending_reg <= dup_pending_next;
+            syn_req_reg <= syn_req_next;
+            fin_req_reg <= fin_req_next;
+            plan_state_reg <= plan_state_next;
+
+            // Point the table port at the planner or the resolver
+            if (plan_load) begin
+                st_session_reg <= plan_pick_session;
+            end else if (res_load) begin
+                st_session_reg <= res_pick_session;
+            end
+
+            // Start a plan
+            if (plan_load) begin
+                plan_session_reg <= plan_pick_session;
+                plan_pointer_reg <= plan_pick_session + 1'b1;
+                plan_restart_reg <= 1'b0;
+                plan_drop_reg <= 1'b0;
+                snoop_valid_reg <= 1'b0;
+                discard_reg <= 1'b0;
+            end else if (plan_holds) begin
+                plan_restart_reg <= plan_restart;
+                plan_drop_reg <= plan_drop;
+
+                // Watch SND.UNA from the cycle the table is read
+                if (seg_valid && seg_una_en && seg_session == plan_session_reg) begin
+                    snoop_valid_reg <= 1'b1;
+                end
+
+                // Discard once SND.UNA has passed the start
+                if (plan_state_reg >= PLAN_AVAIL && snoop_valid_reg && !snoop_past[31] &&
+                    snoop_past != 32'd0) begin
+                    discard_reg <= 1'b1;
+                end
+            end
+            if (plan_state_reg == PLAN_TABLE) begin
+                plan_fast_reg <= fast_reg[plan_session_reg];
+            end
+
+            // Track one resolver event at a time
+            case (res_stage_reg)
+                RESOLVE_IDLE: begin
+                    if (res_load) begin
+                        res_stage_reg   <= RESOLVE_TABLE;
+                        res_session_reg <= res_pick_session;
+                        res_pointer_reg <= res_pick_session + 1'b1;
+                        res_cancel_reg  <= 1'b0;
+                    end
+                end
+                RESOLVE_TABLE: res_stage_reg <= RESOLVE_COMPARE;
+                RESOLVE_COMPARE: res_stage_reg <= RESOLVE_APPLY;
+                default: res_stage_reg <= RESOLVE_IDLE;
+            endcase
+            if (res_stage_reg != RESOLVE_IDLE && clear_hit[res_session_reg]) begin
+                res_cancel_reg <= 1'b1;
+            end
+
+            // Issue one frame request per cycle
+            req_valid_reg <= req_pick[SW];
+            if (req_pick[SW]) begin
+                req_pointer_reg <= req_pick_session + 1'b1;
+            end
+
+            // Report a fast retransmit
+            fast_valid_reg <= res_apply && dup_take;
+        end
+    end
+
+    // Clamp the cap and take the room left for payload
+    always @(posedge clk) begin
+        cap_payload_reg <= (cfg_bg_cap < CAP_MIN ? CAP_MIN : cfg_bg_cap) - CAP_OVERHEAD;
+    end
+
+    // Planner data
+    always @(posedge clk) begin
+        case (plan_state_reg)
+            PLAN_TABLE: begin
+                plan_st_state_reg <= st_state;
+                plan_una_reg <= st_snd_una;
+                plan_nxt_reg <= st_snd_nxt;
+                plan_fin_sent_reg <= st_fin_sent;
+                plan_mss_reg <= st_eff_mss;
+                plan_ack_reg <= st_rcv_nxt;
+                plan_window_reg <= st_ws_ok ? st_rcv_wnd : st_syn_wnd;
+                plan_ip_sum_reg <= st_ip_sum;
+                plan_tcp_sum_reg <= st_tcp_sum;
+                plan_resend_reg <= resend_reg[plan_session_reg];
+                plan_end_reg <= end_reg[plan_session_reg];
+            end
+            PLAN_START: begin
+                if (plan_fast_reg || plan_resend_behind) begin
+                    start_reg <= plan_una_reg;
+                end else begin
+                    start_reg <= plan_resend_reg;
+                end
+                if (!plan_fast_reg) begin
+                    data_end_reg <= plan_end_reg;
+                end else if (plan_fin_sent_reg) begin
+                    data_end_reg <= plan_nxt_before_fin;
+                end else begin
+                    data_end_reg <= plan_nxt_reg;
+                end
+                seg_max_reg  <= plan_mss_reg < cap_payload_reg ? plan_mss_reg : cap_payload_reg;
+                fin_open_reg <= plan_una_reg != plan_nxt_reg;
+            end
+            PLAN_AVAIL: avail_reg <= data_end_reg - start_reg;
+            PLAN_LENGTH: length_reg <= plan_long ? seg_max_reg : avail_reg[10:0];
+            PLAN_HANDOFF: resend_after_reg <= start_reg + {21'd0, length_reg};
+            default: ;
+        endcase
+    end
+
+    // Resolver data
+    always @(posedge clk) begin
+        case (res_stage_reg)
+            RESOLVE_IDLE: begin
+                if (res_load) begin
+                    res_rto_reg <= rto_pending_reg[res_pick_session];
+                    res_dup_reg <= dup_pending_reg[res_pick_session];
+                end
+            end
+            RESOLVE_TABLE: begin
+                res_st_state_reg <= st_state;
+                res_una_reg <= st_snd_una;
+                res_nxt_reg <= st_snd_nxt;
+                res_fin_reg <= st_fin_sent;
+                res_recover_reg <= recover_reg[res_session_reg];
+            end
+            RESOLVE_COMPARE: begin
+                res_outstanding_reg <= res_nxt_reg - res_una_reg;
+                res_above_reg <= !res_una_past[31] && res_una_past != 32'd0;
+                res_data_end_reg <= res_fin_reg ? res_nxt_reg - 32'd1 : res_nxt_reg;
+            end
+            default: ;
+        endcase
+    end
+
+    // Resend, end and recovery points
+    genvar g;
+    generate
+        for (g = 0; g < SESSIONS; g = g + 1) begin : g_point
+            localparam [SW-1:0] INDEX = g;
+
+            always @(posedge clk) begin
+                if (init_hit[g]) begin
+                    resend_reg[g]  <= init_isn;
+                    end_reg[g]     <= init_isn;
+                    recover_reg[g] <= init_isn;
+                end else begin
+                    if (res_apply && res_session_reg == INDEX && rto_go_back) begin
+                        resend_reg[g] <= res_una_reg;
+                        end_reg[g] <= res_data_end_reg;
+                    end else if (plan_advance && plan_session_reg == INDEX) begin
+                        resend_reg[g] <= resend_after_reg;
+                    end
+                    if (res_apply && res_session_reg == INDEX && dup_take) begin
+                        recover_reg[g] <= res_nxt_reg;
+                    end
+                end
+            end
+        end
+    endgenerate
+
+    // Request and report data
+    always @(posedge clk) begin
+        if (req_pick[SW]) begin
+            req_session_reg <= req_pick_session;
+            req_type_reg <= syn_req_reg[req_pick_session] ? REQUEST_SYN : REQUEST_FIN;
+        end
+        if (res_apply && dup_take) begin
+            fast_session_reg <= res_session_reg;
+        end
+    end
+
+endmodule
