@@ -1,0 +1,899 @@
+# Retransmit builder tests
+
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+MASK32 = 0xFFFFFFFF
+HEADER_BYTES = 54
+PAYLOAD_BEAT = 13
+HEADER_WORDS = 14
+SEG_SPACING = 16
+
+STATE_CLOSED = 0
+STATE_SYN_SENT = 1
+STATE_ESTABLISHED = 2
+STATE_FIN_WAIT_1 = 3
+
+REQUEST_SYN = 1
+REQUEST_FIN = 2
+
+TABLE_PORTS = ("st_state", "st_snd_una", "st_snd_nxt", "st_fin_sent", "st_eff_mss", "st_rcv_nxt",
+               "st_rcv_wnd", "st_syn_wnd", "st_ws_ok", "st_ip_sum", "st_tcp_sum")
+
+
+def seq_diff(a, b):
+    """Return a - b as a signed 32-bit sequence difference."""
+    d = (a - b) & MASK32
+    return d - (1 << 32) if d >= 1 << 31 else d
+
+
+def ones_sum(data):
+    """Folded ones'-complement sum of big-endian 16-bit words; an odd last byte is padded."""
+    if len(data) % 2:
+        data = bytes(data) + b"\x00"
+    total = 0
+    for index in range(0, len(data), 2):
+        total += (data[index] << 8) | data[index + 1]
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def fold(value):
+    while value >> 16:
+        value = (value & 0xFFFF) + (value >> 16)
+    return value
+
+
+class Session:
+    """One session as the session table, the launch tap and the peer see it."""
+
+    def __init__(self, index, rng):
+        self.index = index
+        self.rng = rng
+        self.state = STATE_CLOSED
+        self.una = self.nxt = self.planned = 0
+        self.fin_sent = False
+        self.eff_mss = 1460
+        self.rcv_nxt = rng.getrandbits(32)
+        self.rcv_wnd = rng.randrange(1, 1 << 16)
+        self.syn_wnd = rng.randrange(1, 1 << 16)
+        self.ws_ok = rng.random() < 0.5
+        self.recover = 0
+        self.bytes = {}
+        self.acks = {self.rcv_nxt}
+        self.goback = None
+        self.expect = {"syn": 0, "fin": 0}
+        self.seen = {"syn": 0, "fin": 0, "fast": 0, "fast_expected": 0, "frames": 0}
+        self.reset_cycle = None
+
+        # Header template with every per-frame field zero
+        self.remote_mac = bytes(rng.getrandbits(8) for _ in range(6))
+        self.local_mac = bytes(rng.getrandbits(8) for _ in range(6))
+        self.local_ip = bytes(rng.getrandbits(8) for _ in range(4))
+        self.remote_ip = bytes(rng.getrandbits(8) for _ in range(4))
+        self.local_port = 1024 + index
+        self.remote_port = rng.randrange(1024, 65536)
+        header = (self.remote_mac + self.local_mac + b"\x08\x00\x45\x00" + bytes(4) + b"\x40\x00\x40\x06"
+                  + bytes(2) + self.local_ip + self.remote_ip + self.local_port.to_bytes(2, "big")
+                  + self.remote_port.to_bytes(2, "big") + bytes(18))
+        assert len(header) == 56
+        self.header = header
+        self.words = [int.from_bytes(header[4 * j:4 * j + 4], "little") for j in range(HEADER_WORDS)]
+        addresses = self.local_ip + self.remote_ip
+        self.ip_sum = fold(0x4500 + 0x4000 + 0x4006 + ones_sum(addresses))
+        self.tcp_sum = fold(ones_sum(addresses) + 0x0006 + self.local_port + self.remote_port)
+
+    @property
+    def window(self):
+        return self.rcv_wnd if self.ws_ok else self.syn_wnd
+
+    def open(self, isn, established=True):
+        self.state = STATE_ESTABLISHED if established else STATE_SYN_SENT
+        self.una = isn if not established else (isn + 1) & MASK32
+        self.nxt = self.planned = (isn + 1) & MASK32
+        self.fin_sent = False
+        self.recover = isn
+        self.bytes = {}
+        self.goback = None
+        self.expect = {"syn": 0, "fin": 0}
+        self.reset_cycle = None
+
+
+class Env:
+    """Plays the session table, launch tap, parser, timer wheel, template store and arbiter."""
+
+    def __init__(self, dut, seed, grant_rate=0.6, ready_rate=0.8, host_rate=0.05):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.session_width = int(os.environ["RTX_SESSION_WIDTH"])
+        self.ring_width = int(os.environ["RTX_RING_WIDTH"])
+        self.ring_bytes = 1 << self.ring_width
+        self.count = 1 << self.session_width
+        self.sessions = [Session(index, self.rng) for index in range(self.count)]
+        self.by_ports = {(s.local_port, s.remote_port): s for s in self.sessions}
+        self.grant_rate = grant_rate
+        self.ready_rate = ready_rate
+        self.host_rate = host_rate
+        self.cap = 1518
+        self.cycle = 0
+        self.cache = {}
+        self.beats = deque()
+        self.seg_queue = deque()
+        self.last_seg = -SEG_SPACING
+        self.events = []
+        self.hdr_pending = None
+        self.host_request = None
+        self.strict_fast = True
+        self.ack_hook = None
+        self.frame = None
+        self.frame_start = None
+        self.frame_offered = None
+        self.tvalid_before = False
+        self.reports = {}
+        self.drive_log = deque(maxlen=8)
+        self.frames = []
+        self.stats = {"frames": 0, "bytes": 0, "orders": 0, "aborted": 0, "acks": 0, "rtos": 0, "dups": 0,
+                      "fast": 0, "syn": 0, "fin": 0, "stalls": 0, "cut": 0}
+
+    def drive(self, name, value):
+        if self.cache.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.cache[name] = value
+
+    async def start(self):
+        dut = self.dut
+        dut.rst.value = 1
+        cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
+        for name in ("tap_valid", "tap_session", "tap_seq", "tap_data", "tap_keep", "tap_first", "tap_last",
+                     "tap_commit", "host_valid", "host_addr", "rto_valid", "rto_session", "seg_valid",
+                     "seg_session", "seg_una_en", "seg_una", "seg_dup_third", "init_valid", "init_session",
+                     "init_isn", "reset_valid", "reset_session", "hdr_rd_grant", "hdr_rd_data", *TABLE_PORTS):
+            self.drive(name, 0)
+        self.drive("m_rtx_tready", 1)
+        self.drive("cfg_bg_cap", self.cap)
+        await self.reset()
+
+    async def reset(self, cycles=3):
+        """Hold rst, drop what was in flight and close every session."""
+        self.drive("rst", 1)
+        for _ in range(cycles):
+            await self.step(in_reset=True)
+        self.drive("rst", 0)
+        if self.frame is not None:
+            self.stats["cut"] += 1
+        self.frame = None
+        self.frame_offered = None
+        self.beats.clear()
+        self.seg_queue.clear()
+        self.events = []
+        self.hdr_pending = None
+        for session in self.sessions:
+            session.state = STATE_CLOSED
+            session.goback = None
+            session.expect = {"syn": 0, "fin": 0}
+            session.planned = session.nxt
+
+    # Scenario actions
+
+    def init(self, session, isn, established=True):
+        """Open a session, with the SYN-ACK already taken when established."""
+        self.events.append(("init", session.index, isn))
+        session.open(isn, established)
+        self.stats.setdefault("opens", 0)
+        self.stats["opens"] += 1
+
+    def session_reset(self, session):
+        self.events.append(("reset", session.index))
+        session.state = STATE_CLOSED
+        session.goback = None
+        session.expect = {"syn": 0, "fin": 0}
+
+    def rto(self, session):
+        self.events.append(("rto", session.index))
+
+    def ack(self, session, value):
+        self.seg_queue.append(("ack", session.index, value & MASK32))
+
+    def dup(self, session):
+        self.seg_queue.append(("dup", session.index, None))
+
+    def fin(self, session):
+        """Launch sends the FIN: SND.NXT advances by one and FIN_SENT is set."""
+        self.events.append(("fin", session.index))
+
+    def credit(self, session):
+        return (session.una & ~3) + self.ring_bytes - session.planned
+
+    def order(self, session, length, abort=False):
+        """Queue an order's tap beats; returns False when the ring has no room for it."""
+        if seq_diff((session.una & ~3) + self.ring_bytes, session.planned + length) < 0:
+            return False
+        seq = session.planned
+        message = [self.rng.getrandbits(8) for _ in range(length)]
+        frame_beats = (HEADER_BYTES + length + 3) // 4
+        last = frame_beats - 1
+        if abort:
+            last = self.rng.randrange(PAYLOAD_BEAT, frame_beats)
+        else:
+            session.planned = (seq + length) & MASK32
+        for _ in range(PAYLOAD_BEAT + self.rng.choice([0, 0, 2, 6])):
+            self.beats.append(None)
+        for beat in range(PAYLOAD_BEAT, last + 1):
+            data = 0
+            keep = 0
+            for lane in range(4):
+                index = beat * 4 + lane - HEADER_BYTES
+                if 0 <= index < length:
+                    value = message[index]
+                    keep |= 1 << lane
+                else:
+                    value = self.rng.getrandbits(8)
+                data |= value << (8 * lane)
+            self.beats.append({"session": session.index, "seq": seq, "data": data, "keep": keep,
+                               "first": beat == PAYLOAD_BEAT, "last": beat == last,
+                               "commit": not abort and beat == last, "message": message})
+        self.stats["aborted" if abort else "orders"] += 1
+        return True
+
+    def fill(self, session, limit, lengths=(1, 2, 3, 7, 64, 200, 256)):
+        """Queue committed orders until about limit bytes are outstanding or the ring is full."""
+        while seq_diff(session.planned, session.una) < limit:
+            length = self.rng.choice(lengths)
+            if not self.order(session, min(length, 256)):
+                break
+
+    # One cycle
+
+    async def step(self, in_reset=False):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        self.ready = 1 if self.rng.random() < self.ready_rate else 0
+        self.drive("m_rtx_tready", self.ready)
+        if not in_reset:
+            self.monitor()
+        self.serve_header()
+        self.serve_table()
+        if not in_reset:
+            self.apply_events()
+            self.drive_tap()
+        else:
+            self.drive_idle()
+        self.drive_host()
+
+    def drive_idle(self):
+        for name in ("tap_valid", "rto_valid", "seg_valid", "init_valid", "reset_valid"):
+            self.drive(name, 0)
+
+    def serve_header(self):
+        """Grant header reads at random and return data in the cycle after the grant."""
+        dut = self.dut
+        if self.hdr_pending is not None:
+            session, word = self.hdr_pending
+            self.drive("hdr_rd_data", self.sessions[session].words[word] if word < HEADER_WORDS else 0)
+            self.hdr_pending = None
+        else:
+            self.drive("hdr_rd_data", self.rng.getrandbits(32))
+        if int(dut.hdr_rd_en.value):
+            grant = int(self.rng.random() < self.grant_rate)
+            if grant:
+                address = int(dut.hdr_rd_addr.value)
+                self.hdr_pending = (address >> 4, address & 0xF)
+        else:
+            grant = int(self.rng.random() < 0.3)
+        self.drive("hdr_rd_grant", grant)
+
+    def serve_table(self):
+        """Drive the entry addressed by st_rd_session as written up to the previous edge."""
+        index = int(self.dut.st_rd_session.value)
+        session = self.sessions[index]
+        values = (session.state, session.una, session.nxt, int(session.fin_sent), session.eff_mss,
+                  session.rcv_nxt, session.rcv_wnd, session.syn_wnd, int(session.ws_ok), session.ip_sum,
+                  session.tcp_sum)
+        for name, value in zip(TABLE_PORTS, values):
+            self.drive(name, value)
+        self.drive_log.append((self.cycle, index, session.una, session.nxt, session.state, session.fin_sent))
+
+    def apply_events(self):
+        """Present this cycle's events; their table writes show from the next cycle."""
+        rto = init = reset = None
+        later = []
+        for event in self.events:
+            kind = event[0]
+            if kind == "rto" and rto is None:
+                rto = event[1]
+            elif kind == "init" and init is None:
+                init = event
+            elif kind == "reset" and reset is None:
+                reset = event[1]
+            elif kind == "fin":
+                session = self.sessions[event[1]]
+                session.nxt = session.planned = (session.nxt + 1) & MASK32
+                session.fin_sent = True
+            else:
+                later.append(event)
+        self.events = later
+
+        self.drive("rto_valid", int(rto is not None))
+        if rto is not None:
+            self.drive("rto_session", rto)
+            self.expect_rto(self.sessions[rto])
+        self.drive("init_valid", int(init is not None))
+        if init is not None:
+            self.drive("init_session", init[1])
+            self.drive("init_isn", init[2])
+        self.drive("reset_valid", int(reset is not None))
+        if reset is not None:
+            self.drive("reset_session", reset)
+            self.sessions[reset].reset_cycle = self.cycle
+
+        # Parser events, at least 16 cycles apart
+        seg = None
+        if self.seg_queue and self.cycle - self.last_seg >= SEG_SPACING:
+            seg = self.seg_queue.popleft()
+            self.last_seg = self.cycle
+        self.drive("seg_valid", int(seg is not None))
+        if seg is not None:
+            kind, index, value = seg
+            session = self.sessions[index]
+            self.drive("seg_session", index)
+            self.drive("seg_una_en", int(kind == "ack"))
+            self.drive("seg_dup_third", int(kind == "dup"))
+            if kind == "ack":
+                # Keep SND.UNA between its old value and SND.NXT
+                if seq_diff(value, session.una) <= 0:
+                    value = (session.una + 1) & MASK32
+                if seq_diff(value, session.nxt) > 0:
+                    value = session.nxt
+                self.drive("seg_una_en", int(value != session.una))
+                self.drive("seg_una", value)
+                session.una = value
+                self.stats["acks"] += 1
+                if self.ack_hook is not None:
+                    self.ack_hook(session, value)
+            else:
+                self.drive("seg_una", self.rng.getrandbits(32))
+                self.stats["dups"] += 1
+                if (session.state != STATE_SYN_SENT and session.state != STATE_CLOSED
+                        and session.una != session.nxt and seq_diff(session.una, session.recover) > 0):
+                    session.seen["fast_expected"] += 1
+
+    def expect_rto(self, session):
+        """Note what an RTO must cause, from the spec's go-back rules."""
+        self.stats["rtos"] += 1
+        outstanding = seq_diff(session.nxt, session.una)
+        if session.state == STATE_SYN_SENT:
+            session.expect["syn"] += 1
+        elif session.state == STATE_CLOSED or outstanding == 0:
+            return
+        elif session.fin_sent and outstanding == 1:
+            session.expect["fin"] += 1
+            session.goback = None
+        else:
+            end = (session.nxt - int(session.fin_sent)) & MASK32
+            session.goback = {"end": end, "covered": set(), "fin": session.fin_sent, "cycle": self.cycle}
+            if session.fin_sent:
+                session.expect["fin"] += 1
+
+    def drive_tap(self):
+        beat = self.beats.popleft() if self.beats else None
+        if beat is None:
+            self.drive("tap_valid", 0)
+            return
+        self.drive("tap_valid", 1)
+        self.drive("tap_session", beat["session"])
+        self.drive("tap_seq", beat["seq"])
+        self.drive("tap_data", beat["data"])
+        self.drive("tap_keep", beat["keep"])
+        self.drive("tap_first", int(beat["first"]))
+        self.drive("tap_last", int(beat["last"]))
+        self.drive("tap_commit", int(beat["commit"]))
+        if beat["commit"]:
+            session = self.sessions[beat["session"]]
+            for index, value in enumerate(beat["message"]):
+                session.bytes[(beat["seq"] + index) & MASK32] = value
+            session.nxt = (beat["seq"] + len(beat["message"])) & MASK32
+
+    def drive_host(self):
+        """Contend for the ring port with unchecked host reads, each held until taken."""
+        if self.host_request is None and self.rng.random() < self.host_rate:
+            self.host_request = self.rng.getrandbits(self.session_width + self.ring_width - 2)
+        if self.host_request is None:
+            self.drive("host_valid", 0)
+            return
+        self.drive("host_valid", 1)
+        self.drive("host_addr", self.host_request)
+        if int(self.dut.host_ready.value):
+            self.host_request = None
+
+    # Output checks
+
+    def monitor(self):
+        dut = self.dut
+        valid = int(dut.m_rtx_tvalid.value)
+
+        # A frame is offered when tvalid rises or follows a last beat
+        if valid and self.frame_offered is None:
+            self.frame_offered = self.cycle
+
+        # Reports registered in the cycle after the first beat
+        if int(dut.sent_valid.value):
+            assert int(dut.ack_sent_valid.value), "sent_valid without ack_sent_valid"
+            assert int(dut.sent_session.value) == int(dut.ack_sent_session.value)
+            self.reports[self.cycle] = (int(dut.sent_session.value), int(dut.ack_sent_value.value))
+        if int(dut.req_valid.value):
+            self.on_request(int(dut.req_session.value), int(dut.req_type.value))
+        if int(dut.fast_valid.value):
+            self.on_fast(int(dut.fast_session.value))
+
+        # Take the beat transferred at the coming edge
+        if valid and self.ready:
+            data = int(dut.m_rtx_tdata.value)
+            keep = int(dut.m_rtx_tkeep.value)
+            last = int(dut.m_rtx_tlast.value)
+            if self.frame is None:
+                self.frame = bytearray()
+                self.frame_start = self.cycle
+            for lane in range(4):
+                if keep >> lane & 1:
+                    self.frame.append(data >> (8 * lane) & 0xFF)
+            if last:
+                self.check_frame(bytes(self.frame), self.frame_start, self.frame_offered)
+                self.frame = None
+                self.frame_offered = None
+        elif valid:
+            self.stats["stalls"] += 1
+
+    def on_request(self, index, kind):
+        session = self.sessions[index]
+        if kind == REQUEST_SYN:
+            assert session.expect["syn"] > 0, f"session {index}: SYN request with no RTO in SYN_SENT"
+            session.expect["syn"] -= 1
+            session.seen["syn"] += 1
+            self.stats["syn"] += 1
+        else:
+            assert kind == REQUEST_FIN, f"session {index}: request type {kind}"
+            assert session.expect["fin"] > 0, f"session {index}: FIN request with no FIN to resend"
+            assert session.fin_sent, f"session {index}: FIN request before the FIN was sent"
+            session.expect["fin"] -= 1
+            session.seen["fin"] += 1
+            self.stats["fin"] += 1
+
+            # The FIN follows every resent byte before it
+            if session.goback is not None:
+                missing = self.missing(session)
+                assert not missing, f"session {index}: FIN requested before {len(missing)} bytes were resent"
+                session.goback = None
+
+    def on_fast(self, index):
+        """Check a fast retransmit against the table values it was decided on."""
+        session = self.sessions[index]
+        record = [r for r in self.drive_log if r[0] == self.cycle - 3]
+        assert record and record[0][1] == index, f"session {index}: fast retransmit not read from the table"
+        _, _, una, nxt, state, _ = record[0]
+        assert state not in (STATE_CLOSED, STATE_SYN_SENT), f"session {index}: fast retransmit in state {state}"
+        assert una != nxt, f"session {index}: fast retransmit with nothing outstanding"
+        assert seq_diff(una, session.recover) > 0, f"session {index}: fast retransmit below the recovery point"
+        session.recover = nxt
+        session.seen["fast"] += 1
+        self.stats["fast"] += 1
+
+    def missing(self, session):
+        goback = session.goback
+        span = seq_diff(goback["end"], session.una)
+        return [s for s in ((session.una + i) & MASK32 for i in range(max(span, 0))) if s not in goback["covered"]]
+
+    def check_frame(self, frame, start, offered):
+        """Check one frame byte by byte against the model."""
+        length = len(frame)
+        assert length + 4 <= max(self.cap, 64), f"frame of {length} bytes over the cap {self.cap}"
+        assert length > HEADER_BYTES, f"frame of {length} bytes has no payload"
+        ports = (int.from_bytes(frame[34:36], "big"), int.from_bytes(frame[36:38], "big"))
+        session = self.by_ports.get(ports)
+        assert session is not None, f"frame with unknown ports {ports}"
+        index = session.index
+        header = session.header
+        assert frame[0:16] == header[0:16], f"session {index}: Ethernet header or IPv4 version wrong"
+        assert int.from_bytes(frame[16:18], "big") == length - 14, f"session {index}: IPv4 total length"
+        assert frame[18:20] == b"\x00\x00", f"session {index}: IPv4 ID not zero"
+        assert frame[20:24] == header[20:24] and frame[26:38] == header[26:38], f"session {index}: IPv4 fields"
+        assert ones_sum(frame[14:34]) == 0xFFFF, f"session {index}: bad IPv4 checksum"
+        pseudo = ones_sum(frame[26:34]) + 0x0006 + (length - 34)
+        assert fold(pseudo + ones_sum(frame[34:])) == 0xFFFF, f"session {index}: bad TCP checksum"
+        seq = int.from_bytes(frame[38:42], "big")
+        ack = int.from_bytes(frame[42:46], "big")
+        assert frame[46] == 0x50 and frame[47] == 0x18, f"session {index}: data offset or flags {frame[46:48].hex()}"
+        assert int.from_bytes(frame[48:50], "big") == session.window, f"session {index}: window"
+        assert frame[52:54] == b"\x00\x00", f"session {index}: urgent pointer"
+        assert ack in session.acks, f"session {index}: acknowledgment {ack:#x} never RCV.NXT"
+
+        # Payload equals the committed bytes and stays below SND.NXT, and below the FIN
+        payload = frame[HEADER_BYTES:]
+        limit = min(session.eff_mss, max(self.cap, 64) - 58)
+        assert len(payload) <= limit, f"session {index}: segment of {len(payload)} bytes over {limit}"
+        end = (seq + len(payload)) & MASK32
+        top = (session.nxt - int(session.fin_sent)) & MASK32
+        assert seq_diff(top, end) >= 0, f"session {index}: segment {seq:#x}+{len(payload)} past SND.NXT {top:#x}"
+        for offset, value in enumerate(payload):
+            expected = session.bytes.get((seq + offset) & MASK32)
+            assert expected is not None, f"session {index}: byte at {(seq + offset) & MASK32:#x} never committed"
+            assert value == expected, (f"session {index}: byte at {(seq + offset) & MASK32:#x} is {value:#04x}, "
+                                       f"committed {expected:#04x}")
+
+        # No frame of a reset session is offered after the reset
+        if session.reset_cycle is not None:
+            assert offered <= session.reset_cycle + 2, f"session {index}: frame offered after its reset"
+
+        # The first beat is reported in the next cycle
+        report = self.reports.pop(start + 1, None)
+        assert report == (index, ack), f"session {index}: first-beat report {report}, expected {(index, ack)}"
+
+        if session.goback is not None:
+            session.goback["covered"].update((seq + i) & MASK32 for i in range(len(payload)))
+        session.seen["frames"] += 1
+        self.frames.append((index, seq, len(payload), start))
+        self.stats["frames"] += 1
+        self.stats["bytes"] += len(payload)
+
+    # Helpers
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    def busy(self):
+        dut = self.dut
+        sched = dut.u_sched
+        builder = dut.u_builder
+        return (self.beats or self.seg_queue or self.events or self.frame is not None
+                or int(dut.m_rtx_tvalid.value) or int(sched.work_reg.value) or int(sched.fast_reg.value)
+                or int(sched.rto_pending_reg.value) or int(sched.dup_pending_reg.value)
+                or int(sched.syn_req_reg.value) or int(sched.fin_req_reg.value) or int(sched.plan_state_reg.value)
+                or int(sched.res_stage_reg.value) or int(builder.slot_full_reg.value)
+                or int(builder.build_state_reg.value))
+
+    async def settle(self, limit=200_000):
+        """Run until every queue and the builder are empty."""
+        quiet = 0
+        for _ in range(limit):
+            await self.step()
+            quiet = 0 if self.busy() else quiet + 1
+            if quiet == 8:
+                break
+        else:
+            raise AssertionError("builder did not go idle")
+
+    def check_done(self, sessions):
+        """Check that every go-back finished and every expected request came."""
+        for session in sessions:
+            if session.goback is not None and session.state != STATE_CLOSED:
+                missing = self.missing(session)
+                assert not missing, (f"session {session.index}: {len(missing)} bytes of the go-back not resent, "
+                                     f"first {missing[0]:#x}")
+            assert session.expect["syn"] == 0, f"session {session.index}: SYN request missing"
+            assert session.expect["fin"] == 0, f"session {session.index}: FIN request missing"
+            assert not self.strict_fast or session.seen["fast"] == session.seen["fast_expected"], (
+                f"session {session.index}: {session.seen['fast']} fast retransmits, "
+                f"expected {session.seen['fast_expected']}")
+
+    def log(self, label):
+        self.dut._log.info("cycle %d, %s: %s", self.cycle, label,
+                           ", ".join(f"{k} {v}" for k, v in self.stats.items()))
+
+
+# Fail a test that runs past 400,000 cycles
+WATCHDOG = {"timeout_time": 400_000 * 3103, "timeout_unit": "ps"}
+
+
+def pick_sessions(env, count):
+    return [env.sessions[i] for i in sorted(env.rng.sample(range(env.count), min(count, env.count)))]
+
+
+def open_sessions(env, sessions, near_wrap=True):
+    for position, session in enumerate(sessions):
+        if near_wrap and position % 2 == 0:
+            isn = (MASK32 - env.rng.randrange(600)) & MASK32
+        else:
+            isn = env.rng.getrandbits(32)
+        env.init(session, isn)
+
+
+@cocotb.test(**WATCHDOG)
+async def go_back_segments(dut):
+    """Go-back segments of exactly min(MSS, cap - 58) bytes for caps 64 and 1518 and MSS 64 and 1460."""
+    env = Env(dut, 11)
+    await env.start()
+    sessions = pick_sessions(env, 3)
+    for cap, mss in ((1518, 1460), (64, 1460), (1518, 64), (200, 536), (64, 64)):
+        env.cap = cap
+        env.drive("cfg_bg_cap", cap)
+        open_sessions(env, sessions)
+        await env.run(4)
+        for session in sessions:
+            session.eff_mss = mss
+            env.fill(session, min(env.ring_bytes // 2, 30 * min(mss, cap - 58)))
+        await env.settle()
+        before = len(env.frames)
+        for session in sessions:
+            env.rto(session)
+            await env.run(1)
+        await env.settle()
+        env.check_done(sessions)
+
+        # Without ACKs every session's segments run in order from SND.UNA in full-size pieces
+        size = min(mss, cap - 58)
+        for session in sessions:
+            frames = [f for f in env.frames[before:] if f[0] == session.index]
+            point = session.una
+            span = seq_diff(session.nxt, session.una)
+            assert frames, f"session {session.index}: no go-back frames"
+            for _, seq, length, _ in frames:
+                assert seq == point, f"session {session.index}: segment at {seq:#x}, expected {point:#x}"
+                remaining = seq_diff(session.nxt, seq)
+                assert length == min(size, remaining), f"session {session.index}: segment of {length} bytes"
+                point = (point + length) & MASK32
+            assert point == session.nxt, f"session {session.index}: go-back ended at {point:#x}"
+            assert len(frames) == -(-span // size)
+        env.log(f"cap {cap}, MSS {mss}")
+    assert env.stats["frames"] > 100
+
+
+@cocotb.test(**WATCHDOG)
+async def random_traffic(dut):
+    """Orders, aborts, ACKs, RTOs and duplicate ACKs on several sessions with backpressure."""
+    env = Env(dut, 12, grant_rate=0.5, ready_rate=0.7, host_rate=0.1)
+    env.strict_fast = False
+    await env.start()
+    sessions = pick_sessions(env, 6)
+    open_sessions(env, sessions)
+    for session in sessions:
+        session.eff_mss = env.rng.choice([64, 300, 536, 1460])
+    env.cap = 1518
+    await env.run(4)
+
+    for round_index in range(6):
+        env.cap = env.rng.choice([64, 128, 600, 1518])
+        env.drive("cfg_bg_cap", env.cap)
+        for _ in range(400):
+            session = env.rng.choice(sessions)
+            action = env.rng.random()
+            if action < 0.35 and len(env.beats) < 200:
+                env.order(session, env.rng.choice([1, 3, 4, 5, 64, 130, 256, env.rng.randrange(1, 257)]),
+                          abort=env.rng.random() < 0.15)
+            elif action < 0.55:
+                outstanding = seq_diff(session.nxt, session.una)
+                if outstanding > 0 and len(env.seg_queue) < 3:
+                    env.ack(session, session.una + env.rng.randrange(1, outstanding + 1))
+            elif action < 0.62:
+                env.rto(session)
+            elif action < 0.70 and len(env.seg_queue) < 3:
+                env.dup(session)
+            elif action < 0.72:
+                session.rcv_nxt = (session.rcv_nxt + env.rng.randrange(1, 3000)) & MASK32
+                session.acks.add(session.rcv_nxt)
+            await env.run(env.rng.choice([1, 2, 5, 20]))
+
+        # Stop ACKs and let every go-back finish
+        await env.settle()
+        env.check_done(sessions)
+        env.log(f"round {round_index + 1}")
+    assert env.stats["fast"] > 3, "too few fast retransmits"
+    assert env.stats["frames"] > 120
+
+
+@cocotb.test(**WATCHDOG)
+async def ack_during_read(dut):
+    """An ACK lands while a segment is read from a full ring and new orders overwrite the freed words."""
+    env = Env(dut, 13, grant_rate=0.3, ready_rate=0.9)
+    await env.start()
+    env.cap = 1518
+    sessions = pick_sessions(env, 2)
+    open_sessions(env, sessions)
+    await env.run(4)
+    session = sessions[0]
+    session.eff_mss = 1460
+    discards = 0
+    landed = {}
+
+    def note_ack(target, value):
+        # Record whether the segment was still planned or read when the ACK came
+        planning = 1 <= int(dut.u_sched.plan_state_reg.value) <= 5
+        reading = int(dut.u_builder.build_state_reg.value) in (1, 2)
+        landed["early"] = planning or reading
+        landed["una"] = value
+
+    env.ack_hook = note_ack
+    for attempt in range(6):
+        env.fill(session, env.ring_bytes, lengths=(256, 255, 200))
+        await env.settle()
+        old_una = session.una
+        before = len(env.frames)
+        env.rto(session)
+
+        # Acknowledge part of the first segment while it is read, then refill the freed words at once
+        await env.run(20 + 40 * attempt)
+        env.ack(session, old_una + env.rng.randrange(1, 600))
+        while not landed:
+            await env.run(1)
+        env.fill(session, env.ring_bytes, lengths=(256,))
+        await env.settle()
+        env.check_done(sessions)
+        starts = [f[1] for f in env.frames[before:] if f[0] == session.index]
+        if landed["early"]:
+            discards += 1
+            assert old_una not in starts, "a segment covered while it was read was still sent"
+            assert starts and starts[0] == landed["una"], "go-back did not restart at the new SND.UNA"
+        env.log(f"attempt {attempt + 1}, ACK during the read {landed['early']}")
+        landed.clear()
+    assert discards >= 3, f"only {discards} ACKs landed during a ring read"
+
+
+@cocotb.test(**WATCHDOG)
+async def fast_retransmit(dut):
+    """One fast retransmit per recovery point, a segment at SND.UNA, none after a reset."""
+    env = Env(dut, 14)
+    await env.start()
+    sessions = pick_sessions(env, 2)
+    open_sessions(env, sessions)
+    await env.run(4)
+    session = sessions[0]
+    session.eff_mss = 536
+    for round_index in range(4):
+        if session.una != session.nxt:
+            env.ack(session, session.nxt)
+            await env.settle()
+        env.fill(session, 3000)
+        await env.settle()
+
+        # Move SND.UNA above the recovery point
+        target = (session.recover + 1) & MASK32
+        if seq_diff(target, session.una) <= 0:
+            target = (session.una + 1) & MASK32
+        env.ack(session, target)
+        await env.settle()
+        before = len(env.frames)
+        una = session.una
+        env.dup(session)
+        await env.settle()
+        frames = [f for f in env.frames[before:] if f[0] == session.index]
+        assert len(frames) == 1 and frames[0][1] == una, f"fast retransmit frames {frames}"
+
+        # A further third duplicate below the recovery point is ignored
+        env.dup(session)
+        await env.settle()
+        assert len([f for f in env.frames[before:] if f[0] == session.index]) == 1
+        env.check_done(sessions)
+        env.log(f"round {round_index + 1}")
+
+    # A reset session takes no fast retransmit
+    env.session_reset(session)
+    await env.run(2)
+    env.dup(session)
+    await env.settle()
+    assert env.stats["fast"] == 4
+
+
+@cocotb.test(**WATCHDOG)
+async def syn_and_fin(dut):
+    """SYN_SENT resends only the SYN, a lone FIN only the FIN, and data before a FIN comes first."""
+    env = Env(dut, 15, ready_rate=0.5)
+    await env.start()
+    sessions = pick_sessions(env, 3)
+
+    # SYN_SENT
+    env.init(sessions[0], env.rng.getrandbits(32), established=False)
+    await env.run(3)
+    env.rto(sessions[0])
+    await env.settle()
+    env.check_done(sessions[:1])
+    assert sessions[0].seen["syn"] == 1 and sessions[0].seen["frames"] == 0
+
+    # FIN with data before it, then the FIN alone
+    for session in sessions[1:]:
+        env.init(session, (MASK32 - env.rng.randrange(300)) & MASK32)
+        await env.run(2)
+        session.eff_mss = 300
+        env.fill(session, 2000)
+        await env.settle()
+        env.fin(session)
+        await env.run(2)
+        env.rto(session)
+        await env.settle()
+        env.check_done([session])
+        assert session.seen["fin"] == 1 and session.seen["frames"] > 0
+        env.ack(session, session.nxt - 1)
+        await env.settle()
+        frames = session.seen["frames"]
+        env.rto(session)
+        await env.settle()
+        env.check_done([session])
+        assert session.seen["fin"] == 2 and session.seen["frames"] == frames
+    env.log("SYN and FIN")
+
+
+@cocotb.test(**WATCHDOG)
+async def session_reset_mid_frame(dut):
+    """A session reset drops its waiting frames and go-back while other sessions go on."""
+    env = Env(dut, 16, ready_rate=0.3)
+    await env.start()
+    sessions = pick_sessions(env, 3)
+    for round_index in range(5):
+        open_sessions(env, sessions)
+        await env.run(3)
+        for session in sessions:
+            session.eff_mss = 1460
+            env.fill(session, env.ring_bytes // 2)
+        await env.settle()
+        for session in sessions:
+            env.rto(session)
+        await env.run(env.rng.randrange(50, 900))
+        victim = env.rng.choice(sessions)
+        env.session_reset(victim)
+        await env.settle()
+        env.check_done([s for s in sessions if s is not victim])
+        env.log(f"round {round_index + 1}, reset session {victim.index}")
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_under_traffic(dut):
+    """Reset while frames are built and sent, with an event in the first cycle after reset."""
+    env = Env(dut, 17, ready_rate=0.6)
+    await env.start()
+    sessions = pick_sessions(env, 3)
+    for round_index in range(3):
+        open_sessions(env, sessions)
+        await env.run(3)
+        for session in sessions:
+            env.fill(session, 3000)
+        await env.settle()
+        for session in sessions:
+            env.rto(session)
+        await env.run(env.rng.randrange(30, 600))
+        await env.reset(cycles=2)
+
+        # An RTO in the first cycle after reset finds every session closed
+        env.rto(sessions[0])
+        await env.run(1)
+        assert not int(dut.m_rtx_tvalid.value)
+        await env.settle()
+        assert env.stats["syn"] == 0
+        env.log(f"round {round_index + 1}")
+    open_sessions(env, sessions)
+    await env.run(3)
+    for session in sessions:
+        env.fill(session, 2000)
+    await env.settle()
+    for session in sessions:
+        env.rto(session)
+    await env.settle()
+    env.check_done(sessions)
+    env.log("after reset")
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_rtx_builder_runner(build):
+    from sim import DV, LARGE, RTL, SMALL, run
+
+    params = LARGE if build == "large" else SMALL
+    models = sorted((DV / "models").glob("*.v"))
+    sources = [RTL / f"{name}.v" for name in ("coa_ram_sp", "coa_ram_1r1w", "coa_rtx_sched", "coa_rtx_builder",
+                                              "coa_rtx")]
+    run(
+        top="coa_rtx",
+        sources=[*sources, *models, DV / "checkers" / "coa_rtx_checker.sv"],
+        test_module="test_rtx_builder",
+        build_name=f"core/rtx_builder_{build}",
+        parameters={"SESSION_WIDTH": params["SESSION_WIDTH"], "RING_WIDTH": params["RING_WIDTH"]},
+        extra_env={"RTX_SESSION_WIDTH": str(params["SESSION_WIDTH"]), "RTX_RING_WIDTH": str(params["RING_WIDTH"])},
+    )
