@@ -234,6 +234,11 @@ module coa_rtx_builder #(
         {8{lane_used[3]}}, {8{lane_used[2]}}, {8{lane_used[1]}}, {8{lane_used[0]}}
     };
 
+    // Segment shape from the job
+    wire [RING_WIDTH-1:0] base = seq_reg[RING_WIDTH-1:0] - {{(RING_WIDTH - 2) {1'b0}}, 2'd2};
+    wire [10:0] frame_words_wide = length_reg + WORD_ROUND;
+    wire [BEAT_WIDTH-1:0] frame_words = frame_words_wide[10:2];
+
     // Header term for this step
     reg [15:0] header_term;
     always @(*) begin
@@ -385,11 +390,6 @@ module coa_rtx_builder #(
 
     assign hdr_rd_en   = hdr_active_reg && build_state_reg == BUILD_HEADER;
     assign hdr_rd_addr = {build_session_reg, hdr_word_reg};
-
-    // Segment shape from the job
-    wire [RING_WIDTH-1:0] base = seq_reg[RING_WIDTH-1:0] - {{(RING_WIDTH - 2) {1'b0}}, 2'd2};
-    wire [10:0] frame_words_wide = length_reg + WORD_ROUND;
-    wire [BEAT_WIDTH-1:0] frame_words = frame_words_wide[10:2];
 
     // Lanes of the last beat, from (length + 5) mod 4
     reg [3:0] last_keep;
