@@ -214,53 +214,184 @@ Retransmission
 bytes to ring alignment and writes whole words, merging the first word of
 an order with its copy of the session's partly filled last word. It
 updates that copy only from a frame whose ``tap_commit`` is set. Tap writes
-always win the memory port; host reads (``host_*``, valid/ready with one
-response each) and the builder's reads take the other cycles.
+always win the memory port. Host reads (``host_*``, valid/ready with one
+response each) take the free cycles first, and the builder reads in the
+cycles that are left.
 
-The builder keeps its own per-session go-back state (resend point, end
-point, recovery point and FIN and SYN flags) and owns the retransmit
-stream. Its ports besides the tap and host reads:
+Behind the rings sit two submodules. ``coa_rtx_sched`` keeps the go-back
+state of every session in flops: the resend point P, the data end E, the
+recovery point R, and flags for go-back work, a pending fast retransmit, a
+FIN that follows the data, and pending SYN and FIN requests.
+``coa_rtx_builder`` turns one segment at a time into a complete frame in one
+of two staging slots and sends the slots in turn on ``m_rtx``.
+
+Ports
+~~~~~
+
+Besides the tap and the host reads, ``coa_rtx`` has these ports. Widths
+are for ``SESSION_WIDTH`` = SW.
 
 .. list-table::
    :header-rows: 1
 
    * - Port
+     - Dir
+     - Width
      - Contract
-   * - ``st_*``
-     - session table read port ``rtx_rd_*`` (state, SND.UNA, SND.NXT,
-       FIN_SENT, effective MSS, RCV.NXT, RCV_WND, SYN_WND, WS_OK, IP_SUM,
-       TCP_SUM)
+   * - ``st_rd_session``
+     - out
+     - SW
+     - registered index of the session table read port ``rtx_rd_*``
+   * - ``st_state``, ``st_snd_una``, ``st_snd_nxt``, ``st_fin_sent``,
+       ``st_eff_mss``, ``st_rcv_nxt``, ``st_rcv_wnd``, ``st_syn_wnd``,
+       ``st_ws_ok``, ``st_ip_sum``, ``st_tcp_sum``
+     - in
+     - 4, 32, 32, 1, 11, 32, 16, 16, 1, 16, 16
+     - the entry addressed by ``st_rd_session``, as written up to the
+       previous edge
    * - ``rto_valid``, ``rto_session``
-     - from the timer wheel: go back to SND.UNA (or request the SYN or
-       FIN, see the interface specification)
+     - in
+     - 1, SW
+     - RTO expiry from the timer wheel
    * - ``seg_valid``, ``seg_session``, ``seg_una_en``, ``seg_una``,
        ``seg_dup_third``
-     - from the parser: SND.UNA moved (discard rule), third duplicate ACK
-       (fast retransmit)
+     - in
+     - 1, SW, 1, 32, 1
+     - segment report from the parser
    * - ``init_valid``, ``init_session``, ``init_isn``
-     - control's open: clears the session's go-back state, recovery
-       point ISN
+     - in
+     - 1, SW, 32
+     - open from control
    * - ``reset_valid``, ``reset_session``
-     - session reset: drops the session's go-back state and any segment
-       of it not yet on the line
+     - in
+     - 1, SW
+     - session reset from control
    * - ``cfg_bg_cap``
-     - background frame cap in bytes
-   * - ``hdr_rd_*``
-     - header template reads through the template store's second arbiter
-       port, same contract as the arbiter's
-   * - ``m_rtx_*``
-     - retransmitted frames; ``tvalid`` rises only when a whole frame is
-       built, and stays high to its last beat
+     - in
+     - 11
+     - ``BG_CAP`` in bytes; values below 64 count as 64
+   * - ``hdr_rd_en``, ``hdr_rd_addr``, ``hdr_rd_grant``, ``hdr_rd_data``
+     - out, out, in, in
+     - 1, SW + 4, 1, 32
+     - header template read ``{session, word}``, held until granted, with
+       data in the cycle after the grant
+   * - ``m_rtx_tdata``, ``tkeep``, ``tvalid``, ``tready``, ``tlast``
+     - out (tready in)
+     - 32, 4, 1, 1, 1
+     - retransmitted frames
    * - ``req_valid``, ``req_session``, ``req_type``
+     - out
+     - 1, SW, 3
      - ``REQUEST_SYN`` or ``REQUEST_FIN`` to the arbiter, one-cycle pulse
    * - ``sent_valid``, ``sent_session``
-     - pulse when the first beat of a retransmitted data segment is
-       transferred (counters, Karn's rule)
-   * - ``fast_valid``, ``fast_session``
-     - pulse when a fast retransmit is taken (counters)
+     - out
+     - 1, SW
+     - a retransmitted data segment started on the line
    * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
-     - pulse with the first beat's transfer, carrying the segment's
-       acknowledgment number (delayed ACK cancel)
+     - out
+     - 1, SW, 32
+     - the same start, with the segment's acknowledgment number
+   * - ``fast_valid``, ``fast_session``
+     - out
+     - 1, SW
+     - a fast retransmit was taken
+
+``sent_*`` and ``ack_sent_*`` pulse in the cycle after the transfer of the
+frame's first beat. ``fast_valid`` pulses in the cycle after the event is
+applied. Every output comes from a register except ``hdr_rd_en`` and
+``hdr_rd_addr``, which follow the builder state.
+
+Events
+~~~~~~
+
+An RTO or a third duplicate ACK sets a pending bit of its session, so
+events never get lost and repeated ones merge. A resolver takes one pending
+session at a time, reads its table entry and applies the outcome two
+cycles after the read, four cycles per event. The outcome depends on the
+values read, not on those at the time of the event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Condition, as read
+     - Effect
+   * - RTO
+     - SYN_SENT
+     - ``REQUEST_SYN``
+   * - RTO
+     - open, FIN_SENT and SND.NXT - SND.UNA = 1
+     - ``REQUEST_FIN``, go-back work dropped
+   * - RTO
+     - open, other data outstanding
+     - P := SND.UNA, E := SND.NXT (SND.NXT - 1 with FIN_SENT), go-back
+       work set, FIN to follow when FIN_SENT
+   * - third duplicate
+     - open, data outstanding, SND.UNA > R
+     - R := SND.NXT and ``fast_valid``. One segment at SND.UNA, or
+       ``REQUEST_FIN`` when only the FIN is outstanding
+   * - ``init_valid``
+     -
+     - every flag cleared, P = E = R = ``init_isn``
+   * - ``reset_valid``
+     -
+     - every flag cleared, and a frame of the session not yet on the line
+       dropped
+
+Open means any state but CLOSED and SYN_SENT. An RTO with nothing
+outstanding, or in CLOSED, does nothing. ``init`` and ``reset`` win over
+every event of the same session in the same cycle.
+
+Segments
+~~~~~~~~
+
+When the builder is idle and the next slot is free, a planner picks a
+session with go-back work or a pending fast retransmit, round-robin, and
+reads its table entry. The segment is ``[S, S + L)`` with
+``S = max(P, SND.UNA)``, or ``S = SND.UNA`` for a fast retransmit, and
+``L = min(end - S, effective MSS, BG_CAP - 58)``. The end is E for a
+go-back and SND.NXT (SND.NXT - 1 with FIN_SENT) for a fast retransmit.
+RCV.NXT, the window (``RCV_WND`` when WS_OK is set, else ``SYN_WND``) and
+both header sums come from the same read. P moves to ``S + L`` once the
+frame is complete, unless a new RTO restarted the go-back meanwhile.
+
+When ``end - S`` is zero or negative, or the session is CLOSED or in
+SYN_SENT, the go-back is over. If a FIN was to follow and SND.UNA differs
+from SND.NXT, the FIN is requested. A FIN request waits while a data frame
+of the session is still in a slot, so the FIN follows the resent data on
+the line.
+
+The builder reads ring words from the word holding ``S - 2``, so payload
+byte 0 lands in beat 13 lane 2, writes the payload beats into the slot
+and adds them into the TCP checksum as it goes. It then reads header words
+0 to 12 and writes them with the per-frame fields filled in: total length
+40 + L, ID 0, IPv4 checksum, sequence S, acknowledgment, data offset 5,
+flags ACK and PSH, window and TCP checksum. Each slot holds 379 words
+(1514 bytes), and the two slots share one ``coa_ram_1r1w`` with the slot
+as the low address bit.
+
+Discard rule
+~~~~~~~~~~~~
+
+From the cycle of the table read until the segment's last ring word has
+been read, an ``seg_una_en`` of the session with ``seg_una`` above S
+discards the segment. The planner then starts again at the new SND.UNA,
+and a discarded fast retransmit is planned again. A segment whose ring
+reads are complete is always sent. The check takes two cycles after
+``seg_valid``. That is safe because the launch path cannot write a freed
+ring word earlier than 15 cycles after the ACK that freed it.
+
+Stream
+~~~~~~
+
+``m_rtx_tvalid`` rises only for a complete frame in a slot and stays high
+to the frame's last beat. Only the last beat has ``tkeep`` other than
+``1111``, with its lanes contiguous from lane 0. A frame is at most
+``BG_CAP - 4`` bytes. A frame counts as on the line from the cycle the
+sender starts reading its slot, two cycles before ``tvalid`` rises, and a
+session reset drops a frame of the session that has not reached that
+point. Reset (``rst``) drops both slots and cuts a frame in progress
+without ``tlast``.
 
 Timer wheel
 -----------
