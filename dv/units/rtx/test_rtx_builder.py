@@ -825,7 +825,7 @@ async def syn_and_fin(dut):
 @cocotb.test(**WATCHDOG)
 async def session_reset_mid_frame(dut):
     """A session reset drops its waiting frames and go-back while other sessions go on."""
-    env = Env(dut, 16, ready_rate=0.3)
+    env = Env(dut, 16, grant_rate=0.1, ready_rate=0.3)
     await env.start()
     sessions = pick_sessions(env, 3)
     for round_index in range(5):
@@ -851,15 +851,20 @@ async def reset_under_traffic(dut):
     env = Env(dut, 17, ready_rate=0.6)
     await env.start()
     sessions = pick_sessions(env, 3)
-    for round_index in range(3):
+    for round_index in range(4):
         open_sessions(env, sessions)
         await env.run(3)
         for session in sessions:
+            session.eff_mss = 300
             env.fill(session, 3000)
         await env.settle()
         for session in sessions:
             env.rto(session)
-        await env.run(env.rng.randrange(30, 600))
+
+        # Reset once a frame is on the line
+        while not int(dut.m_rtx_tvalid.value):
+            await env.run(1)
+        await env.run(env.rng.randrange(1, 60))
         await env.reset(cycles=2)
 
         # An RTO in the first cycle after reset finds every session closed
@@ -879,6 +884,8 @@ async def reset_under_traffic(dut):
     await env.settle()
     env.check_done(sessions)
     env.log("after reset")
+    assert env.stats["cut"] >= 2, "too few frames cut by reset"
+    assert env.stats["frames"] > 20
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
