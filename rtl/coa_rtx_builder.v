@@ -110,6 +110,7 @@ module coa_rtx_builder #(
     reg [2:0] build_state_next;
     reg [SW-1:0] build_session_reg;
     reg build_slot_reg;
+    reg build_cancel_reg;
 
     // Job fields
     reg [31:0] seq_reg;
@@ -202,8 +203,12 @@ module coa_rtx_builder #(
     assign slot_hit[1] = (init_valid && init_session == slot_session_reg[1]) ||
         (reset_valid && reset_session == slot_session_reg[1]);
 
-    // End a build early on a discard while reading, or on a session reset
-    wire build_abort = build_busy && (build_hit || (job_discard && build_state_reg == BUILD_READ));
+    // End a build early on a discard while reading, or on a session reset. A reset during
+    // the header reads lets them finish, because a request must be held until granted, and
+    // cancels the frame instead.
+    wire build_header = build_state_reg == BUILD_HEADER;
+    wire build_abort = build_busy && ((build_hit && !build_header) ||
+        (job_discard && build_state_reg == BUILD_READ));
     wire build_done = build_state_reg == BUILD_HEADER && capture_valid_reg &&
         capture_word_reg == LAST_HEADER_WORD && !build_abort;
     wire read_done = frame_valid_reg && frame_last_reg;
@@ -313,6 +318,7 @@ module coa_rtx_builder #(
             build_state_reg <= BUILD_IDLE;
             build_session_reg <= {SW{1'b0}};
             build_slot_reg <= 1'b0;
+            build_cancel_reg <= 1'b0;
             reads_left_reg <= {BEAT_WIDTH{1'b0}};
             rd_pending_reg <= 1'b0;
             word_valid_reg <= 1'b0;
@@ -330,6 +336,9 @@ module coa_rtx_builder #(
             // Take a job
             if (build_state_reg == BUILD_IDLE && job_valid) begin
                 build_session_reg <= job_session;
+                build_cancel_reg  <= 1'b0;
+            end else if (build_header && build_hit) begin
+                build_cancel_reg <= 1'b1;
             end
 
             // Count ring reads and their data
@@ -518,7 +527,7 @@ module coa_rtx_builder #(
             // Fill a slot
             if (build_done) begin
                 slot_full_reg[build_slot_reg]   <= 1'b1;
-                slot_cancel_reg[build_slot_reg] <= 1'b0;
+                slot_cancel_reg[build_slot_reg] <= build_cancel_reg || build_hit;
             end
 
             // Start or skip the next slot

@@ -26,7 +26,7 @@ module coa_rtx_checker #(
     input wire                                m_rtx_tready,
     input wire                                m_rtx_tlast,
     input wire                                hdr_rd_en,
-    input wire [               SESSION_WIDTH+3:0] hdr_rd_addr,
+    input wire [           SESSION_WIDTH+3:0] hdr_rd_addr,
     input wire                                hdr_rd_grant,
     input wire                                req_valid,
     input wire [                         2:0] req_type
@@ -98,12 +98,13 @@ module coa_rtx_checker #(
     assert property (@(posedge clk) rst |=> !m_rtx_tvalid);
 
     // Count frame bytes against the cap, which counts the FCS
-    reg [11:0] beat_bytes;
-    reg [11:0] frame_bytes;
+    reg  [11:0] beat_bytes;
+    reg  [11:0] frame_bytes;
     wire [10:0] cap = cfg_bg_cap < 11'd64 ? 11'd64 : cfg_bg_cap;
     always @(*) begin
-        beat_bytes = {9'd0, 3'(m_rtx_tkeep[0]) + 3'(m_rtx_tkeep[1]) + 3'(m_rtx_tkeep[2]) +
-            3'(m_rtx_tkeep[3])};
+        beat_bytes = {
+            9'd0, 3'(m_rtx_tkeep[0]) + 3'(m_rtx_tkeep[1]) + 3'(m_rtx_tkeep[2]) + 3'(m_rtx_tkeep[3])
+        };
     end
     always @(posedge clk) begin
         if (rst) begin
@@ -132,9 +133,7 @@ module coa_rtx_checker #(
 
 endmodule
 
-module coa_rtx_sched_checker #(
-    parameter SESSION_WIDTH = 6
-) (
+module coa_rtx_sched_checker (
     input wire        clk,
     input wire        rst,
     input wire        job_valid,
@@ -142,6 +141,7 @@ module coa_rtx_sched_checker #(
     input wire [10:0] job_length,
     input wire [31:0] plan_una_reg,
     input wire [31:0] plan_nxt_reg,
+    input wire        plan_fin_sent_reg,
     input wire [10:0] cap_payload_reg,
     input wire [10:0] plan_mss_reg,
     input wire        job_end_valid,
@@ -149,9 +149,10 @@ module coa_rtx_sched_checker #(
 );
 
     wire [31:0] start_past_una = job_start - plan_una_reg;
-    wire [31:0] end_past_nxt = job_start + {21'd0, job_length} - plan_nxt_reg;
+    wire [31:0] end_past_nxt = job_start + {21'd0, job_length} + {31'd0, plan_fin_sent_reg} -
+        plan_nxt_reg;
 
-    // Resend only bytes of [SND.UNA, SND.NXT) as read for the segment
+    // Resend only bytes of [SND.UNA, SND.NXT) as read for the segment, and never the FIN
     segment_after_una :
     assert property (@(posedge clk) disable iff (rst) job_valid |-> !start_past_una[31]);
     segment_before_nxt :
@@ -241,20 +242,19 @@ bind coa_rtx coa_rtx_checker #(
     .req_type       (req_type)
 );
 
-bind coa_rtx_sched coa_rtx_sched_checker #(
-    .SESSION_WIDTH(SESSION_WIDTH)
-) u_checker (
-    .clk            (clk),
-    .rst            (rst),
-    .job_valid      (job_valid),
-    .job_start      (job_start),
-    .job_length     (job_length),
-    .plan_una_reg   (plan_una_reg),
-    .plan_nxt_reg   (plan_nxt_reg),
-    .cap_payload_reg(cap_payload_reg),
-    .plan_mss_reg   (plan_mss_reg),
-    .job_end_valid  (job_end_valid),
-    .plan_state_reg (plan_state_reg)
+bind coa_rtx_sched coa_rtx_sched_checker u_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .job_valid        (job_valid),
+    .job_start        (job_start),
+    .job_length       (job_length),
+    .plan_una_reg     (plan_una_reg),
+    .plan_nxt_reg     (plan_nxt_reg),
+    .plan_fin_sent_reg(plan_fin_sent_reg),
+    .cap_payload_reg  (cap_payload_reg),
+    .plan_mss_reg     (plan_mss_reg),
+    .job_end_valid    (job_end_valid),
+    .plan_state_reg   (plan_state_reg)
 );
 
 bind coa_rtx_builder coa_rtx_builder_checker u_checker (
