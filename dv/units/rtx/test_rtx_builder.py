@@ -740,6 +740,39 @@ async def ack_during_read(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def second_rto_restarts(dut):
+    """A second RTO during a go-back starts it again from SND.UNA."""
+    env = Env(dut, 18, ready_rate=0.9)
+    await env.start()
+    sessions = pick_sessions(env, 2)
+    open_sessions(env, sessions)
+    await env.run(3)
+    for round_index in range(3):
+        for session in sessions:
+            session.eff_mss = 200
+            env.fill(session, 3000)
+        await env.settle()
+        for session in sessions:
+            env.rto(session)
+
+        # Let a few segments out, then expire again
+        while len([f for f in env.frames if f[3] > env.cycle - 2000]) < 4:
+            await env.run(1)
+        before = len(env.frames)
+        for session in sessions:
+            env.rto(session)
+        await env.settle()
+        env.check_done(sessions)
+        for session in sessions:
+            starts = [f[1] for f in env.frames[before:] if f[0] == session.index]
+            assert session.una in starts, f"session {session.index}: second go-back did not restart at SND.UNA"
+        for session in sessions:
+            env.ack(session, session.nxt)
+        await env.settle()
+        env.log(f"round {round_index + 1}")
+
+
+@cocotb.test(**WATCHDOG)
 async def fast_retransmit(dut):
     """One fast retransmit per recovery point, a segment at SND.UNA, none after a reset."""
     env = Env(dut, 14)
