@@ -22,7 +22,6 @@ SEG_SPACING = 16
 STATE_CLOSED = 0
 STATE_SYN_SENT = 1
 STATE_ESTABLISHED = 2
-STATE_FIN_WAIT_1 = 3
 
 REQUEST_SYN = 1
 REQUEST_FIN = 2
@@ -60,7 +59,6 @@ class Session:
 
     def __init__(self, index, rng):
         self.index = index
-        self.rng = rng
         self.state = STATE_CLOSED
         self.una = self.nxt = self.planned = 0
         self.fin_sent = False
@@ -139,7 +137,6 @@ class Env:
         self.frame = None
         self.frame_start = None
         self.frame_offered = None
-        self.tvalid_before = False
         self.reports = {}
         self.drive_log = deque(maxlen=8)
         self.frames = []
