@@ -99,27 +99,6 @@ module coa_rtx_sched #(
         end
     endfunction
 
-    function [SW:0] round_robin;
-        input [SESSIONS-1:0] requests;
-        input [SW-1:0] pointer;
-        reg [SESSIONS-1:0] upper;
-        integer i;
-        begin
-            round_robin = {(SW + 1) {1'b0}};
-            for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
-                upper[i] = requests[i] && ($unsigned(i) >= pointer);
-                if (requests[i]) begin
-                    round_robin = {1'b1, i[SW-1:0]};
-                end
-            end
-            for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
-                if (upper[i]) begin
-                    round_robin = {1'b1, i[SW-1:0]};
-                end
-            end
-        end
-    endfunction
-
     // Per-session go-back state
     reg [31:0] resend_reg[0:SESSIONS-1];
     reg [31:0] end_reg[0:SESSIONS-1];
@@ -211,14 +190,42 @@ module coa_rtx_sched #(
         (held_valid[1] ? ONE_HOT << held_session_1 : {SESSIONS{1'b0}});
 
     // Pick the next session for the planner, the resolver and the request port
-    wire [SW:0] plan_pick = round_robin(work_reg | fast_reg, plan_pointer_reg);
-    wire [SW:0] res_pick = round_robin(rto_pending_reg | dup_pending_reg, res_pointer_reg);
-    wire [SW:0] req_pick = round_robin(syn_req_reg | (fin_req_reg & ~held_mask), req_pointer_reg);
-    wire plan_load = plan_state_reg == PLAN_PICK && plan_pick[SW] && job_ready;
-    wire res_load = res_stage_reg == RESOLVE_IDLE && res_pick[SW] && !plan_load;
-    wire [SW-1:0] plan_pick_session = plan_pick[SW-1:0];
-    wire [SW-1:0] res_pick_session = res_pick[SW-1:0];
-    wire [SW-1:0] req_pick_session = req_pick[SW-1:0];
+    wire plan_found;
+    wire res_found;
+    wire req_found;
+    wire [SW-1:0] plan_pick_session;
+    wire [SW-1:0] res_pick_session;
+    wire [SW-1:0] req_pick_session;
+
+    coa_rtx_pick #(
+        .INDEX_WIDTH(SW)
+    ) u_plan_pick (
+        .requests(work_reg | fast_reg),
+        .pointer (plan_pointer_reg),
+        .found   (plan_found),
+        .index   (plan_pick_session)
+    );
+
+    coa_rtx_pick #(
+        .INDEX_WIDTH(SW)
+    ) u_res_pick (
+        .requests(rto_pending_reg | dup_pending_reg),
+        .pointer (res_pointer_reg),
+        .found   (res_found),
+        .index   (res_pick_session)
+    );
+
+    coa_rtx_pick #(
+        .INDEX_WIDTH(SW)
+    ) u_req_pick (
+        .requests(syn_req_reg | (fin_req_reg & ~held_mask)),
+        .pointer (req_pointer_reg),
+        .found   (req_found),
+        .index   (req_pick_session)
+    );
+
+    wire plan_load = plan_state_reg == PLAN_PICK && plan_found && job_ready;
+    wire res_load = res_stage_reg == RESOLVE_IDLE && res_found && !plan_load;
 
     // Sequence differences
     wire [31:0] snoop_past = snoop_una_reg - start_reg;
@@ -322,9 +329,9 @@ module coa_rtx_sched #(
             rto_pending_next[res_pick_session] = 1'b0;
             dup_pending_next[res_pick_session] = 1'b0;
         end
-        if (req_pick[SW] && syn_req_reg[req_pick_session]) begin
+        if (req_found && syn_req_reg[req_pick_session]) begin
             syn_req_next[req_pick_session] = 1'b0;
-        end else if (req_pick[SW]) begin
+        end else if (req_found) begin
             fin_req_next[req_pick_session] = 1'b0;
         end
 
@@ -470,8 +477,8 @@ module coa_rtx_sched #(
             end
 
             // Issue one frame request per cycle
-            req_valid_reg <= req_pick[SW];
-            if (req_pick[SW]) begin
+            req_valid_reg <= req_found;
+            if (req_found) begin
                 req_pointer_reg <= req_pick_session + 1'b1;
             end
 
@@ -577,7 +584,7 @@ module coa_rtx_sched #(
 
     // Request and report data
     always @(posedge clk) begin
-        if (req_pick[SW]) begin
+        if (req_found) begin
             req_session_reg <= req_pick_session;
             req_type_reg <= syn_req_reg[req_pick_session] ? REQUEST_SYN : REQUEST_FIN;
         end

@@ -924,7 +924,7 @@ def test_rtx_builder_runner(build):
 
     params = LARGE if build == "large" else SMALL
     models = sorted((DV / "models").glob("*.v"))
-    sources = [RTL / f"{name}.v" for name in ("coa_ram_sp", "coa_ram_1r1w", "coa_rtx_sched", "coa_rtx_builder",
+    sources = [RTL / f"{name}.v" for name in ("coa_ram_sp", "coa_ram_1r1w", "coa_rtx_pick", "coa_rtx_sched", "coa_rtx_builder",
                                               "coa_rtx")]
     run(
         top="coa_rtx",
