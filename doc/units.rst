@@ -223,7 +223,9 @@ state of every session in flops: the resend point P, the data end E, the
 recovery point R, and flags for go-back work, a pending fast retransmit, a
 FIN that follows the data, and pending SYN and FIN requests.
 ``coa_rtx_builder`` turns one segment at a time into a complete frame in one
-of two staging slots and sends the slots in turn on ``m_rtx``.
+of two staging slots and sends the slots in turn on ``m_rtx``. The
+round-robin picks over sessions use ``coa_rtx_pick``, a tree of two-way
+picks six levels deep in the large build.
 
 Ports
 ~~~~~
