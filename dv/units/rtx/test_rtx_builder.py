@@ -609,7 +609,7 @@ def open_sessions(env, sessions, near_wrap=True):
 @cocotb.test(**WATCHDOG)
 async def go_back_segments(dut):
     """Go-back segments of exactly min(MSS, cap - 58) bytes for caps 64 and 1518 and MSS 64 and 1460."""
-    env = Env(dut, 11)
+    env = Env(dut, 11, grant_rate=1.0, ready_rate=1.0, host_rate=0.0)
     await env.start()
     sessions = pick_sessions(env, 3)
     for cap, mss in ((1518, 1460), (64, 1460), (1518, 64), (200, 536), (64, 64)):
@@ -642,6 +642,12 @@ async def go_back_segments(dut):
                 point = (point + length) & MASK32
             assert point == session.nxt, f"session {session.index}: go-back ended at {point:#x}"
             assert len(frames) == -(-span // size)
+
+        # Report the segment rate with the line always ready
+        starts = [f[3] for f in env.frames[before:]]
+        if len(starts) > 1:
+            rate = (starts[-1] - starts[0]) / (len(starts) - 1)
+            dut._log.info("cap %d, MSS %d: one %d-byte segment every %.1f cycles", cap, mss, size, rate)
         env.log(f"cap {cap}, MSS {mss}")
     assert env.stats["frames"] > 100
 
