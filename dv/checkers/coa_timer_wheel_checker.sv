@@ -1,0 +1,254 @@
+// Timer wheel checker
+
+module coa_timer_wheel_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    clk,
+    rst,
+    cfg_tick_increment,
+    cfg_tick_modulus,
+    time_now,
+    tick_reg,
+    init_valid,
+    init_session,
+    state_wr_valid,
+    state_wr_session,
+    state_wr_state,
+    seg_valid,
+    rto_valid,
+    rto_session,
+    req_valid,
+    req_session,
+    req_type,
+    expire_valid,
+    expire_session,
+    expire_code,
+    visited_reg,
+    visit_reg,
+    wheel_mem,
+    tx_mode_mem,
+    ack_armed_reg,
+    one_valid_reg,
+    one_kind_reg,
+    one_session_reg,
+    two_valid_reg,
+    two_kind_reg,
+    two_session_reg,
+    two_deadline_reg,
+    three_valid_reg,
+    three_kind_reg,
+    three_session_reg
+);
+
+    `include "coa_defs.vh"
+
+    localparam SESSIONS = 1 << SESSION_WIDTH;
+    localparam TIMERS = 2 * SESSIONS;
+    localparam SLOTS = 32;
+    localparam [1:0] KIND_TX = 2'd0;
+    localparam [1:0] KIND_ACK = 2'd1;
+    localparam [1:0] KIND_SEGMENT = 2'd2;
+    localparam [2:0] MODE_NONE = 3'd0;
+    localparam SEG_SPACING = 16;
+
+    // A visit takes a cycle per timer plus one lost to every segment
+    localparam VISIT_CYCLES = TIMERS + TIMERS / (SEG_SPACING - 1) + 4;
+    localparam SETTLE_TICKS = 40;
+
+    input wire clk;
+    input wire rst;
+    input wire [15:0] cfg_tick_increment;
+    input wire [15:0] cfg_tick_modulus;
+    input wire [31:0] time_now;
+    input wire tick_reg;
+    input wire init_valid;
+    input wire [SESSION_WIDTH-1:0] init_session;
+    input wire state_wr_valid;
+    input wire [SESSION_WIDTH-1:0] state_wr_session;
+    input wire [3:0] state_wr_state;
+    input wire seg_valid;
+    input wire rto_valid;
+    input wire [SESSION_WIDTH-1:0] rto_session;
+    input wire req_valid;
+    input wire [SESSION_WIDTH-1:0] req_session;
+    input wire [2:0] req_type;
+    input wire expire_valid;
+    input wire [SESSION_WIDTH-1:0] expire_session;
+    input wire [1:0] expire_code;
+    input wire [31:0] visited_reg;
+    input wire [TIMERS-1:0] visit_reg;
+    input wire [TIMERS-1:0] wheel_mem[0:SLOTS-1];
+    input wire [2:0] tx_mode_mem[0:SESSIONS-1];
+    input wire [SESSIONS-1:0] ack_armed_reg;
+    input wire one_valid_reg;
+    input wire [1:0] one_kind_reg;
+    input wire [SESSION_WIDTH-1:0] one_session_reg;
+    input wire two_valid_reg;
+    input wire [1:0] two_kind_reg;
+    input wire [SESSION_WIDTH-1:0] two_session_reg;
+    input wire [31:0] two_deadline_reg;
+    input wire three_valid_reg;
+    input wire [1:0] three_kind_reg;
+    input wire [SESSION_WIDTH-1:0] three_session_reg;
+
+    reg [SESSIONS-1:0] closed_reg;
+    reg [31:0] time_before_reg;
+    reg started_reg;
+    reg [7:0] seg_gap_reg;
+    reg [5:0] slow_ticks_reg;
+    reg [31:0] deadline_three_reg;
+    reg [1:0] kind_out_reg;
+    reg [31:0] deadline_out_reg;
+
+    // Track closed sessions from the state writes
+    always @(posedge clk) begin
+        if (rst) begin
+            closed_reg <= {SESSIONS{1'b1}};
+        end else begin
+            if (init_valid) begin
+                closed_reg[init_session] <= 1'b0;
+            end
+            if (state_wr_valid && state_wr_state == STATE_CLOSED) begin
+                closed_reg[state_wr_session] <= 1'b1;
+            end
+        end
+    end
+
+    // No expiry for a closed session
+    rto_open :
+    assert property (@(posedge clk) disable iff (rst) rto_valid |-> !closed_reg[rto_session]);
+    req_open :
+    assert property (@(posedge clk) disable iff (rst) req_valid |-> !closed_reg[req_session]);
+    expire_open :
+    assert property (@(posedge clk) disable iff (rst) expire_valid |-> !closed_reg[expire_session]);
+
+    // One expiry per cycle, with a known type
+    outputs_one_hot :
+    assert property (@(posedge clk) disable iff (rst) $onehot0({rto_valid, req_valid, expire_valid}));
+    req_known :
+    assert property (@(posedge clk) disable iff (rst)
+        req_valid |-> req_type == REQUEST_ACK || req_type == REQUEST_PROBE ||
+            req_type == REQUEST_KEEPALIVE);
+    expire_known :
+    assert property (@(posedge clk) disable iff (rst) expire_valid |-> expire_code != 2'd0);
+
+    // At most one microsecond per cycle
+    always @(posedge clk) begin
+        time_before_reg <= time_now;
+        started_reg     <= !rst;
+    end
+
+    time_steps :
+    assert property (@(posedge clk) disable iff (rst)
+        started_reg |-> time_now == time_before_reg || time_now == time_before_reg + 32'd1);
+
+    // Parser segments are at least 16 cycles apart
+    always @(posedge clk) begin
+        if (rst) begin
+            seg_gap_reg <= 8'hFF;
+        end else if (seg_valid) begin
+            seg_gap_reg <= 8'd1;
+        end else if (seg_gap_reg != 8'hFF) begin
+            seg_gap_reg <= seg_gap_reg + 8'd1;
+        end
+    end
+
+    seg_spacing :
+    assert property (@(posedge clk) disable iff (rst) seg_valid |-> seg_gap_reg >= SEG_SPACING);
+
+    // A timer that expires was due when stage two read it
+    always @(posedge clk) begin
+        deadline_three_reg <= two_deadline_reg;
+        deadline_out_reg   <= deadline_three_reg;
+        kind_out_reg       <= three_valid_reg ? three_kind_reg : KIND_SEGMENT;
+    end
+
+    wire [31:0] late = time_now - deadline_out_reg;
+    expiry_due :
+    assert property (@(posedge clk) disable iff (rst)
+        (rto_valid || req_valid || expire_valid) && kind_out_reg != KIND_SEGMENT |-> !late[31]);
+
+    // A visit ends before the next tick once the tick is slow enough for it
+    wire slow = {16'd0, cfg_tick_modulus} >= VISIT_CYCLES * {16'd0, cfg_tick_increment};
+
+    always @(posedge clk) begin
+        if (rst || !slow) begin
+            slow_ticks_reg <= 6'd0;
+        end else if (tick_reg && slow_ticks_reg != SETTLE_TICKS) begin
+            slow_ticks_reg <= slow_ticks_reg + 6'd1;
+        end
+    end
+
+    visit_in_tick :
+    assert property (@(posedge clk) disable iff (rst)
+        slow && slow_ticks_reg == SETTLE_TICKS && tick_reg |->
+            visited_reg == time_now && visit_reg == {TIMERS{1'b0}});
+
+    // Every armed timer has a bit in the wheel or is being visited
+    genvar t;
+    generate
+        for (t = 0; t < TIMERS; t = t + 1) begin : g_timer
+            localparam [SESSION_WIDTH-1:0] SESSION = t % SESSIONS;
+            localparam [1:0] KIND = t < SESSIONS ? KIND_TX : KIND_ACK;
+
+            reg in_wheel;
+            integer slot;
+            always @* begin
+                in_wheel = 1'b0;
+                for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+                    in_wheel = in_wheel || wheel_mem[slot][t];
+                end
+            end
+
+            wire in_pipeline = (one_valid_reg && one_kind_reg == KIND && one_session_reg == SESSION) ||
+                (two_valid_reg && two_kind_reg == KIND && two_session_reg == SESSION) ||
+                (three_valid_reg && three_kind_reg == KIND && three_session_reg == SESSION);
+            wire armed = t < SESSIONS ? tx_mode_mem[SESSION] != MODE_NONE : ack_armed_reg[SESSION];
+
+            timer_kept :
+            assert property (@(posedge clk) disable iff (rst)
+                armed |-> in_wheel || visit_reg[t] || in_pipeline);
+        end
+    endgenerate
+
+endmodule
+
+bind coa_timer_wheel coa_timer_wheel_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .cfg_tick_increment(cfg_tick_increment),
+    .cfg_tick_modulus  (cfg_tick_modulus),
+    .time_now          (time_now),
+    .tick_reg          (tick_reg),
+    .init_valid        (init_valid),
+    .init_session      (init_session),
+    .state_wr_valid    (state_wr_valid),
+    .state_wr_session  (state_wr_session),
+    .state_wr_state    (state_wr_state),
+    .seg_valid         (seg_valid),
+    .rto_valid         (rto_valid),
+    .rto_session       (rto_session),
+    .req_valid         (req_valid),
+    .req_session       (req_session),
+    .req_type          (req_type),
+    .expire_valid      (expire_valid),
+    .expire_session    (expire_session),
+    .expire_code       (expire_code),
+    .visited_reg       (visited_reg),
+    .visit_reg         (visit_reg),
+    .wheel_mem         (wheel_mem),
+    .tx_mode_mem       (tx_mode_mem),
+    .ack_armed_reg     (ack_armed_reg),
+    .one_valid_reg     (one_valid_reg),
+    .one_kind_reg      (one_kind_reg),
+    .one_session_reg   (one_session_reg),
+    .two_valid_reg     (two_valid_reg),
+    .two_kind_reg      (two_kind_reg),
+    .two_session_reg   (two_session_reg),
+    .two_deadline_reg  (two_deadline_reg),
+    .three_valid_reg   (three_valid_reg),
+    .three_kind_reg    (three_kind_reg),
+    .three_session_reg (three_session_reg)
+);
