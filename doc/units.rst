@@ -267,7 +267,8 @@ Timer wheel
 
 ``coa_timer_wheel`` owns the microsecond tick, the per-session deadlines
 and wheel slots, RTT and RTO state, backoff and retry counts, the
-keepalive count and the delayed ACK state.
+keepalive count and the delayed ACK state. The RTT estimator is its
+submodule ``coa_timer_rtt``.
 
 .. list-table::
    :header-rows: 1
@@ -278,12 +279,12 @@ keepalive count and the delayed ACK state.
      - timer configuration registers from control, as in the register map
    * - ``time_now``
      - ``TIME_NOW``, registered
-   * - ``st_*``
+   * - ``st_rd_session``, ``st_*``
      - session table read port ``tmr_rd_*`` (state, SND.UNA, SND.NXT,
-       credit, effective MSS, FIN_SENT)
+       credit, effective MSS, FIN_SENT); ``st_rd_session`` is registered
    * - ``init_valid``, ``init_session``
      - snoop of control's open: clears the session's timers, RTO =
-       ``RTO_INITIAL``, arms the RTO for the SYN
+       ``RTO_INITIAL``, arms the RTO for the SYN and times the SYN
    * - ``state_wr_valid``, ``state_wr_session``, ``state_wr_state``
      - snoop of control's state writes: TIME_WAIT arms the TIME_WAIT
        timer, CLOSED stops both timers
@@ -291,12 +292,13 @@ keepalive count and the delayed ACK state.
      - snoop of launch's SND.NXT writes: arms the RTO if nothing was
        outstanding, starts an RTT sample if none is running
    * - ``seg_*``
-     - from the parser (see Receive parser)
+     - from the parser (see Receive parser), at least 16 cycles apart
    * - ``rtx_sent_valid``, ``rtx_sent_session``
      - retransmission sent: drops the session's RTT sample
    * - ``launch_ack_*``, ``arb_ack_*``, ``rtx_ack_*``
      - ``valid``, ``session``, ``value``: a frame carrying that
-       acknowledgment left; cancels a pending ACK at or below it
+       acknowledgment left; cancels a pending ACK whose target is at or
+       below it
    * - ``result_valid``, ``result_code``, ``result_session``
      - snoop of launch's results: ``REFUSED_CREDIT`` starts the probe
    * - ``rto_valid``, ``rto_session``
@@ -307,6 +309,136 @@ keepalive count and the delayed ACK state.
    * - ``expire_valid``, ``expire_session``, ``expire_code``
      - ``EXPIRE_TIME_WAIT``, ``EXPIRE_RTX_GIVE_UP`` or
        ``EXPIRE_KEEPALIVE_GIVE_UP`` to control, one-cycle pulse
+
+At most one of ``rto_valid``, ``req_valid`` and ``expire_valid`` is high
+in a cycle, and none is ever raised for a session whose last state write
+was CLOSED.
+
+Tick and wheel
+~~~~~~~~~~~~~~
+
+The phase accumulator adds ``TICK_INCREMENT`` and subtracts
+``TICK_MODULUS`` in two parallel adders, so ``TIME_NOW`` advances by at
+most 1 per cycle and by exactly increment / modulus on average.
+Configuration changes take effect within 3 cycles.
+
+Each session has a transmit timer and an ACK timer, each a 32-bit
+deadline in flops with an armed flag. The wheel has 32 slots, each a
+bitmap of both timers of every session. Arming writes the deadline and
+sets the timer's bit in slot ``deadline mod 32`` in one cycle, and any
+number of sources can arm different timers in the same cycle. When
+several sources write the transmit timer of one session in one cycle,
+the first of these wins: open, CLOSED, TIME_WAIT, an SND.NXT advance, a
+re-evaluation, the expiry pipeline. A delay of 0 is taken as 1 us, and
+delays above 2^31 - 1 us are cut to that value, because deadlines are
+compared modulo 2^32.
+
+In the cycle after ``TIME_NOW`` advances, the wheel copies the slot of
+the new microsecond and then visits its set bits one per cycle, lowest
+session first and transmit timers before ACK timers. Each visit clears
+the bit in the slot, and an arm of the same bit in that cycle wins. A
+visited timer goes through a three-stage pipeline (read the timer state
+and the session table, decide, act). A timer that is not due is put
+back in its slot. A due timer fires and is re-armed by the same
+pipeline, so a slot with many due timers is handled at one timer per
+cycle.
+
+A visit takes at most 2 x SESSIONS + 1 cycles, plus one cycle for each
+segment handled meanwhile. At the reset tick there are 322 cycles per
+microsecond, so every visit ends within its microsecond and a timer
+fires at most 1 us after its deadline. With a faster tick the visits fall
+behind ``TIME_NOW`` and catch up later. Timers then fire late, but none
+is lost or fires early.
+
+When another write reaches a timer of the same session while the
+pipeline handles it, the pipeline drops its action and visits that timer
+again 1 us later.
+
+Transmit timer
+~~~~~~~~~~~~~~
+
+The transmit timer records the use it was armed for (RTO, probe,
+keepalive, TIME_WAIT or re-evaluation). At expiry the pipeline chooses
+the use from the session table by the precedence of the interface
+specification. When it matches, the expiry acts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - At expiry
+   * - RTO
+     - If the retry count equals ``RETRY_LIMIT`` or more, expire with
+       ``EXPIRE_RTX_GIVE_UP``. Otherwise pulse ``rto_valid``, increment
+       the retry count, double the RTO up to ``RTO_MAX``, re-arm with the
+       new RTO and drop the RTT sample. ``RETRY_LIMIT`` go-backs
+       therefore come before the give-up.
+   * - Probe
+     - Request a probe, double the probe interval up to ``RTO_MAX`` and
+       re-arm. The first interval is the RTO of the session.
+   * - Keepalive
+     - If ``KEEPALIVE_COUNT`` keepalives (0 taken as 1) were sent since the
+       last segment, expire with ``EXPIRE_KEEPALIVE_GIVE_UP``. Otherwise
+       request a keepalive and re-arm after ``KEEPALIVE_INTERVAL``.
+   * - TIME_WAIT
+     - Expire with ``EXPIRE_TIME_WAIT``.
+
+When the use has changed since the arm, the timer is started in the new
+use without an expiry: RTO after the RTO, probe after the RTO, keepalive
+after ``KEEPALIVE_IDLE``, or stopped. A state write other than CLOSED or
+TIME_WAIT to a session with no transmit timer, and a ``REFUSED_CREDIT``
+result with no timer or a keepalive running, arm a re-evaluation 1 us
+later. The refusal flag is cleared by a segment that finds the credit at
+or above the effective MSS.
+
+A segment is acted on 13 cycles after ``seg_valid``, once its RTT sample
+is taken. It clears the keepalive count. If SND.UNA advanced, or nothing
+is outstanding any more, the RTO returns to the estimate and the retry
+count to 0. Then, outside TIME_WAIT:
+
+- with data outstanding, an SND.UNA advance restarts the RTO;
+- with nothing outstanding in ESTABLISHED or CLOSE_WAIT and the credit
+  below the effective MSS, a running probe is kept and otherwise started;
+- otherwise a keepalive is restarted if keepalives are enabled, and the
+  timer is stopped if not.
+
+An SND.NXT write of the session between the segment's table read and its
+action makes the action an RTO restart.
+
+RTT and RTO
+~~~~~~~~~~~
+
+``coa_timer_rtt`` keeps the running sample of each session in flops
+(sequence number, start time, and a SYN flag set at open, which any
+SND.UNA advance ends) and SRTT and RTTVAR in a ``coa_ram_sp`` of
+SESSIONS x 46 bits. Both estimates are held in eighths of a microsecond
+and updated with arithmetic right shifts, which round down. With R the
+sample in microseconds, limited to 2^20 - 1:
+
+- first sample: ``SRTT8 = 8R``, ``RTTVAR8 = 4R``;
+- later samples, with ``E = 8R - SRTT8``:
+  ``RTTVAR8 += (|E| - RTTVAR8) >> 2`` and ``SRTT8 += E >> 3``;
+- ``RTO = (SRTT8 >> 3) + max(1, RTTVAR8 >> 1)``, clamped to
+  ``RTO_MIN`` and ``RTO_MAX`` (``RTO_MAX`` wins), and never below 1.
+
+``RTO_INITIAL`` is clamped the same way. The update takes eight cycles
+of one shift or add each. A sample is dropped by ``rtx_sent``, by an RTO
+expiry of the session (which covers SYN and FIN retransmissions), by
+CLOSED and by open.
+
+Delayed ACK
+~~~~~~~~~~~
+
+``seg_ack_delay`` is handled in its own cycle. The ACK is requested at
+once (with the segment's action) when ``DELACK_TIME`` is 0, or when
+``seg_ack_full`` is set and a full-size segment has already been held
+since the last ACK. Otherwise the ACK timer is armed at ``DELACK_TIME``
+if it is not running, and its target becomes ``seg_rcv_nxt``. A running
+ACK timer keeps its deadline. An ACK report at or above the target
+cancels the timer and clears the full-size flag. A report in the same
+cycle as a delayed-ACK arm of the session, or in the cycle after it,
+does not cancel, so in such a race an ACK can be sent twice but never
+goes missing.
 
 Transmit arbiter
 ----------------

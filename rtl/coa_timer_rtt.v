@@ -235,8 +235,7 @@ module coa_timer_rtt #(
     wire estimate_known = estimate_seen_reg || covered_reg;
     wire below_low = rto_raw_reg < {3'b000, rto_low};
     wire above_high = rto_raw_reg > {3'b000, rto_high};
-    wire [19:0] rto_clamped = below_low ? rto_low : above_high ? rto_high :
-        rto_raw_reg[19:0];
+    wire [19:0] rto_clamped = below_low ? rto_low : above_high ? rto_high : rto_raw_reg[19:0];
 
     always @(posedge clk) begin
         if (rst) begin

@@ -270,25 +270,32 @@ module coa_timer_wheel #(
     wire [19:0] rto_max_floor = cfg_rto_max == 20'd0 ? 20'd1 : cfg_rto_max;
     wire [19:0] rto_min_floor = cfg_rto_min == 20'd0 ? 20'd1 : cfg_rto_min;
 
+    wire [19:0] rto_low = rto_min_floor < rto_max_floor ? rto_min_floor : rto_max_floor;
+    wire [7:0] keepalive_limit = cfg_keepalive_count == 8'd0 ? 8'd1 : cfg_keepalive_count;
+    wire [19:0] rto_initial_clamped = cfg_rto_initial < rto_low_reg ? rto_low_reg :
+        cfg_rto_initial > rto_high_reg ? rto_high_reg : cfg_rto_initial;
+
     always @(posedge clk) begin
         rto_high_reg                 <= rto_max_floor;
-        rto_low_reg                  <= rto_min_floor < rto_max_floor ? rto_min_floor : rto_max_floor;
-        rto_initial_reg              <= cfg_rto_initial < rto_low_reg ? rto_low_reg :
-            cfg_rto_initial > rto_high_reg ? rto_high_reg : cfg_rto_initial;
+        rto_low_reg                  <= rto_low;
+        rto_initial_reg              <= rto_initial_clamped;
         time_wait_delay_reg          <= delay_of(cfg_time_wait);
         keepalive_idle_delay_reg     <= delay_of(cfg_keepalive_idle);
         keepalive_interval_delay_reg <= delay_of(cfg_keepalive_interval);
-        keepalive_limit_reg          <= cfg_keepalive_count == 8'd0 ? 8'd1 : cfg_keepalive_count;
+        keepalive_limit_reg          <= keepalive_limit;
         keepalive_enabled_reg        <= cfg_keepalive_idle != 32'd0;
         delack_now_reg               <= cfg_delack_time == 16'd0;
     end
 
     // Prepare deadlines for the next cycle; the carry in adds a tick due at this edge
+    wire [31:0] time_base = rst ? 32'd0 : time_now_reg;
+    wire [31:0] time_carry = {31'd0, tick_reg && !rst};
+
     always @(posedge clk) begin
-        initial_deadline_reg   <= time_now_reg + {12'd0, rto_initial_reg} + {31'd0, tick_reg};
-        time_wait_deadline_reg <= time_now_reg + time_wait_delay_reg + {31'd0, tick_reg};
-        delack_deadline_reg    <= time_now_reg + {16'd0, cfg_delack_time} + {31'd0, tick_reg};
-        check_deadline_reg     <= time_now_reg + 32'd1 + {31'd0, tick_reg};
+        initial_deadline_reg   <= time_base + {12'd0, rto_initial_reg} + time_carry;
+        time_wait_deadline_reg <= time_base + time_wait_delay_reg + time_carry;
+        delack_deadline_reg    <= time_base + {16'd0, cfg_delack_time} + time_carry;
+        check_deadline_reg     <= time_base + 32'd1 + time_carry;
     end
 
     // Snooped state writes
@@ -383,10 +390,16 @@ module coa_timer_wheel #(
     function tx_hit;
         input [SESSION_WIDTH-1:0] session;
         begin
-            tx_hit = closed_hit(session) ||
-                ((state_time_wait || state_check) && state_wr_session == session) ||
-                (nxt_arm && nxt_session_reg == session) ||
-                (result_check && result_session == session);
+            tx_hit = closed_hit(session);
+            if ((state_time_wait || state_check) && state_wr_session == session) begin
+                tx_hit = 1'b1;
+            end
+            if (nxt_arm && nxt_session_reg == session) begin
+                tx_hit = 1'b1;
+            end
+            if (result_check && result_session == session) begin
+                tx_hit = 1'b1;
+            end
         end
     endfunction
 
@@ -414,8 +427,8 @@ module coa_timer_wheel #(
             if (kind == KIND_ACK) begin
                 item_hit = ack_hit(session);
             end else begin
-                item_hit = tx_hit(session) || (behind && kind == KIND_TX && three_segment &&
-                    three_session_reg == session);
+                item_hit = tx_hit(session) ||
+                    (behind && kind == KIND_TX && three_segment && three_session_reg == session);
             end
         end
     endfunction
@@ -496,6 +509,10 @@ module coa_timer_wheel #(
         end
     end
 
+    wire [31:0] one_deadline = one_kind_reg == KIND_ACK ? ack_deadline_mem[one_session_reg] :
+        tx_deadline_mem[one_session_reg];
+    wire one_credit_low = st_credit < {3'b000, st_eff_mss};
+
     always @(posedge clk) begin
         two_kind_reg       <= one_kind_reg;
         two_session_reg    <= one_session_reg;
@@ -503,8 +520,7 @@ module coa_timer_wheel #(
         two_kill_all_reg   <= closed_hit(one_session_reg);
         two_nxt_seen_reg   <= nxt_wr_valid && nxt_wr_session == one_session_reg;
         two_mode_reg       <= tx_mode_mem[one_session_reg];
-        two_deadline_reg   <= one_kind_reg == KIND_ACK ? ack_deadline_mem[one_session_reg] :
-            tx_deadline_mem[one_session_reg];
+        two_deadline_reg   <= one_deadline;
         two_ack_armed_reg  <= ack_armed_reg[one_session_reg];
         two_rto_reg        <= rto_mem[one_session_reg];
         two_probe_reg      <= probe_mem[one_session_reg];
@@ -515,7 +531,7 @@ module coa_timer_wheel #(
         two_state_reg      <= st_state;
         two_una_reg        <= st_snd_una;
         two_nxt_reg        <= st_snd_nxt;
-        two_credit_low_reg <= st_credit < {3'b000, st_eff_mss};
+        two_credit_low_reg <= one_credit_low;
     end
 
     // Stage two: decide the use of the transmit timer and what to do
@@ -655,8 +671,8 @@ module coa_timer_wheel #(
                             act_delay           = keepalive_idle_delay_reg;
                             act_keepalive_write = 1'b1;
                         end
-                        MODE_PROBE: act_probe_write = 1'b1;
-                        default: ;
+                        MODE_PROBE:     act_probe_write = 1'b1;
+                        default:        ;
                     endcase
                 end
             end
@@ -705,13 +721,14 @@ module coa_timer_wheel #(
         end
     end
 
+    wire two_nxt_now = nxt_wr_valid && nxt_wr_session == two_session_reg;
+
     always @(posedge clk) begin
         three_kind_reg            <= two_kind_reg;
         three_session_reg         <= two_session_reg;
         three_kill_reg            <= two_kill_reg || item_hit(two_kind_reg, two_session_reg, 1'b1);
         three_kill_all_reg        <= two_kill_all_reg || closed_hit(two_session_reg);
-        three_nxt_seen_reg        <= two_nxt_seen_reg ||
-            (nxt_wr_valid && nxt_wr_session == two_session_reg);
+        three_nxt_seen_reg        <= two_nxt_seen_reg || two_nxt_now;
         three_keep_reg            <= act_keep;
         three_keep_slot_reg       <= two_deadline_reg[4:0];
         three_tx_write_reg        <= act_tx_write;
@@ -737,8 +754,8 @@ module coa_timer_wheel #(
 
     // Stage three: apply, unless a write of the same session got in first
     wire three_killed = three_kill_reg || item_hit(three_kind_reg, three_session_reg, 1'b0);
-    wire three_dead = three_segment ? three_kill_all_reg || closed_hit(three_session_reg) :
-        three_killed;
+    wire three_reset = three_kill_all_reg || closed_hit(three_session_reg);
+    wire three_dead = three_segment ? three_reset : three_killed;
     wire three_live = three_valid_reg && !three_dead;
 
     // An SND.NXT write behind a segment's table read turns its decision into an RTO restart
@@ -870,8 +887,10 @@ module coa_timer_wheel #(
             end else if (seg_ack && seg_session == s[SESSION_WIDTH-1:0]) begin
                 ack_armed_reg[s] <= !seg_ack_now;
                 ack_full_reg[s]  <= !seg_ack_now && (seg_ack_full || ack_full_reg[s]);
-            end else if (ack_hit(s[SESSION_WIDTH-1:0]) ||
-                         (three_live && three_ack_clear_reg && three_session_reg == s[SESSION_WIDTH-1:0])) begin
+            end else if (ack_hit(
+                    s[SESSION_WIDTH-1:0]
+                ) || (three_live && three_ack_clear_reg &&
+                      three_session_reg == s[SESSION_WIDTH-1:0])) begin
                 ack_armed_reg[s] <= 1'b0;
                 ack_full_reg[s]  <= 1'b0;
             end

@@ -10,6 +10,8 @@ coa_launch_results.v
 coa_launch_reader.v
 coa_launch.v
 coa_rtx.v
+coa_timer_rtt.v
+coa_timer_wheel.v
 coa_tx_ctrl_frame.v
 coa_tx_arbiter.v
 coa_rx_cam.v

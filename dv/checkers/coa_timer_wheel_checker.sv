@@ -124,7 +124,9 @@ module coa_timer_wheel_checker #(
 
     // One expiry per cycle, with a known type
     outputs_one_hot :
-    assert property (@(posedge clk) disable iff (rst) $onehot0({rto_valid, req_valid, expire_valid}));
+    assert property (@(posedge clk) disable iff (rst) $onehot0(
+        {rto_valid, req_valid, expire_valid}
+    ));
     req_known :
     assert property (@(posedge clk) disable iff (rst)
         req_valid |-> req_type == REQUEST_ACK || req_type == REQUEST_PROBE ||

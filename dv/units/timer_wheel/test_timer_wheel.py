@@ -1,0 +1,648 @@
+# Timer wheel tests
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from timer_model import DEFAULT_CONFIG, DEFS, MASK32, Table, TimerModel  # noqa: E402
+
+CLOSED = DEFS["STATE_CLOSED"]
+SYN_SENT = DEFS["STATE_SYN_SENT"]
+ESTABLISHED = DEFS["STATE_ESTABLISHED"]
+TIME_WAIT = DEFS["STATE_TIME_WAIT"]
+CLOSE_WAIT = DEFS["STATE_CLOSE_WAIT"]
+REQUEST_ACK = DEFS["REQUEST_ACK"]
+REQUEST_PROBE = DEFS["REQUEST_PROBE"]
+REQUEST_KEEPALIVE = DEFS["REQUEST_KEEPALIVE"]
+EXPIRE_TIME_WAIT = DEFS["EXPIRE_TIME_WAIT"]
+EXPIRE_RTX_GIVE_UP = DEFS["EXPIRE_RTX_GIVE_UP"]
+EXPIRE_KEEPALIVE_GIVE_UP = DEFS["EXPIRE_KEEPALIVE_GIVE_UP"]
+REFUSED_CREDIT = DEFS["RESULT_REFUSED_CREDIT"]
+
+PERIOD_PS = 3103
+SEG_SPACING = 16
+
+# Cycles from seg_valid to the end of the RTT sample step and to the transmit timer action
+SEG_RTT_CYCLES = 3
+SEG_ACTION_CYCLES = 12
+
+IDLE_INPUTS = {
+    "table_wr_valid": 0, "table_wr_session": 0, "table_wr_state": 0, "table_wr_una": 0,
+    "table_wr_nxt": 0, "table_wr_credit": 0, "table_wr_mss": 0,
+    "init_valid": 0, "init_session": 0, "state_wr_valid": 0, "state_wr_session": 0,
+    "state_wr_state": 0, "nxt_wr_valid": 0, "nxt_wr_session": 0, "nxt_wr_value": 0,
+    "seg_valid": 0, "seg_session": 0, "seg_una_en": 0, "seg_una": 0, "seg_ack_delay": 0,
+    "seg_ack_full": 0, "seg_rcv_nxt": 0, "rtx_sent_valid": 0, "rtx_sent_session": 0,
+    "launch_ack_valid": 0, "launch_ack_session": 0, "launch_ack_value": 0,
+    "arb_ack_valid": 0, "arb_ack_session": 0, "arb_ack_value": 0,
+    "rtx_ack_valid": 0, "rtx_ack_session": 0, "rtx_ack_value": 0,
+    "result_valid": 0, "result_code": 0, "result_session": 0,
+}
+
+
+def watchdog(cycles):
+    """Fail a test that runs past the given number of cycles."""
+    return {"timeout_time": cycles * PERIOD_PS, "timeout_unit": "ps"}
+
+
+class Bench:
+    """Drives the unit, keeps the fake session table and the model in step, and checks every expiry."""
+
+    def __init__(self, dut, seed=1, tolerance=3):
+        self.dut = dut
+        self.sessions = 1 << int(os.environ["TW_SESSION_WIDTH"])
+        self.rng = random.Random(seed)
+        self.config = dict(DEFAULT_CONFIG)
+        self.table = Table(self.sessions)
+        self.model = TimerModel(self.sessions, self.config, self.table, tolerance)
+        self.outputs = []
+        self.handled = 0
+        self.last_seg_cycle = -SEG_SPACING
+        self.cycle = 0
+        self.pending = []
+
+    async def start(self, **config):
+        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps", period_high=PERIOD_PS // 2).start())
+        for name, value in IDLE_INPUTS.items():
+            getattr(self.dut, name).value = value
+        self.configure(**config)
+        cocotb.start_soon(self.monitor())
+        await self.reset(4)
+
+    def configure(self, **config):
+        self.config.update(config)
+        for name, value in self.config.items():
+            getattr(self.dut, f"cfg_{name}").value = value
+
+    async def reset(self, cycles=2):
+        await FallingEdge(self.dut.clk)
+        self.dut.rst.value = 1
+        await ClockCycles(self.dut.clk, cycles)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst.value = 0
+        self.table.__init__(self.sessions)
+        self.model.reset()
+        self.outputs.clear()
+        self.handled = 0
+        self.pending.clear()
+
+    def now(self):
+        return int(self.dut.time_now.value)
+
+    async def monitor(self):
+        """Record every expiry with the microsecond it left in."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.any_valid)
+            while True:
+                await ReadOnly()
+                if not int(dut.any_valid.value) or int(dut.rst.value):
+                    break
+                now = int(dut.time_before.value)
+                if int(dut.rto_valid.value):
+                    self.outputs.append(("rto", int(dut.rto_session.value), 0, now))
+                if int(dut.req_valid.value):
+                    self.outputs.append(("req", int(dut.req_session.value), int(dut.req_type.value), now))
+                if int(dut.expire_valid.value):
+                    self.outputs.append(("expire", int(dut.expire_session.value), int(dut.expire_code.value), now))
+                await RisingEdge(dut.clk)
+
+    def run_pending(self):
+        """Apply model steps that the unit takes in this cycle."""
+        due = [p for p in self.pending if p[0] <= self.cycle]
+        self.pending = [p for p in self.pending if p[0] > self.cycle]
+        for _, step, before in sorted(due, key=lambda p: p[0]):
+            step(int(self.dut.time_before.value) if before else self.now())
+
+    def check(self):
+        """Hand new expiries to the model in order, then look for missed ones."""
+        while self.handled < len(self.outputs):
+            kind, session, code, now = self.outputs[self.handled]
+            self.handled += 1
+            self.model.expire(kind, session, code, now)
+        self.model.overdue(self.now())
+
+    def take(self, kinds=None, session=None):
+        """Return the expiries seen so far that match."""
+        return [o for o in self.outputs[:self.handled]
+                if (kinds is None or (o[0], o[2]) in kinds) and (session is None or o[1] == session)]
+
+    # One cycle of events, with the table written at the same edge
+
+    async def drive(self, table=None, **signals):
+        self.check()
+        self.run_pending()
+        now = self.now()
+        for name, value in signals.items():
+            getattr(self.dut, name).value = value
+        if table is not None:
+            session = table
+            self.dut.table_wr_valid.value = 1
+            self.dut.table_wr_session.value = session
+            self.dut.table_wr_state.value = self.table.state[session]
+            self.dut.table_wr_una.value = self.table.una[session]
+            self.dut.table_wr_nxt.value = self.table.nxt[session]
+            self.dut.table_wr_credit.value = self.table.credit[session]
+            self.dut.table_wr_mss.value = self.table.mss[session]
+        await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        for name in signals:
+            getattr(self.dut, name).value = IDLE_INPUTS[name]
+        self.dut.table_wr_valid.value = 0
+        return now
+
+    async def idle(self, cycles=1):
+        """Wait whole cycles from one falling edge to another, stopping where the model has a step."""
+        end = self.cycle + cycles
+        while self.cycle < end:
+            stops = [p[0] for p in self.pending if self.cycle < p[0] < end]
+            step = (min(stops) if stops else end) - self.cycle
+            await Timer(step * PERIOD_PS, unit="ps")
+            self.cycle += step
+            self.check()
+            self.run_pending()
+
+    async def wait_us(self, microseconds, chunk=256):
+        """Let time pass, checking expiries as they come."""
+        end = self.now() + microseconds
+        while self.now() < end:
+            await self.idle(chunk)
+
+    async def wait_for(self, predicate, limit_us, chunk=64):
+        end = self.now() + limit_us
+        while not predicate():
+            assert self.now() < end, f"condition not met within {limit_us} us, expiries {self.outputs}"
+            await self.idle(chunk)
+
+    # Events
+
+    async def open(self, session, isn):
+        self.table.state[session] = SYN_SENT
+        self.table.una[session] = isn
+        self.table.nxt[session] = (isn + 1) & MASK32
+        self.table.credit[session] = 0
+        now = await self.drive(table=session, init_valid=1, init_session=session)
+        self.model.init(session, now)
+        return now
+
+    async def set_state(self, session, state):
+        self.table.state[session] = state
+        now = await self.drive(table=session, state_wr_valid=1, state_wr_session=session, state_wr_state=state)
+        self.model.state(session, state, now)
+        return now
+
+    async def send(self, session, length):
+        self.table.nxt[session] = (self.table.nxt[session] + length) & MASK32
+        self.table.credit[session] = max(self.table.credit[session] - length, 0)
+        value = self.table.nxt[session]
+        now = await self.drive(table=session, nxt_wr_valid=1, nxt_wr_session=session, nxt_wr_value=value)
+        self.model.nxt(session, value, now)
+        return now
+
+    async def segment(self, session, una=None, credit=None, ack_delay=False, ack_full=False, rcv_nxt=0):
+        """A received segment: SND.UNA and credit as given, and an optional delayed ACK."""
+        while self.cycle - self.last_seg_cycle < SEG_SPACING:
+            await self.idle(1)
+        una_en = una is not None and una != self.table.una[session]
+        if una_en:
+            self.table.una[session] = una
+        if credit is not None:
+            self.table.credit[session] = credit
+        signals = {"seg_valid": 1, "seg_session": session, "seg_una_en": int(una_en),
+                   "seg_una": una if una_en else 0, "seg_ack_delay": int(ack_delay),
+                   "seg_ack_full": int(ack_full), "seg_rcv_nxt": rcv_nxt}
+        start = self.cycle
+        now = await self.drive(table=session, **signals)
+        self.last_seg_cycle = start
+        self.model.segment_ack(session, now, ack_delay, ack_full, rcv_nxt)
+        self.pending.append((start + SEG_RTT_CYCLES, lambda t: self.model.segment_rtt(session, t, una_en, una), True))
+        self.pending.append((start + SEG_ACTION_CYCLES, lambda t: self.model.segment_tx(session, t, una_en), False))
+        return now
+
+    async def refuse(self, session):
+        now = await self.drive(result_valid=1, result_session=session, result_code=REFUSED_CREDIT)
+        self.model.refused(session, now)
+        return now
+
+    async def result(self, session, code):
+        return await self.drive(result_valid=1, result_session=session, result_code=code)
+
+    async def rtx_sent(self, session):
+        now = await self.drive(rtx_sent_valid=1, rtx_sent_session=session)
+        self.model.rtx_sent(session)
+        return now
+
+    async def ack_report(self, source, session, value):
+        now = await self.drive(**{f"{source}_ack_valid": 1, f"{source}_ack_session": session,
+                                  f"{source}_ack_value": value})
+        self.model.ack_report(session, value)
+        return now
+
+    async def establish(self, session, isn, rtt=10, credit=4096, mss=536):
+        """Open, take the SYN-ACK after rtt us, and enter ESTABLISHED."""
+        self.table.mss[session] = mss
+        await self.open(session, isn)
+        await self.wait_us(rtt, chunk=16)
+        await self.segment(session, una=(isn + 1) & MASK32, credit=credit)
+        await self.set_state(session, ESTABLISHED)
+
+    def log(self, text):
+        self.dut._log.info("%s: %d expiries checked by the model, time %d us", text, self.model.checked, self.now())
+
+
+def intervals(times):
+    return [b - a for a, b in zip(times, times[1:])]
+
+
+@cocotb.test(**watchdog(4_000_000))
+async def tick_rate(dut):
+    """TIME_NOW follows increment / modulus microseconds per cycle, also for small moduli."""
+    bench = Bench(dut)
+    await bench.start()
+    for increment, modulus, cycles in ((64, 20625, 20625 * 32), (3, 7, 70_000), (1, 2, 20_001), (999, 1000, 50_000)):
+        bench.configure(tick_increment=increment, tick_modulus=modulus)
+        await bench.reset(4)
+        for _ in range(10):
+            await Timer(cycles // 10 * PERIOD_PS, unit="ps")
+            await ReadOnly()
+            count = int(dut.cycle_count.value)
+            now = int(dut.time_now.value)
+            expected = count * increment // modulus
+            assert abs(now - expected) <= 1, f"{increment}/{modulus}: {now} us after {count} cycles, expected {expected}"
+            await FallingEdge(dut.clk)
+        dut._log.info("tick %d/%d: %d us after %d cycles", increment, modulus, now, count)
+    assert not bench.outputs
+
+
+@cocotb.test(**watchdog(1_400_000))
+async def rto_backoff_and_give_up(dut):
+    """RTO of 50 us for the SYN, doubling to RTO_MAX, then a give-up at RETRY_LIMIT."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=50, rto_max=400, retry_limit=5)
+    session = bench.sessions - 1
+    start = await bench.open(session, 1000)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}), 3000)
+    fired = [o[3] for o in bench.take({("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}, session)]
+    gaps = intervals([start] + fired)
+    bench.log(f"RTO intervals {gaps}")
+    assert len(fired) == 6, f"{len(fired)} expiries, expected 5 RTOs and a give-up"
+    for gap, expected in zip(gaps, [50, 100, 200, 400, 400, 400]):
+        assert expected <= gap <= expected + 3, f"RTO interval {gap}, expected {expected}"
+
+    # Close as control would, and nothing more fires
+    await bench.set_state(session, CLOSED)
+    await bench.wait_us(2000)
+    assert len(bench.outputs) == 6
+
+
+@cocotb.test(**watchdog(1_700_000))
+async def rto_one_second(dut):
+    """An RTO of 1 s, with 0.67 us per cycle to keep the run short."""
+
+    # The four cycles from visit to expiry take nearly 3 us at this tick
+    bench = Bench(dut, tolerance=5)
+    await bench.start(tick_increment=2, tick_modulus=3, rto_initial=1000000)
+    start = await bench.open(0, 0xFFFFFFF0)
+    await bench.wait_us(999_990, chunk=20000)
+    assert not bench.outputs, "RTO before 1 s"
+    await bench.wait_for(lambda: bench.take({("rto", 0)}), 20)
+    fired = bench.take({("rto", 0)})[0][3]
+    bench.log(f"RTO after {fired - start} us")
+    assert 1_000_000 <= fired - start <= 1_000_005
+
+
+@cocotb.test(**watchdog(2_000_000))
+async def rtt_estimate_and_karn(dut):
+    """RFC 6298 estimates from timed samples, and samples dropped by Karn's rule."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=1000, rto_max=100000)
+    session = 1 % bench.sessions
+    await bench.establish(session, 5000, rtt=120)
+
+    # Timed samples, each ACKed in full
+    for rtt in (80, 200, 150, 600, 90, 95, 100):
+        await bench.send(session, 100)
+        await bench.wait_us(rtt, chunk=16)
+        await bench.segment(session, una=bench.table.nxt[session])
+    await bench.idle(SEG_ACTION_CYCLES + 1)
+    estimate = bench.model.timers[session].estimator.rto(bench.config)
+    dut._log.info("estimated RTO %d us", estimate)
+
+    # Let one RTO expire and check its length
+    rtos = len(bench.take({("rto", 0)}, session))
+    start = await bench.send(session, 100)
+    await bench.wait_for(lambda: len(bench.take({("rto", 0)}, session)) > rtos, estimate + 10, chunk=16)
+    fired = bench.take({("rto", 0)}, session)[-1][3]
+    assert estimate <= fired - start <= estimate + 3, f"RTO {fired - start} us, estimate {estimate}"
+    await bench.segment(session, una=bench.table.nxt[session])
+    await bench.idle(SEG_ACTION_CYCLES + 1)
+
+    # A retransmission while timed drops the sample
+    before = bench.model.timers[session].estimator.srtt8
+    await bench.send(session, 100)
+    await bench.wait_us(20, chunk=16)
+    await bench.rtx_sent(session)
+    await bench.wait_us(20, chunk=16)
+    await bench.segment(session, una=bench.table.nxt[session])
+    await bench.idle(SEG_ACTION_CYCLES + 1)
+    assert bench.model.timers[session].estimator.srtt8 == before
+    start = await bench.send(session, 100)
+    await bench.wait_for(lambda: len(bench.take({("rto", 0)}, session)) == rtos + 2, estimate + 10, chunk=16)
+    fired = bench.take({("rto", 0)}, session)[-1][3]
+    assert estimate <= fired - start <= estimate + 3, f"RTO {fired - start} us after a dropped sample"
+    await bench.segment(session, una=bench.table.nxt[session])
+
+    # An RTO of the SYN drops its sample as well
+    other = 2 % bench.sessions
+    bench.configure(rto_initial=60)
+    await bench.wait_us(1)
+    await bench.open(other, 77)
+    await bench.wait_for(lambda: bench.take({("rto", 0)}, other), 70, chunk=16)
+    await bench.segment(other, una=78, credit=4096)
+    await bench.set_state(other, ESTABLISHED)
+    await bench.idle(SEG_ACTION_CYCLES + 1)
+    assert bench.model.timers[other].estimator.srtt8 is None
+    start = await bench.send(other, 10)
+    await bench.wait_for(lambda: len(bench.take({("rto", 0)}, other)) == 2, 80, chunk=16)
+    fired = bench.take({("rto", 0)}, other)[-1][3]
+    assert 60 <= fired - start <= 63, f"RTO {fired - start} us after the SYN's dropped sample"
+    bench.log("samples and Karn's rule")
+
+
+@cocotb.test(**watchdog(400_000))
+async def many_rtos_in_one_tick(dut):
+    """Fourteen RTOs due in one microsecond fire and are re-armed in the same visit."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=100, rto_max=100000)
+    count = min(14, bench.sessions)
+    start = bench.now()
+    await bench.wait_for(lambda: bench.now() != start, 2, chunk=1)
+    opened = bench.now()
+    for session in range(count):
+        await bench.open(session, 100 * session)
+    assert bench.now() == opened, "opens spread over two microseconds"
+    await bench.wait_for(lambda: len(bench.take({("rto", 0)})) == 2 * count, 400)
+    first = [o[3] for o in bench.outputs[:count]]
+    second = [o[3] for o in bench.outputs[count:2 * count]]
+    bench.log(f"first round at {sorted(set(first))}, second at {sorted(set(second))}")
+    assert len(set(first)) == 1 and len(set(second)) == 1
+    assert 100 <= first[0] - opened <= 101 and 200 <= second[0] - first[0] <= 201
+
+
+@cocotb.test(**watchdog(600_000))
+async def all_sessions_at_once(dut):
+    """Every transmit and ACK timer due in one microsecond fires within the bound."""
+    bench = Bench(dut, tolerance=2)
+    await bench.start(rto_min=50, rto_initial=600, rto_max=100000, delack_time=200)
+    for session in range(bench.sessions):
+        await bench.establish(session, 1000 * session, rtt=1)
+
+    # Delayed ACKs for every session, then data so that RTOs fall in the same microsecond
+    for session in range(bench.sessions):
+        await bench.segment(session, ack_delay=True, rcv_nxt=10 + session)
+    target = bench.model.timers[bench.sessions - 1].ack_deadline
+    rto = bench.model.timers[0].rto
+    while bench.now() < target - rto:
+        await bench.idle(1)
+    for session in range(bench.sessions):
+        await bench.send(session, 10)
+    await bench.wait_us(target - bench.now() + 600)
+    fired = bench.take({("rto", 0)}) + bench.take({("req", REQUEST_ACK)})
+    bench.log(f"{len(fired)} expiries in microseconds {sorted(set(o[3] for o in fired))}")
+    assert len(fired) >= 2 * bench.sessions
+
+
+@cocotb.test(**watchdog(4_000_000))
+async def zero_window_probe(dut):
+    """A credit below the effective MSS with nothing outstanding starts probes that back off to RTO_MAX."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=100, rto_max=800)
+    session = 0
+    await bench.establish(session, 9000, rtt=10, credit=100, mss=536)
+    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == 6, 3000)
+    times = [o[3] for o in bench.take({("req", REQUEST_PROBE)}, session)]
+    bench.log(f"probe intervals {intervals(times)}")
+    assert intervals(times)[-2:] == [800, 800] or all(800 <= g <= 803 for g in intervals(times)[-2:])
+
+    # A window update to the full MSS stops the probe
+    await bench.segment(session, credit=600)
+    probes = len(bench.take({("req", REQUEST_PROBE)}, session))
+    await bench.wait_us(3000)
+    assert len(bench.take({("req", REQUEST_PROBE)}, session)) == probes
+
+    # A refusal for credit starts it again, and a segment with a full credit stops it
+    await bench.refuse(session)
+    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == probes + 2, 300)
+    await bench.segment(session, credit=700)
+    probes = len(bench.take({("req", REQUEST_PROBE)}, session))
+    await bench.wait_us(2000)
+    assert len(bench.take({("req", REQUEST_PROBE)}, session)) == probes
+
+    # Sending data turns the probe into an RTO
+    await bench.segment(session, credit=10)
+    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == probes + 1, 300)
+    await bench.send(session, 10)
+    await bench.wait_for(lambda: bench.take({("rto", 0)}, session), 300)
+    bench.log("zero-window probe")
+
+
+@cocotb.test(**watchdog(1_000_000))
+async def keepalive(dut):
+    """Keepalives after the idle time and every interval, restarted by segments, then a give-up."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=100, keepalive_idle=300, keepalive_interval=100, keepalive_count=3)
+    session = bench.sessions - 1
+    await bench.establish(session, 1, rtt=5)
+    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_KEEPALIVE)}, session)) == 2, 600)
+
+    # A segment restarts the idle time and clears the count
+    restart = await bench.segment(session)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_KEEPALIVE_GIVE_UP)}, session), 1000)
+    times = [o[3] for o in bench.take({("req", REQUEST_KEEPALIVE)}, session)]
+    give_up = bench.take({("expire", EXPIRE_KEEPALIVE_GIVE_UP)}, session)[0][3]
+    bench.log(f"keepalives at {times}, give-up at {give_up}")
+    assert len(times) == 5
+    assert 300 <= times[2] - restart <= 303
+    assert 100 <= give_up - times[-1] <= 103
+
+    # A count of 0 is taken as 1
+    await bench.set_state(session, CLOSED)
+    bench.configure(keepalive_count=0)
+    await bench.wait_us(1)
+    await bench.establish(session, 1, rtt=5)
+    await bench.wait_for(lambda: len(bench.take({("expire", EXPIRE_KEEPALIVE_GIVE_UP)}, session)) == 2, 600)
+    bench.log("keepalive count 0")
+
+
+@cocotb.test(**watchdog(1_000_000))
+async def delayed_ack(dut):
+    """Delayed ACK timing, the second full segment, DELACK_TIME 0, and cancels by every ACK source."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=100, delack_time=40)
+    session = 0
+    await bench.establish(session, 1, rtt=5)
+    acks = lambda: len(bench.take({("req", REQUEST_ACK)}, session))  # noqa: E731
+
+    # Timer expiry
+    start = await bench.segment(session, ack_delay=True, rcv_nxt=1000)
+    await bench.wait_for(lambda: acks() == 1, 60, chunk=16)
+    assert 40 <= bench.outputs[-1][3] - start <= 43
+
+    # Two full segments: the second is answered at once
+    await bench.segment(session, ack_delay=True, ack_full=True, rcv_nxt=2000)
+    await bench.wait_us(5, chunk=16)
+    start = await bench.segment(session, ack_delay=True, ack_full=True, rcv_nxt=3000)
+    await bench.wait_for(lambda: acks() == 2, 3, chunk=4)
+    assert bench.outputs[-1][3] - start <= 1
+    await bench.wait_us(100)
+    assert acks() == 2
+
+    # Each source cancels with an ACK at or above the target, not below it
+    for source in ("launch", "arb", "rtx"):
+        await bench.segment(session, ack_delay=True, rcv_nxt=5000)
+        await bench.wait_us(10, chunk=16)
+        await bench.ack_report(source, session, 5000 + (source == "rtx"))
+        await bench.wait_us(100)
+        assert acks() == 2, f"{source} report did not cancel"
+    await bench.segment(session, ack_delay=True, rcv_nxt=7000)
+    await bench.wait_us(10, chunk=16)
+    await bench.ack_report("arb", session, 6999)
+    await bench.wait_for(lambda: acks() == 3, 60, chunk=16)
+
+    # A report in the cycle after the arm, at a lower value, does not cancel it
+    await bench.segment(session, ack_delay=True, rcv_nxt=9000)
+    await bench.ack_report("launch", session, 8000)
+    await bench.wait_for(lambda: acks() == 4, 60, chunk=16)
+
+    # No delay
+    bench.configure(delack_time=0)
+    await bench.wait_us(1)
+    start = await bench.segment(session, ack_delay=True, rcv_nxt=9500)
+    await bench.wait_for(lambda: acks() == 5, 3, chunk=4)
+    bench.log("delayed ACK")
+
+
+@cocotb.test(**watchdog(1_500_000))
+async def time_wait_and_close(dut):
+    """TIME_WAIT expires after TIME_WAIT_TIME, and CLOSED stops every timer."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=100, time_wait=500, keepalive_idle=200, delack_time=100)
+    await bench.establish(0, 1, rtt=5)
+    start = await bench.set_state(0, TIME_WAIT)
+    await bench.segment(0)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_TIME_WAIT)}, 0), 600)
+    assert 500 <= bench.outputs[-1][3] - start <= 503
+    await bench.set_state(0, CLOSED)
+
+    # Arm everything on one session, then close it
+    session = bench.sessions - 1
+    await bench.establish(session, 1, rtt=5, credit=10)
+    await bench.send(session, 10)
+    await bench.segment(session, ack_delay=True, rcv_nxt=100)
+    await bench.refuse(session)
+    seen = len(bench.outputs)
+    await bench.set_state(session, CLOSED)
+    await bench.wait_us(3000)
+    assert len(bench.outputs) == seen, f"expiries after CLOSED: {bench.outputs[seen:]}"
+    bench.log("TIME_WAIT and CLOSED")
+
+
+@cocotb.test(**watchdog(1_000_000))
+async def reset_in_mid_run(dut):
+    """Reset with timers armed on every session, then an open in the first cycle after reset."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=80, delack_time=30, keepalive_idle=100, keepalive_interval=50)
+    for session in range(bench.sessions):
+        await bench.establish(session, 7 * session, rtt=2, credit=10 if session % 2 else 4096)
+        await bench.segment(session, ack_delay=True, rcv_nxt=1)
+    await bench.wait_us(150)
+    assert bench.outputs
+
+    await bench.reset(1)
+    assert bench.now() == 0
+    start = await bench.open(0, 42)
+    await bench.wait_for(lambda: bench.take({("rto", 0)}, 0), 100)
+    assert 80 <= bench.outputs[0][3] - start <= 83 and len(bench.outputs) == 1
+    await bench.set_state(0, CLOSED)
+    await bench.wait_us(1000)
+    assert len(bench.outputs) == 1
+    bench.log("after reset")
+
+
+@cocotb.test(**watchdog(5_000_000))
+async def random_traffic(dut):
+    """Random opens, data, ACKs, window changes, refusals, reports and closes on several sessions."""
+    bench = Bench(dut, seed=11, tolerance=4)
+    await bench.start(rto_min=40, rto_initial=120, rto_max=2000, retry_limit=3, delack_time=25,
+                      keepalive_idle=400, keepalive_interval=60, keepalive_count=2, time_wait=300)
+    rng = bench.rng
+    active = list(range(min(bench.sessions, 6)))
+    closed_upto = 0
+    for step in range(700):
+        session = rng.choice(active)
+        state = bench.table.state[session]
+        timer = bench.model.timers[session]
+
+        # Close sessions that expired, as control would
+        gave_up = [o[1] for o in bench.outputs[closed_upto:bench.handled] if o[0] == "expire"]
+        closed_upto = bench.handled
+        for s in gave_up:
+            if bench.table.state[s] != CLOSED:
+                await bench.set_state(s, CLOSED)
+
+        choice = rng.random()
+        if state == CLOSED:
+            if choice < 0.3:
+                await bench.establish(session, rng.getrandbits(32), rtt=rng.randrange(1, 30),
+                                      credit=rng.choice([0, 100, 4096]))
+        elif choice < 0.25 and state in (ESTABLISHED, CLOSE_WAIT) and bench.table.credit[session] > 0:
+            await bench.send(session, rng.randrange(1, 200))
+        elif choice < 0.5:
+            una = bench.table.una[session]
+            outstanding = (bench.table.nxt[session] - una) & MASK32
+            new_una = (una + rng.randrange(outstanding + 1)) & MASK32 if rng.random() < 0.7 else None
+            await bench.segment(session, una=new_una, credit=rng.choice([None, 0, 300, 4096]),
+                                ack_delay=rng.random() < 0.4, ack_full=rng.random() < 0.5,
+                                rcv_nxt=rng.getrandbits(32))
+        elif choice < 0.55:
+            await bench.refuse(session)
+        elif choice < 0.6:
+            await bench.rtx_sent(session)
+        elif choice < 0.7 and timer.ack_armed:
+            value = (timer.ack_target + rng.randrange(-5, 5)) & MASK32
+            await bench.ack_report(rng.choice(["launch", "arb", "rtx"]), session, value)
+        elif choice < 0.72:
+            await bench.set_state(session, CLOSED if state == TIME_WAIT else rng.choice([CLOSE_WAIT, TIME_WAIT, CLOSED]))
+        await bench.wait_us(rng.choice([0, 1, 4, 12, 40]), chunk=16)
+        if step % 100 == 99:
+            bench.log(f"step {step + 1}")
+    await bench.wait_us(2500)
+    assert bench.model.checked > 100
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_timer_wheel_runner(build):
+    from sim import DV, LARGE, RTL, SMALL, run
+
+    params = LARGE if build == "large" else SMALL
+    here = Path(__file__).resolve().parent
+    run(
+        top="coa_timer_wheel_tb",
+        sources=[here / "coa_timer_wheel_tb.v", RTL / "coa_timer_wheel.v", RTL / "coa_timer_rtt.v",
+                 RTL / "coa_ram_sp.v", DV / "checkers" / "coa_timer_wheel_checker.sv"],
+        test_module="test_timer_wheel",
+        test_dir=here,
+        build_name=f"core/timer_wheel_{build}",
+        parameters={"SESSION_WIDTH": params["SESSION_WIDTH"]},
+        extra_env={"TW_SESSION_WIDTH": str(params["SESSION_WIDTH"])},
+    )
