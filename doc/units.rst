@@ -334,8 +334,8 @@ delays above 2^31 - 1 us are cut to that value, because deadlines are
 compared modulo 2^32.
 
 In the cycle after ``TIME_NOW`` advances, the wheel copies the slot of
-the new microsecond and then visits its set bits one per cycle, lowest
-session first and transmit timers before ACK timers. Each visit clears
+the new microsecond and then visits its set bits one per cycle, the
+transmit timers first and each kind in session order. Each visit clears
 the bit in the slot, and an arm of the same bit in that cycle wins. A
 visited timer goes through a three-stage pipeline (read the timer state
 and the session table, decide, act). A timer that is not due is put
@@ -391,8 +391,8 @@ result with no timer or a keepalive running, arm a re-evaluation 1 us
 later. The refusal flag is cleared by a segment that finds the credit at
 or above the effective MSS.
 
-A segment is acted on 13 cycles after ``seg_valid``, once its RTT sample
-is taken. It clears the keepalive count. If SND.UNA advanced, or nothing
+A segment is acted on in the twelfth cycle after ``seg_valid``, once its
+RTT sample is taken. It clears the keepalive count. If SND.UNA advanced, or nothing
 is outstanding any more, the RTO returns to the estimate and the retry
 count to 0. Then, outside TIME_WAIT:
 
