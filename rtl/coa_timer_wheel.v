@@ -102,9 +102,7 @@ module coa_timer_wheel #(
     localparam [1:0] KIND_ACK = 2'd1;
     localparam [1:0] KIND_SEGMENT = 2'd2;
 
-    integer s;
     integer k;
-    integer r;
 
     // Tick
     reg [16:0] phase_reg;
@@ -130,21 +128,21 @@ module coa_timer_wheel #(
     reg [31:0] check_deadline_reg;
 
     // Per-session timer state
-    reg [SESSIONS-1:0] open_reg;
-    reg [2:0] tx_mode_mem[0:SESSIONS-1];
-    reg [31:0] tx_deadline_mem[0:SESSIONS-1];
-    reg [19:0] rto_mem[0:SESSIONS-1];
-    reg [19:0] probe_mem[0:SESSIONS-1];
-    reg [7:0] retry_mem[0:SESSIONS-1];
-    reg [7:0] keepalive_mem[0:SESSIONS-1];
-    reg [SESSIONS-1:0] refused_reg;
-    reg [SESSIONS-1:0] ack_armed_reg;
-    reg [SESSIONS-1:0] ack_full_reg;
-    reg [31:0] ack_deadline_mem[0:SESSIONS-1];
-    reg [31:0] ack_target_mem[0:SESSIONS-1];
+    wire [SESSIONS-1:0] session_open;
+    wire [2:0] tx_mode[0:SESSIONS-1];
+    wire [31:0] tx_deadline[0:SESSIONS-1];
+    wire [19:0] rto_value[0:SESSIONS-1];
+    wire [19:0] probe_value[0:SESSIONS-1];
+    wire [7:0] retry_count[0:SESSIONS-1];
+    wire [7:0] keepalive_count[0:SESSIONS-1];
+    wire [SESSIONS-1:0] refused;
+    wire [SESSIONS-1:0] ack_armed;
+    wire [SESSIONS-1:0] ack_full;
+    wire [31:0] ack_deadline[0:SESSIONS-1];
+    wire [31:0] ack_target[0:SESSIONS-1];
 
     // Wheel, one bit per timer and slot; ACK timers in the upper half
-    reg [TIMERS-1:0] wheel_mem[0:SLOTS-1];
+    wire [TIMERS-1:0] wheel_mem[0:SLOTS-1];
     reg [TIMERS-1:0] visit_reg;
     reg [4:0] visit_slot_reg;
     reg [31:0] visited_reg;
@@ -302,11 +300,11 @@ module coa_timer_wheel #(
     wire state_closed = state_wr_valid && state_wr_state == STATE_CLOSED;
     wire state_time_wait = state_wr_valid && state_wr_state == STATE_TIME_WAIT;
     wire state_check = state_wr_valid && !state_closed && !state_time_wait &&
-        open_reg[state_wr_session] && tx_mode_mem[state_wr_session] == MODE_NONE;
+        session_open[state_wr_session] && tx_mode[state_wr_session] == MODE_NONE;
 
     // Arm the RTO when SND.NXT advances with nothing outstanding
-    wire [2:0] nxt_mode = tx_mode_mem[nxt_session_reg];
-    wire nxt_arm = nxt_valid_reg && open_reg[nxt_session_reg] && nxt_mode != MODE_RTO &&
+    wire [2:0] nxt_mode = tx_mode[nxt_session_reg];
+    wire nxt_arm = nxt_valid_reg && session_open[nxt_session_reg] && nxt_mode != MODE_RTO &&
         nxt_mode != MODE_TIME_WAIT;
     wire [31:0] nxt_deadline = time_now_reg + {12'd0, nxt_rto_reg};
 
@@ -320,20 +318,20 @@ module coa_timer_wheel #(
 
     always @(posedge clk) begin
         nxt_session_reg <= nxt_wr_session;
-        nxt_rto_reg     <= rto_mem[nxt_wr_session];
+        nxt_rto_reg     <= rto_value[nxt_wr_session];
     end
 
     // Refusals for credit start the probe
-    wire [2:0] result_mode = tx_mode_mem[result_session];
+    wire [2:0] result_mode = tx_mode[result_session];
     wire result_credit = result_valid && result_code == RESULT_REFUSED_CREDIT &&
-        open_reg[result_session];
+        session_open[result_session];
     wire result_check = result_credit &&
         (result_mode == MODE_NONE || result_mode == MODE_KEEPALIVE);
 
     // Delayed ACK decision at the segment
-    wire seg_ack = seg_valid && seg_ack_delay && open_reg[seg_session];
-    wire seg_ack_now = delack_now_reg || (seg_ack_full && ack_full_reg[seg_session]);
-    wire seg_ack_arm = seg_ack && !seg_ack_now && !ack_armed_reg[seg_session];
+    wire seg_ack = seg_valid && seg_ack_delay && session_open[seg_session];
+    wire seg_ack_now = delack_now_reg || (seg_ack_full && ack_full[seg_session]);
+    wire seg_ack_arm = seg_ack && !seg_ack_now && !ack_armed[seg_session];
 
     // Cancel a pending ACK when a frame acknowledges its target
     wire [SOURCES-1:0] report_valid = {rtx_ack_valid, arb_ack_valid, launch_ack_valid};
@@ -356,7 +354,7 @@ module coa_timer_wheel #(
         for (k = 0; k < SOURCES; k = k + 1) begin
             cancel_session_reg[k] <= report_session[k];
             cancel_value_reg[k]   <= report_value[k];
-            cancel_target_reg[k]  <= ack_target_mem[report_session[k]];
+            cancel_target_reg[k]  <= ack_target[report_session[k]];
             cancel_drop_reg[k]    <= seg_ack && seg_session == report_session[k];
         end
     end
@@ -509,8 +507,8 @@ module coa_timer_wheel #(
         end
     end
 
-    wire [31:0] one_deadline = one_kind_reg == KIND_ACK ? ack_deadline_mem[one_session_reg] :
-        tx_deadline_mem[one_session_reg];
+    wire [31:0] one_deadline = one_kind_reg == KIND_ACK ? ack_deadline[one_session_reg] :
+        tx_deadline[one_session_reg];
     wire one_credit_low = st_credit < {3'b000, st_eff_mss};
 
     always @(posedge clk) begin
@@ -519,15 +517,15 @@ module coa_timer_wheel #(
         two_kill_reg       <= item_hit(one_kind_reg, one_session_reg, 1'b1);
         two_kill_all_reg   <= closed_hit(one_session_reg);
         two_nxt_seen_reg   <= nxt_wr_valid && nxt_wr_session == one_session_reg;
-        two_mode_reg       <= tx_mode_mem[one_session_reg];
+        two_mode_reg       <= tx_mode[one_session_reg];
         two_deadline_reg   <= one_deadline;
-        two_ack_armed_reg  <= ack_armed_reg[one_session_reg];
-        two_rto_reg        <= rto_mem[one_session_reg];
-        two_probe_reg      <= probe_mem[one_session_reg];
+        two_ack_armed_reg  <= ack_armed[one_session_reg];
+        two_rto_reg        <= rto_value[one_session_reg];
+        two_probe_reg      <= probe_value[one_session_reg];
         two_base_reg       <= one_base_reg;
-        two_retry_reg      <= retry_mem[one_session_reg];
-        two_keepalive_reg  <= keepalive_mem[one_session_reg];
-        two_refused_reg    <= refused_reg[one_session_reg];
+        two_retry_reg      <= retry_count[one_session_reg];
+        two_keepalive_reg  <= keepalive_count[one_session_reg];
+        two_refused_reg    <= refused[one_session_reg];
         two_state_reg      <= st_state;
         two_una_reg        <= st_snd_una;
         two_nxt_reg        <= st_snd_nxt;
@@ -792,121 +790,167 @@ module coa_timer_wheel #(
         expire_code_reg    <= three_expire_code_reg;
     end
 
-    // Transmit timer writes by priority
-    reg [SESSIONS-1:0] tx_write;
-    reg [2:0] tx_write_mode[0:SESSIONS-1];
-    reg [31:0] tx_write_deadline[0:SESSIONS-1];
+    // Cancels of a pending ACK, by session
+    reg [SESSIONS-1:0] cancel_hit;
 
     always @* begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
-            tx_write[s]          = 1'b1;
-            tx_write_mode[s]     = MODE_NONE;
-            tx_write_deadline[s] = three_deadline;
-            if (init_valid && init_session == s[SESSION_WIDTH-1:0]) begin
-                tx_write_mode[s]     = MODE_RTO;
-                tx_write_deadline[s] = initial_deadline_reg;
-            end else if (state_closed && state_wr_session == s[SESSION_WIDTH-1:0]) begin
-                tx_write_mode[s] = MODE_NONE;
-            end else if (state_time_wait && state_wr_session == s[SESSION_WIDTH-1:0]) begin
-                tx_write_mode[s]     = MODE_TIME_WAIT;
-                tx_write_deadline[s] = time_wait_deadline_reg;
-            end else if (nxt_arm && nxt_session_reg == s[SESSION_WIDTH-1:0]) begin
-                tx_write_mode[s]     = MODE_RTO;
-                tx_write_deadline[s] = nxt_deadline;
-            end else if ((state_check && state_wr_session == s[SESSION_WIDTH-1:0]) ||
-                         (result_check && result_session == s[SESSION_WIDTH-1:0])) begin
-                tx_write_mode[s]     = MODE_CHECK;
-                tx_write_deadline[s] = check_deadline_reg;
-            end else if (three_tx && three_session_reg == s[SESSION_WIDTH-1:0]) begin
-                tx_write_mode[s] = three_mode;
-            end else begin
-                tx_write[s] = 1'b0;
+        cancel_hit = {SESSIONS{1'b0}};
+        for (k = 0; k < SOURCES; k = k + 1) begin
+            if (cancel_now[k]) begin
+                cancel_hit[cancel_session_reg[k]] = 1'b1;
             end
         end
     end
 
-    always @(posedge clk) begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
-            if (rst) begin
-                tx_mode_mem[s] <= MODE_NONE;
-            end else if (tx_write[s]) begin
-                tx_mode_mem[s] <= tx_write_mode[s];
-            end
-            if (tx_write[s]) begin
-                tx_deadline_mem[s] <= tx_write_deadline[s];
-            end
-        end
-    end
+    // Per-session timer state
+    wire [31:0] tx_slot_set[0:SESSIONS-1];
 
-    // RTO, backoff, retries, probe interval and keepalive count
-    always @(posedge clk) begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
-            if (init_valid && init_session == s[SESSION_WIDTH-1:0]) begin
-                rto_mem[s]       <= rto_initial_reg;
-                retry_mem[s]     <= 8'd0;
-                keepalive_mem[s] <= 8'd0;
-            end else if (three_session_reg == s[SESSION_WIDTH-1:0]) begin
-                if (three_rto_write) begin
-                    rto_mem[s] <= three_rto_reg;
+    genvar g;
+    generate
+        for (g = 0; g < SESSIONS; g = g + 1) begin : g_session
+            localparam [SESSION_WIDTH-1:0] INDEX = g;
+
+            reg open_reg;
+            reg [2:0] mode_reg;
+            reg [31:0] deadline_reg;
+            reg [19:0] rto_reg;
+            reg [19:0] probe_reg;
+            reg [7:0] retry_reg;
+            reg [7:0] keepalive_reg;
+            reg refused_reg;
+            reg ack_armed_reg;
+            reg ack_full_reg;
+            reg [31:0] ack_deadline_reg;
+            reg [31:0] ack_target_reg;
+            reg tx_write;
+            reg [2:0] tx_write_mode;
+            reg [31:0] tx_write_deadline;
+
+            // Decode writes to this session
+            wire init_hit = init_valid && init_session == INDEX;
+            wire state_hit = state_wr_valid && state_wr_session == INDEX;
+            wire close_hit = state_hit && state_closed;
+            wire check_hit = (state_hit && state_check) || (result_check && result_session == INDEX);
+            wire three_hit = three_session_reg == INDEX;
+            wire seg_hit = seg_ack && seg_session == INDEX;
+
+            // Pick the transmit timer write by priority
+            always @* begin
+                tx_write          = 1'b1;
+                tx_write_mode     = MODE_NONE;
+                tx_write_deadline = three_deadline;
+                if (init_hit) begin
+                    tx_write_mode     = MODE_RTO;
+                    tx_write_deadline = initial_deadline_reg;
+                end else if (close_hit) begin
+                    tx_write_mode = MODE_NONE;
+                end else if (state_hit && state_time_wait) begin
+                    tx_write_mode     = MODE_TIME_WAIT;
+                    tx_write_deadline = time_wait_deadline_reg;
+                end else if (nxt_arm && nxt_session_reg == INDEX) begin
+                    tx_write_mode     = MODE_RTO;
+                    tx_write_deadline = nxt_deadline;
+                end else if (check_hit) begin
+                    tx_write_mode     = MODE_CHECK;
+                    tx_write_deadline = check_deadline_reg;
+                end else if (three_tx && three_hit) begin
+                    tx_write_mode = three_mode;
+                end else begin
+                    tx_write = 1'b0;
                 end
-                if (three_retry_write) begin
-                    retry_mem[s] <= three_retry_reg;
-                end
-                if (three_live && three_keepalive_write_reg) begin
-                    keepalive_mem[s] <= three_keepalive_reg;
-                end
-                if (three_live && three_probe_write_reg) begin
-                    probe_mem[s] <= three_probe_reg;
-                end
             end
-        end
-    end
 
-    always @(posedge clk) begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
-            if (rst || (state_closed && state_wr_session == s[SESSION_WIDTH-1:0])) begin
-                open_reg[s]    <= 1'b0;
-                refused_reg[s] <= 1'b0;
-            end else if (init_valid && init_session == s[SESSION_WIDTH-1:0]) begin
-                open_reg[s]    <= 1'b1;
-                refused_reg[s] <= 1'b0;
-            end else if (result_credit && result_session == s[SESSION_WIDTH-1:0]) begin
-                refused_reg[s] <= 1'b1;
-            end else if (three_live && three_refused_clear_reg && three_session_reg == s[SESSION_WIDTH-1:0]) begin
-                refused_reg[s] <= 1'b0;
+            always @(posedge clk) begin
+                if (rst) begin
+                    mode_reg <= MODE_NONE;
+                end else if (tx_write) begin
+                    mode_reg <= tx_write_mode;
+                end
             end
-        end
-    end
 
-    // Delayed ACK state
-    always @(posedge clk) begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
-            if (rst || closed_hit(s[SESSION_WIDTH-1:0])) begin
-                ack_armed_reg[s] <= 1'b0;
-                ack_full_reg[s]  <= 1'b0;
-            end else if (seg_ack && seg_session == s[SESSION_WIDTH-1:0]) begin
-                ack_armed_reg[s] <= !seg_ack_now;
-                ack_full_reg[s]  <= !seg_ack_now && (seg_ack_full || ack_full_reg[s]);
-            end else if (ack_hit(
-                    s[SESSION_WIDTH-1:0]
-                ) || (three_live && three_ack_clear_reg &&
-                      three_session_reg == s[SESSION_WIDTH-1:0])) begin
-                ack_armed_reg[s] <= 1'b0;
-                ack_full_reg[s]  <= 1'b0;
+            always @(posedge clk) begin
+                if (tx_write) begin
+                    deadline_reg <= tx_write_deadline;
+                end
             end
-        end
-    end
 
-    always @(posedge clk) begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
-            if (seg_ack_arm && seg_session == s[SESSION_WIDTH-1:0]) begin
-                ack_deadline_mem[s] <= delack_deadline_reg;
+            // RTO, retries, probe interval and keepalive count
+            always @(posedge clk) begin
+                if (init_hit) begin
+                    rto_reg       <= rto_initial_reg;
+                    retry_reg     <= 8'd0;
+                    keepalive_reg <= 8'd0;
+                end else if (three_hit) begin
+                    if (three_rto_write) begin
+                        rto_reg <= three_rto_reg;
+                    end
+                    if (three_retry_write) begin
+                        retry_reg <= three_retry_reg;
+                    end
+                    if (three_live && three_keepalive_write_reg) begin
+                        keepalive_reg <= three_keepalive_reg;
+                    end
+                    if (three_live && three_probe_write_reg) begin
+                        probe_reg <= three_probe_reg;
+                    end
+                end
             end
-            if (seg_ack && seg_session == s[SESSION_WIDTH-1:0]) begin
-                ack_target_mem[s] <= seg_rcv_nxt;
+
+            // Open and refusal flags
+            always @(posedge clk) begin
+                if (rst || close_hit) begin
+                    open_reg    <= 1'b0;
+                    refused_reg <= 1'b0;
+                end else if (init_hit) begin
+                    open_reg    <= 1'b1;
+                    refused_reg <= 1'b0;
+                end else if (result_credit && result_session == INDEX) begin
+                    refused_reg <= 1'b1;
+                end else if (three_live && three_refused_clear_reg && three_hit) begin
+                    refused_reg <= 1'b0;
+                end
             end
+
+            // Delayed ACK state
+            always @(posedge clk) begin
+                if (rst || init_hit || close_hit) begin
+                    ack_armed_reg <= 1'b0;
+                    ack_full_reg  <= 1'b0;
+                end else if (seg_hit) begin
+                    ack_armed_reg <= !seg_ack_now;
+                    ack_full_reg  <= !seg_ack_now && (seg_ack_full || ack_full_reg);
+                end else if (cancel_hit[g] || (three_live && three_ack_clear_reg && three_hit)) begin
+                    ack_armed_reg <= 1'b0;
+                    ack_full_reg  <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (seg_hit && !seg_ack_now && !ack_armed_reg) begin
+                    ack_deadline_reg <= delack_deadline_reg;
+                end
+                if (seg_hit) begin
+                    ack_target_reg <= seg_rcv_nxt;
+                end
+            end
+
+            wire tx_arm = tx_write && tx_write_mode != MODE_NONE;
+
+            assign tx_slot_set[g]     = tx_arm ? 32'd1 << tx_write_deadline[4:0] : 32'd0;
+            assign session_open[g]    = open_reg;
+            assign tx_mode[g]         = mode_reg;
+            assign tx_deadline[g]     = deadline_reg;
+            assign rto_value[g]       = rto_reg;
+            assign probe_value[g]     = probe_reg;
+            assign retry_count[g]     = retry_reg;
+            assign keepalive_count[g] = keepalive_reg;
+            assign refused[g]         = refused_reg;
+            assign ack_armed[g]       = ack_armed_reg;
+            assign ack_full[g]        = ack_full_reg;
+            assign ack_deadline[g]    = ack_deadline_reg;
+            assign ack_target[g]      = ack_target_reg;
         end
-    end
+    endgenerate
 
     // Hold the segment's own flags for its turn in the pipeline
     always @(posedge clk) begin
@@ -917,40 +961,41 @@ module coa_timer_wheel #(
     end
 
     // Wheel: sets win over the visit's clear
-    reg [TIMERS-1:0] wheel_set[0:SLOTS-1];
-    wire [TIMERS-1:0] visit_clear = {{(TIMERS - 1) {1'b0}}, 1'b1} << visit_index;
+    wire [  TIMERS-1:0] visit_clear = {{(TIMERS - 1) {1'b0}}, 1'b1} << visit_index;
+    wire [SESSIONS-1:0] seg_session_hot = {{(SESSIONS - 1) {1'b0}}, 1'b1} << seg_session;
+    wire [  TIMERS-1:0] extra_hot = {{(TIMERS - 1) {1'b0}}, 1'b1} << extra_index;
 
-    always @* begin
-        for (r = 0; r < SLOTS; r = r + 1) begin
-            wheel_set[r] = {TIMERS{1'b0}};
-            for (s = 0; s < SESSIONS; s = s + 1) begin
-                if (tx_write[s] && tx_write_mode[s] != MODE_NONE &&
-                    tx_write_deadline[s][4:0] == r[4:0]) begin
-                    wheel_set[r][s] = 1'b1;
-                end
-            end
-            if (seg_ack_arm && delack_deadline_reg[4:0] == r[4:0]) begin
-                wheel_set[r][{1'b1, seg_session}] = 1'b1;
-            end
-            if (extra_set && extra_slot == r[4:0]) begin
-                wheel_set[r][extra_index] = 1'b1;
-            end
-        end
-    end
+    genvar slot;
+    genvar column;
+    generate
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+            localparam [4:0] SLOT = slot;
 
-    always @(posedge clk) begin
-        for (r = 0; r < SLOTS; r = r + 1) begin
-            if (rst) begin
-                wheel_mem[r] <= {TIMERS{1'b0}};
-            end else begin
-                if (visit_take && visit_slot_reg == r[4:0]) begin
-                    wheel_mem[r] <= (wheel_mem[r] & ~visit_clear) | wheel_set[r];
+            reg [TIMERS-1:0] bits_reg;
+            wire [SESSIONS-1:0] tx_set;
+            wire ack_here = seg_ack_arm && delack_deadline_reg[4:0] == SLOT;
+            wire extra_here = extra_set && extra_slot == SLOT;
+            wire [SESSIONS-1:0] ack_set = ack_here ? seg_session_hot : {SESSIONS{1'b0}};
+            wire [TIMERS-1:0] extra_bits = extra_here ? extra_hot : {TIMERS{1'b0}};
+            wire [TIMERS-1:0] set_bits = {ack_set, tx_set} | extra_bits;
+
+            for (column = 0; column < SESSIONS; column = column + 1) begin : g_column
+                assign tx_set[column] = tx_slot_set[column][slot];
+            end
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    bits_reg <= {TIMERS{1'b0}};
+                end else if (visit_take && visit_slot_reg == SLOT) begin
+                    bits_reg <= (bits_reg & ~visit_clear) | set_bits;
                 end else begin
-                    wheel_mem[r] <= wheel_mem[r] | wheel_set[r];
+                    bits_reg <= bits_reg | set_bits;
                 end
             end
+
+            assign wheel_mem[slot] = bits_reg;
         end
-    end
+    endgenerate
 
     // RTT estimation
     coa_timer_rtt #(

@@ -26,8 +26,8 @@ module coa_timer_wheel_checker #(
     visited_reg,
     visit_reg,
     wheel_mem,
-    tx_mode_mem,
-    ack_armed_reg,
+    tx_mode,
+    ack_armed,
     one_valid_reg,
     one_kind_reg,
     one_session_reg,
@@ -45,7 +45,6 @@ module coa_timer_wheel_checker #(
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam TIMERS = 2 * SESSIONS;
     localparam SLOTS = 32;
-    localparam [1:0] KIND_TX = 2'd0;
     localparam [1:0] KIND_ACK = 2'd1;
     localparam [1:0] KIND_SEGMENT = 2'd2;
     localparam [2:0] MODE_NONE = 3'd0;
@@ -78,8 +77,8 @@ module coa_timer_wheel_checker #(
     input wire [31:0] visited_reg;
     input wire [TIMERS-1:0] visit_reg;
     input wire [TIMERS-1:0] wheel_mem[0:SLOTS-1];
-    input wire [2:0] tx_mode_mem[0:SESSIONS-1];
-    input wire [SESSIONS-1:0] ack_armed_reg;
+    input wire [2:0] tx_mode[0:SESSIONS-1];
+    input wire [SESSIONS-1:0] ack_armed;
     input wire one_valid_reg;
     input wire [1:0] one_kind_reg;
     input wire [SESSION_WIDTH-1:0] one_session_reg;
@@ -165,7 +164,9 @@ module coa_timer_wheel_checker #(
         kind_out_reg       <= three_valid_reg ? three_kind_reg : KIND_SEGMENT;
     end
 
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [31:0] late = time_now - deadline_out_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
     expiry_due :
     assert property (@(posedge clk) disable iff (rst)
         (rto_valid || req_valid || expire_valid) && kind_out_reg != KIND_SEGMENT |-> !late[31]);
@@ -187,31 +188,45 @@ module coa_timer_wheel_checker #(
             visited_reg == time_now && visit_reg == {TIMERS{1'b0}});
 
     // Every armed timer has a bit in the wheel or is being visited
-    genvar t;
-    generate
-        for (t = 0; t < TIMERS; t = t + 1) begin : g_timer
-            localparam [SESSION_WIDTH-1:0] SESSION = t % SESSIONS;
-            localparam [1:0] KIND = t < SESSIONS ? KIND_TX : KIND_ACK;
+    reg [TIMERS-1:0] in_wheel;
+    reg [TIMERS-1:0] armed;
+    integer slot;
+    integer s;
 
-            reg in_wheel;
-            integer slot;
-            always @* begin
-                in_wheel = 1'b0;
-                for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-                    in_wheel = in_wheel || wheel_mem[slot][t];
-                end
-            end
-
-            wire in_pipeline = (one_valid_reg && one_kind_reg == KIND && one_session_reg == SESSION) ||
-                (two_valid_reg && two_kind_reg == KIND && two_session_reg == SESSION) ||
-                (three_valid_reg && three_kind_reg == KIND && three_session_reg == SESSION);
-            wire armed = t < SESSIONS ? tx_mode_mem[SESSION] != MODE_NONE : ack_armed_reg[SESSION];
-
-            timer_kept :
-            assert property (@(posedge clk) disable iff (rst)
-                armed |-> in_wheel || visit_reg[t] || in_pipeline);
+    always @* begin
+        in_wheel = {TIMERS{1'b0}};
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+            in_wheel = in_wheel | wheel_mem[slot];
         end
-    endgenerate
+        for (s = 0; s < SESSIONS; s = s + 1) begin
+            armed[s]          = tx_mode[s] != MODE_NONE;
+            armed[SESSIONS+s] = ack_armed[s];
+        end
+    end
+
+    function [TIMERS-1:0] item_bit;
+        input valid;
+        input [1:0] kind;
+        input [SESSION_WIDTH-1:0] session;
+        begin
+            item_bit = {TIMERS{1'b0}};
+            if (valid && kind != KIND_SEGMENT) begin
+                item_bit[{kind==KIND_ACK, session}] = 1'b1;
+            end
+        end
+    endfunction
+
+    wire [TIMERS-1:0] in_pipeline = item_bit(
+        one_valid_reg, one_kind_reg, one_session_reg
+    ) | item_bit(
+        two_valid_reg, two_kind_reg, two_session_reg
+    ) | item_bit(
+        three_valid_reg, three_kind_reg, three_session_reg
+    );
+
+    timer_kept :
+    assert property (@(posedge clk) disable iff (rst)
+        (armed & ~(in_wheel | visit_reg | in_pipeline)) == {TIMERS{1'b0}});
 
 endmodule
 
@@ -241,8 +256,8 @@ bind coa_timer_wheel coa_timer_wheel_checker #(
     .visited_reg       (visited_reg),
     .visit_reg         (visit_reg),
     .wheel_mem         (wheel_mem),
-    .tx_mode_mem       (tx_mode_mem),
-    .ack_armed_reg     (ack_armed_reg),
+    .tx_mode           (tx_mode),
+    .ack_armed         (ack_armed),
     .one_valid_reg     (one_valid_reg),
     .one_kind_reg      (one_kind_reg),
     .one_session_reg   (one_session_reg),
