@@ -13,6 +13,8 @@ coa_rtx_pick.v
 coa_rtx_sched.v
 coa_rtx_builder.v
 coa_rtx.v
+coa_timer_rtt.v
+coa_timer_wheel.v
 coa_tx_ctrl_frame.v
 coa_tx_arbiter.v
 coa_rx_cam.v
