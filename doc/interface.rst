@@ -469,7 +469,8 @@ Control frames and the transmit arbiter
 ---------------------------------------
 
 A staged order always goes next. Otherwise the arbiter takes control
-frames (RST, then SYN and FIN, then ACK) before retransmitted data,
+frames (RST, then SYN and FIN, then ACK, probe and keepalive) before
+retransmitted data,
 round-robin across sessions within each class. Requests are per-session
 pending bits, so repeated requests merge. A background frame is started
 only when it is complete and never while an accepted order waits for the
@@ -503,6 +504,10 @@ order is waiting, and is requested again.
      - RST
      - SEG.ACK of the segment answered
      - 0
+   * - probe, keepalive
+     - ACK
+     - SND.NXT - 1
+     - RCV.NXT
 
 Sequence, acknowledgment and window are read when the frame starts, with
 an SND.NXT write in the same cycle forwarded. Control frames are 54
@@ -1259,6 +1264,9 @@ Where requests meet
    * - two descriptor writes
      - the second waits until the first sum has finished or been
        cancelled
+   * - ACK and probe (or keepalive) pending for one session
+     - one probe is sent and serves both; an ACK picked before the probe
+       request arrives is sent, and the probe follows it
    * - order and background frame
      - the order goes first; a background frame never starts while an
        accepted order waits
