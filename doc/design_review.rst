@@ -191,3 +191,176 @@ Second review
      - In SYN_SENT such an ACK is answered with an RST at SEG.ACK, and the
        session stays in SYN_SENT.
      - Top test ``test_syn_sent_old_connection``; unit test ``test_syn_sent`` (receive parser).
+
+Third review
+------------
+
+Loss recovery, the timers and control were reviewed as a plan before
+their RTL was integrated, and the landed order path was read again as a
+design review. The first eighteen rows are the plan findings and the rest
+are faults found in the landed design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - An ACK that empties the flight lands in the cycle in which an order
+       ends. The timer reads the table without a bypass, sees nothing
+       outstanding and stops the RTO, so the new order is never resent.
+     - serious
+     - The wheel combines a same-cycle SND.NXT write and ACK of one
+       session before it chooses the timer's use.
+     - COVER_T1
+   * - T2
+     - An SND.NXT write, an ACK and a firing of three sessions in one
+       cycle need three table reads and three RTO state reads through one
+       port each.
+     - serious
+     - RTO, backoff, retry count, sample and the use flags are per-session
+       flops, so every event updates its own session in one cycle.
+     - COVER_T2
+   * - T3
+     - A visited timer is restarted by an ACK between its deadline read
+       and its firing, and fires anyway: a spurious go-back.
+     - serious
+     - A write to a timer of the session while the firing pipeline holds
+       it cancels the firing, and the timer is visited again.
+     - COVER_T3
+   * - T4
+     - The peer acknowledges part of the flight with window 0. The go-back
+       resends bytes outside the window, and the retry count resets a live
+       peer.
+     - serious
+     - Resent data ends at SND.UNA + SND.WND. With a zero window the
+       expiry sends a probe and does not count a retry.
+     - COVER_T4
+   * - T5
+     - After 2^31 acknowledged bytes without a fast retransmit, the
+       recovery point compares as ahead of SND.UNA and every later fast
+       retransmit is refused.
+     - serious
+     - A per-session recovery bit, cleared by an ACK at or above the
+       recovery point.
+     - Unit test ``recovery`` (retransmit builder), which moves SND.UNA
+       on by 2^31.
+   * - T6
+     - A session reset reaches a committed order after its last beat was
+       loaded. The frame leaves without ``tuser`` but is reported
+       ``ABORTED``.
+     - serious
+     - A reset spares an order whose last beat was loaded before the
+       reset's cycle.
+     - Unit test ``test_reset_sweep`` (launch, reset swept over every
+       cycle with the last beat held); top test ``test_abort_meets_trigger``.
+   * - T7
+     - Messages every 150 us with a 200 us delayed ACK re-arm the ACK timer
+       each time, so no ACK is sent.
+     - serious
+     - A segment that arrives while an ACK is pending keeps the deadline.
+     - COVER_T7
+   * - T8
+     - The peer's window update is read in the cycle it is written, so the
+       probe is not started, and a close into a zero window never sends
+       its FIN.
+     - serious
+     - The timer's use is chosen again from the state as written by each
+       event.
+     - COVER_T8
+   * - T9
+     - A retransmitted SYN is timed, so SRTT starts near 1 s and every
+       loss then waits 1 s.
+     - serious
+     - Every expiry of the retransmission timer drops the running sample.
+     - COVER_T9
+   * - T10
+     - The SYN-ACK arrives while the state is still SYN_SENT, so neither
+       keepalive nor probe starts on a quiet session.
+     - minor
+     - A state write to ESTABLISHED or CLOSE_WAIT chooses the timer's use
+       again.
+     - COVER_T10
+   * - T11
+     - RTO_MAX written as 0, or keepalive and TIME_WAIT times of 2^31 or
+       more, give timers that are due at once.
+     - minor
+     - RTO registers are clamped to 50 to 1,000,000 us, the long times are
+       31 bits, and every deadline is at least 1 us ahead.
+     - Unit test of the timer registers (control); COVER_T11
+   * - T12
+     - A go-back segment built before a normal close leaves inside the
+       next connection of the session.
+     - minor
+     - Entering CLOSED drops the session's retransmissions that have not
+       started on the line.
+     - Unit test ``closed_drops_work`` (retransmit builder).
+   * - T13
+     - Truncating and flooring the RTT divisions give RTOs 22 us apart.
+     - minor
+     - The specification fixes arithmetic shifts and the widths.
+     - COVER_T13
+   * - T14
+     - 64 expiries in one microsecond, refusals and segments exceed one
+       counter increment per cycle and overflow a small queue.
+     - minor
+     - Expiry counts are one pending bit per session, and every other
+       source has a queue for its worst burst.
+     - COVER_T14
+   * - T15
+     - ``SESSION_EVENTS`` holds a random value after reset and raises
+       ``irq`` when events are enabled.
+     - minor
+     - Reset clears the session events and the last error.
+     - COVER_T15
+   * - T16
+     - With a sped-up tick a slot's visit cannot finish in one
+       microsecond.
+     - minor
+     - A visit always completes, so timers fire late but none is lost.
+     - COVER_T16
+   * - T17
+     - A counter clear or a write of 1 to a sticky bit meets an event of
+       the same counter or bit.
+     - minor
+     - The outcomes are stated in the specification.
+     - COVER_T17
+   * - T18
+     - A FIN retransmitted by the peer in TIME_WAIT does not restart the
+       TIME_WAIT time, as RFC 9293 asks.
+     - minor
+     - None. The TIME_WAIT time is configurable, and the deviation is
+       stated in the specification and the known issues.
+     - None.
+   * - T19
+     - The parser reads SND.NXT about six cycles before it applies an ACK,
+       so an ACK of bytes whose frame ended in those cycles is answered as
+       above SND.NXT and SND.UNA does not move.
+     - serious
+     - Launch's SND.NXT writes are forwarded into the parser's checks.
+     - Unit tests ``test_nxt_forwarding`` and
+       ``test_nxt_forwarding_random`` (receive parser); COVER_T19
+   * - T20
+     - Triggers on one template every few cycles hold a host write to
+       that template, and the configuration port with it, for ever.
+     - serious
+     - Once a write waits, new triggers on its template are refused with
+       ``REFUSED_TEMPLATE`` until it lands.
+     - Unit tests of the held write (launch and template store); COVER_T20
+   * - T21
+     - The receive FIFO stopped counting a packet once the host started
+       to read it, so 34 packets were taken against a limit of 32.
+     - serious
+     - A packet counts until the host takes its last beat.
+     - Unit test ``test_packet_limit`` (receive parser); top test
+       ``test_receive_fifo_packet_limit``.
+   * - T22
+     - Every reader of the session table got the whole entry, about
+       331,000 cells with the hierarchy kept.
+     - minor
+     - Each reader has a port with only the fields it reads.
+     - COVER_T22
