@@ -325,7 +325,7 @@ Configuration changes take effect within 3 cycles.
 Each session has a transmit timer and an ACK timer, each a 32-bit
 deadline in flops with an armed flag. The wheel has 32 slots, each a
 bitmap of both timers of every session. Arming writes the deadline and
-sets the timer's bit in slot ``deadline mod 32`` in one cycle, and any
+sets the bit of the timer in slot ``deadline mod 32`` in one cycle, and any
 number of sources can arm different timers in the same cycle. When
 several sources write the transmit timer of one session in one cycle,
 the first of these wins: open, CLOSED, TIME_WAIT, an SND.NXT advance, a
@@ -384,17 +384,18 @@ specification. When it matches, the expiry acts:
      - Expire with ``EXPIRE_TIME_WAIT``.
 
 When the use has changed since the arm, the timer is started in the new
-use without an expiry: RTO after the RTO, probe after the RTO, keepalive
-after ``KEEPALIVE_IDLE``, or stopped. A state write other than CLOSED or
+use without an expiry. An RTO or a probe then runs for the RTO of the
+session, a keepalive for ``KEEPALIVE_IDLE``, and with no use the timer
+stops. A state write other than CLOSED or
 TIME_WAIT to a session with no transmit timer, and a ``REFUSED_CREDIT``
 result with no timer or a keepalive running, arm a re-evaluation 1 us
 later. The refusal flag is cleared by a segment that finds the credit at
 or above the effective MSS.
 
 A segment is acted on in the twelfth cycle after ``seg_valid``, once its
-RTT sample is taken. It clears the keepalive count. If SND.UNA advanced, or nothing
-is outstanding any more, the RTO returns to the estimate and the retry
-count to 0. Then, outside TIME_WAIT:
+RTT sample is taken. It clears the keepalive count. If SND.UNA advanced,
+or nothing is outstanding any more, the RTO returns to the estimate and
+the retry count to 0. Then, outside TIME_WAIT:
 
 - with data outstanding, an SND.UNA advance restarts the RTO;
 - with nothing outstanding in ESTABLISHED or CLOSE_WAIT and the credit
@@ -402,8 +403,8 @@ count to 0. Then, outside TIME_WAIT:
 - otherwise a keepalive is restarted if keepalives are enabled, and the
   timer is stopped if not.
 
-An SND.NXT write of the session between the segment's table read and its
-action makes the action an RTO restart.
+An SND.NXT write of the session between the table read for the segment
+and its action makes the action an RTO restart.
 
 RTT and RTO
 ~~~~~~~~~~~
@@ -422,9 +423,11 @@ sample in microseconds, limited to 2^20 - 1:
   ``RTO_MIN`` and ``RTO_MAX`` (``RTO_MAX`` wins), and never below 1.
 
 ``RTO_INITIAL`` is clamped the same way. The update takes eight cycles
-of one shift or add each. A sample is dropped by ``rtx_sent``, by an RTO
-expiry of the session (which covers SYN and FIN retransmissions), by
-CLOSED and by open.
+of one shift or add each. An ACK ends the sample two cycles after
+``seg_valid``, so an SND.NXT write in those two cycles starts no new
+sample. A sample is dropped by ``rtx_sent``, by an RTO expiry of the
+session (which covers SYN and FIN retransmissions) and by CLOSED, and
+open replaces it with the sample of the SYN.
 
 Delayed ACK
 ~~~~~~~~~~~
@@ -435,10 +438,10 @@ once (with the segment's action) when ``DELACK_TIME`` is 0, or when
 since the last ACK. Otherwise the ACK timer is armed at ``DELACK_TIME``
 if it is not running, and its target becomes ``seg_rcv_nxt``. A running
 ACK timer keeps its deadline. An ACK report at or above the target
-cancels the timer and clears the full-size flag. A report in the same
-cycle as a delayed-ACK arm of the session, or in the cycle after it,
-does not cancel, so in such a race an ACK can be sent twice but never
-goes missing.
+cancels the timer and clears the full-size flag. A report does not
+cancel when a delayed ACK of the session is armed in its own cycle or
+the next, so in such a race an ACK can be sent twice but never goes
+missing.
 
 Transmit arbiter
 ----------------

@@ -140,7 +140,7 @@ module coa_timer_rtt #(
         .rdata(ram_rdata)
     );
 
-    // Step 1: read the sample and the estimate
+    // Read the sample and the estimate
     always @(posedge clk) begin
         if (step_reg[0]) begin
             sample_valid_seen_reg <= sample_valid_reg[session_reg];
@@ -153,7 +153,7 @@ module coa_timer_rtt #(
         end
     end
 
-    // Step 2: decide whether the ACK ends the sample, and time it
+    // Decide whether the ACK ends the sample, and time it
     always @(posedge clk) begin
         if (step_reg[1]) begin
             covered_reg <= covered_now;
@@ -161,7 +161,7 @@ module coa_timer_rtt #(
         end
     end
 
-    // Step 3: scale the sample and take its error against SRTT
+    // Scale the sample and take its error against SRTT
     wire [RTT_WIDTH-1:0] sample_limited = |elapsed_reg[31:RTT_WIDTH] ? RTT_LIMIT :
         elapsed_reg[RTT_WIDTH-1:0];
     wire [SCALED_WIDTH-1:0] sample_scaled = {sample_limited, 3'b000};
@@ -173,7 +173,7 @@ module coa_timer_rtt #(
         end
     end
 
-    // Step 4: update SRTT and take the deviation
+    // Update SRTT and take the deviation
     /* verilator lint_off UNUSEDSIGNAL */
     // The updated estimates stay below the scaled limit, so their top bit is zero
     wire [SCALED_WIDTH:0] error_negated = {(SCALED_WIDTH + 1) {1'b0}} - error_reg;
@@ -195,14 +195,14 @@ module coa_timer_rtt #(
         end
     end
 
-    // Step 5: take the error of RTTVAR
+    // Take the error of RTTVAR
     always @(posedge clk) begin
         if (step_reg[4]) begin
             variation_error_reg <= {1'b0, deviation_reg} - {1'b0, rttvar_reg};
         end
     end
 
-    // Step 6: update RTTVAR
+    // Update RTTVAR
     /* verilator lint_off UNUSEDSIGNAL */
     wire [SCALED_WIDTH:0] rttvar_updated = {1'b0, rttvar_reg} +
         {{2{variation_error_reg[SCALED_WIDTH]}}, variation_error_reg[SCALED_WIDTH:2]};
@@ -220,7 +220,7 @@ module coa_timer_rtt #(
         end
     end
 
-    // Step 7: RTO = SRTT + max(1, 4 RTTVAR) in microseconds
+    // Take RTO = SRTT + max(1, 4 RTTVAR)
     wire [SCALED_WIDTH-1:0] variation_term = {1'b0, rttvar_next_reg[SCALED_WIDTH-1:1]};
     wire [SCALED_WIDTH-1:0] variation_floor = |variation_term ? variation_term :
         {{(SCALED_WIDTH - 1) {1'b0}}, 1'b1};
@@ -231,7 +231,7 @@ module coa_timer_rtt #(
         end
     end
 
-    // Step 8: clamp and report
+    // Clamp and report
     wire estimate_known = estimate_seen_reg || covered_reg;
     wire below_low = rto_raw_reg < {3'b000, rto_low};
     wire above_high = rto_raw_reg > {3'b000, rto_high};

@@ -141,7 +141,7 @@ module coa_timer_wheel #(
     wire [31:0] ack_deadline[0:SESSIONS-1];
     wire [31:0] ack_target[0:SESSIONS-1];
 
-    // Wheel, one bit per timer and slot; ACK timers in the upper half
+    // Wheel slots, ACK timers in the upper half
     wire [TIMERS-1:0] wheel_mem[0:SLOTS-1];
     reg [TIMERS-1:0] visit_reg;
     reg [4:0] visit_slot_reg;
@@ -230,7 +230,7 @@ module coa_timer_wheel #(
     reg [SESSION_WIDTH-1:0] expire_session_reg;
     reg [1:0] expire_code_reg;
 
-    // Tick: add the increment, or wrap by the modulus
+    // Add the increment or wrap by the modulus
     wire [16:0] phase_added = phase_reg + {1'b0, cfg_tick_increment};
     wire [17:0] phase_wrapped = {1'b0, phase_reg} - {1'b0, phase_gap_reg};
     wire phase_wrap = !phase_wrapped[17];
@@ -251,7 +251,9 @@ module coa_timer_wheel #(
         end
     end
 
-    // Limit the configured delays; a zero delay is taken as 1 us
+    // Limit the configured delays
+    // Take a zero delay as 1 us and cut long ones to 2^31 - 1, because deadlines are compared
+    // modulo 2^32.
     function [31:0] delay_of;
         input [31:0] value;
         begin
@@ -285,7 +287,8 @@ module coa_timer_wheel #(
         delack_now_reg               <= cfg_delack_time == 16'd0;
     end
 
-    // Prepare deadlines for the next cycle; the carry in adds a tick due at this edge
+    // Prepare deadlines for the next cycle
+    // Add a tick due at this edge as a carry in, so a deadline counts from the time the arm sees.
     wire [31:0] time_base = rst ? 32'd0 : time_now_reg;
     wire [31:0] time_carry = {31'd0, tick_reg && !rst};
 
@@ -376,7 +379,7 @@ module coa_timer_wheel #(
         end
     end
 
-    // Session reset and transmit timer writes seen by an item in the pipeline
+    // Writes that overtake a pipeline item
     function closed_hit;
         input [SESSION_WIDTH-1:0] session;
         begin
@@ -468,7 +471,8 @@ module coa_timer_wheel #(
         end
     end
 
-    // Issue a visited timer or a finished segment; the segment wins
+    // Issue a visited timer or a finished segment
+    // A finished segment takes the cycle and the visit waits.
     always @(posedge clk) begin
         if (rst) begin
             one_valid_reg <= 1'b0;
@@ -498,7 +502,7 @@ module coa_timer_wheel #(
         end
     end
 
-    // Stage one: read the timer state and the session table
+    // Read the timer state and the session table
     always @(posedge clk) begin
         if (rst) begin
             two_valid_reg <= 1'b0;
@@ -511,11 +515,16 @@ module coa_timer_wheel #(
         tx_deadline[one_session_reg];
     wire one_credit_low = st_credit < {3'b000, st_eff_mss};
 
+    // A segment of a session closed since its RTT step does nothing
+    wire one_reset = closed_hit(one_session_reg);
+    wire one_segment_closed = one_kind_reg == KIND_SEGMENT && !session_open[one_session_reg];
+    wire one_closed = one_reset || one_segment_closed;
+
     always @(posedge clk) begin
         two_kind_reg       <= one_kind_reg;
         two_session_reg    <= one_session_reg;
         two_kill_reg       <= item_hit(one_kind_reg, one_session_reg, 1'b1);
-        two_kill_all_reg   <= closed_hit(one_session_reg);
+        two_kill_all_reg   <= one_closed;
         two_nxt_seen_reg   <= nxt_wr_valid && nxt_wr_session == one_session_reg;
         two_mode_reg       <= tx_mode[one_session_reg];
         two_deadline_reg   <= one_deadline;
@@ -532,7 +541,7 @@ module coa_timer_wheel #(
         two_credit_low_reg <= one_credit_low;
     end
 
-    // Stage two: decide the use of the transmit timer and what to do
+    // Decide the use and the action
     /* verilator lint_off UNUSEDSIGNAL */
     wire [31:0] two_late = time_now_reg - two_deadline_reg;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -660,7 +669,7 @@ module coa_timer_wheel #(
                         end
                     endcase
                 end else if (two_mode_reg != MODE_NONE) begin
-                    // Conditions changed since the arm: start the timer in its new use
+                    // Start the timer in its new use
                     act_tx_write = 1'b1;
                     act_mode     = two_use;
                     case (two_use)
@@ -676,7 +685,7 @@ module coa_timer_wheel #(
             end
 
             default: begin
-                // Segment: clear the keepalive count and take the new credit
+                // Clear the keepalive count and take the credit
                 act_keepalive_write = 1'b1;
                 act_refused_clear   = !two_credit_low_reg;
                 act_req_out         = seg_ack_now_reg;
@@ -750,7 +759,7 @@ module coa_timer_wheel #(
         three_base_reg            <= two_base_reg;
     end
 
-    // Stage three: apply, unless a write of the same session got in first
+    // Apply unless a write of the session got in first
     wire three_killed = three_kill_reg || item_hit(three_kind_reg, three_session_reg, 1'b0);
     wire three_reset = three_kill_all_reg || closed_hit(three_session_reg);
     wire three_dead = three_segment ? three_reset : three_killed;
@@ -960,7 +969,8 @@ module coa_timer_wheel #(
         end
     end
 
-    // Wheel: sets win over the visit's clear
+    // Set and clear wheel bits
+    // A set wins over the visit's clear of the same bit.
     wire [  TIMERS-1:0] visit_clear = {{(TIMERS - 1) {1'b0}}, 1'b1} << visit_index;
     wire [SESSIONS-1:0] seg_session_hot = {{(SESSIONS - 1) {1'b0}}, 1'b1} << seg_session;
     wire [  TIMERS-1:0] extra_hot = {{(TIMERS - 1) {1'b0}}, 1'b1} << extra_index;

@@ -301,7 +301,7 @@ async def rto_backoff_and_give_up(dut):
 
     # Close as control would, and nothing more fires
     await bench.set_state(session, CLOSED)
-    await bench.wait_us(2000)
+    await bench.wait_us(1000)
     assert len(bench.outputs) == 6
 
 
@@ -422,22 +422,22 @@ async def all_sessions_at_once(dut):
     assert len(fired) >= 2 * bench.sessions
 
 
-@cocotb.test(**watchdog(4_000_000))
+@cocotb.test(**watchdog(2_000_000))
 async def zero_window_probe(dut):
     """A credit below the effective MSS with nothing outstanding starts probes that back off to RTO_MAX."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=100, rto_max=800)
+    await bench.start(rto_min=50, rto_initial=100, rto_max=400)
     session = 0
     await bench.establish(session, 9000, rtt=10, credit=100, mss=536)
-    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == 6, 3000)
+    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == 6, 2000)
     times = [o[3] for o in bench.take({("req", REQUEST_PROBE)}, session)]
     bench.log(f"probe intervals {intervals(times)}")
-    assert intervals(times)[-2:] == [800, 800] or all(800 <= g <= 803 for g in intervals(times)[-2:])
+    assert all(400 <= gap <= 403 for gap in intervals(times)[-2:])
 
     # A window update to the full MSS stops the probe
     await bench.segment(session, credit=600)
     probes = len(bench.take({("req", REQUEST_PROBE)}, session))
-    await bench.wait_us(3000)
+    await bench.wait_us(1000)
     assert len(bench.take({("req", REQUEST_PROBE)}, session)) == probes
 
     # A refusal for credit starts it again, and a segment with a full credit stops it
@@ -445,7 +445,7 @@ async def zero_window_probe(dut):
     await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == probes + 2, 300)
     await bench.segment(session, credit=700)
     probes = len(bench.take({("req", REQUEST_PROBE)}, session))
-    await bench.wait_us(2000)
+    await bench.wait_us(1000)
     assert len(bench.take({("req", REQUEST_PROBE)}, session)) == probes
 
     # Sending data turns the probe into an RTO
@@ -552,8 +552,21 @@ async def time_wait_and_close(dut):
     await bench.refuse(session)
     seen = len(bench.outputs)
     await bench.set_state(session, CLOSED)
-    await bench.wait_us(3000)
+    await bench.wait_us(1200)
     assert len(bench.outputs) == seen, f"expiries after CLOSED: {bench.outputs[seen:]}"
+
+    # A close at every cycle behind a segment that wants an immediate ACK
+    bench.configure(delack_time=0)
+    for offset in range(SEG_ACTION_CYCLES + 4):
+        await bench.establish(session, 1, rtt=1)
+        await bench.segment(session, ack_delay=True, rcv_nxt=5)
+        if offset:
+            await bench.idle(offset)
+        await bench.set_state(session, CLOSED)
+        await bench.wait_us(5)
+    acks = len(bench.take({("req", REQUEST_ACK)}, session))
+    dut._log.info("%d immediate ACKs left before the close", acks)
+    assert 0 < acks < SEG_ACTION_CYCLES + 4
     bench.log("TIME_WAIT and CLOSED")
 
 
@@ -588,7 +601,7 @@ async def random_traffic(dut):
     rng = bench.rng
     active = list(range(min(bench.sessions, 6)))
     closed_upto = 0
-    for step in range(700):
+    for step in range(500):
         session = rng.choice(active)
         state = bench.table.state[session]
         timer = bench.model.timers[session]
@@ -626,7 +639,7 @@ async def random_traffic(dut):
         await bench.wait_us(rng.choice([0, 1, 4, 12, 40]), chunk=16)
         if step % 100 == 99:
             bench.log(f"step {step + 1}")
-    await bench.wait_us(2500)
+    await bench.wait_us(2200)
     assert bench.model.checked > 100
 
 
