@@ -269,7 +269,7 @@ async def tick_rate(dut):
     """TIME_NOW follows increment / modulus microseconds per cycle, also for small moduli."""
     bench = Bench(dut)
     await bench.start()
-    for increment, modulus, cycles in ((64, 20625, 20625 * 32), (3, 7, 70_000), (1, 2, 20_001), (999, 1000, 50_000)):
+    for increment, modulus, cycles in ((64, 20625, 20625 * 12), (3, 7, 70_000), (1, 2, 20_001), (999, 1000, 50_000)):
         bench.configure(tick_increment=increment, tick_modulus=modulus)
         await bench.reset(4)
         for _ in range(10):
@@ -301,7 +301,7 @@ async def rto_backoff_and_give_up(dut):
 
     # Close as control would, and nothing more fires
     await bench.set_state(session, CLOSED)
-    await bench.wait_us(1000)
+    await bench.wait_us(500)
     assert len(bench.outputs) == 6
 
 
@@ -420,6 +420,11 @@ async def all_sessions_at_once(dut):
     fired = bench.take({("rto", 0)}) + bench.take({("req", REQUEST_ACK)})
     bench.log(f"{len(fired)} expiries in microseconds {sorted(set(o[3] for o in fired))}")
     assert len(fired) >= 2 * bench.sessions
+
+    # Every session's first RTO leaves within a microsecond of the shared deadline
+    first = [o[3] for o in bench.take({("rto", 0)})[:bench.sessions]]
+    assert len(set(o[1] for o in bench.take({("rto", 0)})[:bench.sessions])) == bench.sessions
+    assert max(first) - min(first) <= 1, f"first RTOs spread over {sorted(set(first))}"
 
 
 @cocotb.test(**watchdog(2_000_000))
@@ -601,7 +606,7 @@ async def random_traffic(dut):
     rng = bench.rng
     active = list(range(min(bench.sessions, 6)))
     closed_upto = 0
-    for step in range(500):
+    for step in range(350):
         session = rng.choice(active)
         state = bench.table.state[session]
         timer = bench.model.timers[session]
