@@ -648,8 +648,16 @@ async def random_traffic(dut):
     assert bench.model.checked > 100
 
 
+# The two long tests run as items of their own, so that pytest can run them in parallel
+LONG_TESTS = ["rto_one_second", "random_traffic"]
+DIRECTED_TESTS = ["tick_rate", "rto_backoff_and_give_up", "rtt_estimate_and_karn", "many_rtos_in_one_tick",
+                  "all_sessions_at_once", "zero_window_probe", "keepalive", "delayed_ack", "time_wait_and_close",
+                  "reset_in_mid_run"]
+
+
+@pytest.mark.parametrize("group", ["directed", *LONG_TESTS])
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_timer_wheel_runner(build):
+def test_timer_wheel_runner(build, group):
     from sim import DV, LARGE, RTL, SMALL, run
 
     params = LARGE if build == "large" else SMALL
@@ -662,5 +670,6 @@ def test_timer_wheel_runner(build):
         test_dir=here,
         build_name=f"core/timer_wheel_{build}",
         parameters={"SESSION_WIDTH": params["SESSION_WIDTH"]},
+        testcase=DIRECTED_TESTS if group == "directed" else group,
         extra_env={"TW_SESSION_WIDTH": str(params["SESSION_WIDTH"])},
     )
