@@ -254,18 +254,12 @@ module coa_timer_wheel #(
     // Limit the configured delays
     // Take a zero delay as 1 us and cut long ones to 2^31 - 1, because deadlines are compared
     // modulo 2^32.
-    function [31:0] delay_of;
-        input [31:0] value;
-        begin
-            if (value[31]) begin
-                delay_of = {1'b0, DELAY_LIMIT};
-            end else if (value == 32'd0) begin
-                delay_of = 32'd1;
-            end else begin
-                delay_of = value;
-            end
-        end
-    endfunction
+    wire [31:0] time_wait_delay = cfg_time_wait[31] ? {1'b0, DELAY_LIMIT} :
+        cfg_time_wait == 32'd0 ? 32'd1 : cfg_time_wait;
+    wire [31:0] keepalive_idle_delay = cfg_keepalive_idle[31] ? {1'b0, DELAY_LIMIT} :
+        cfg_keepalive_idle;
+    wire [31:0] keepalive_interval_delay = cfg_keepalive_interval[31] ? {1'b0, DELAY_LIMIT} :
+        cfg_keepalive_interval == 32'd0 ? 32'd1 : cfg_keepalive_interval;
 
     wire [19:0] rto_max_floor = cfg_rto_max == 20'd0 ? 20'd1 : cfg_rto_max;
     wire [19:0] rto_min_floor = cfg_rto_min == 20'd0 ? 20'd1 : cfg_rto_min;
@@ -279,9 +273,9 @@ module coa_timer_wheel #(
         rto_high_reg                 <= rto_max_floor;
         rto_low_reg                  <= rto_low;
         rto_initial_reg              <= rto_initial_clamped;
-        time_wait_delay_reg          <= delay_of(cfg_time_wait);
-        keepalive_idle_delay_reg     <= delay_of(cfg_keepalive_idle);
-        keepalive_interval_delay_reg <= delay_of(cfg_keepalive_interval);
+        time_wait_delay_reg          <= time_wait_delay;
+        keepalive_idle_delay_reg     <= keepalive_idle_delay;
+        keepalive_interval_delay_reg <= keepalive_interval_delay;
         keepalive_limit_reg          <= keepalive_limit;
         keepalive_enabled_reg        <= cfg_keepalive_idle != 32'd0;
         delack_now_reg               <= cfg_delack_time == 16'd0;
@@ -379,60 +373,43 @@ module coa_timer_wheel #(
         end
     end
 
-    // Writes that overtake a pipeline item
-    function closed_hit;
-        input [SESSION_WIDTH-1:0] session;
-        begin
-            closed_hit = (init_valid && init_session == session) ||
-                (state_closed && state_wr_session == session);
-        end
-    endfunction
+    // Cancels of a pending ACK, by session
+    reg [SESSIONS-1:0] cancel_hit;
 
-    function tx_hit;
-        input [SESSION_WIDTH-1:0] session;
-        begin
-            tx_hit = closed_hit(session);
-            if ((state_time_wait || state_check) && state_wr_session == session) begin
-                tx_hit = 1'b1;
-            end
-            if (nxt_arm && nxt_session_reg == session) begin
-                tx_hit = 1'b1;
-            end
-            if (result_check && result_session == session) begin
-                tx_hit = 1'b1;
+    always @* begin
+        cancel_hit = {SESSIONS{1'b0}};
+        for (k = 0; k < SOURCES; k = k + 1) begin
+            if (cancel_now[k]) begin
+                cancel_hit[cancel_session_reg[k]] = 1'b1;
             end
         end
-    endfunction
+    end
 
-    function ack_hit;
-        input [SESSION_WIDTH-1:0] session;
-        integer j;
-        begin
-            ack_hit = closed_hit(session) || (seg_ack && seg_session == session);
-            for (j = 0; j < SOURCES; j = j + 1) begin
-                if (cancel_now[j] && cancel_session_reg[j] == session) begin
-                    ack_hit = 1'b1;
-                end
-            end
-        end
-    endfunction
+    // Writes that overtake a pipeline item, by session
+    localparam [SESSIONS-1:0] SESSION_ONE = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+
+    wire [SESSIONS-1:0] init_hot = init_valid ? SESSION_ONE << init_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] state_hot = SESSION_ONE << state_wr_session;
+    wire [SESSIONS-1:0] nxt_hot = nxt_arm ? SESSION_ONE << nxt_session_reg : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] result_hot = result_check ? SESSION_ONE << result_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] seg_hot = seg_ack ? SESSION_ONE << seg_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] closed_state_hot = state_closed ? state_hot : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] tx_state_hot = state_time_wait || state_check ? state_hot : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] closed_hit = init_hot | closed_state_hot;
+    wire [SESSIONS-1:0] tx_hit = closed_hit | tx_state_hot | nxt_hot | result_hot;
+    wire [SESSIONS-1:0] ack_hit = closed_hit | seg_hot | cancel_hit;
 
     // A segment item at stage three changes the transmit timer behind it
     wire three_segment = three_valid_reg && three_kind_reg == KIND_SEGMENT;
 
-    function item_hit;
-        input [1:0] kind;
-        input [SESSION_WIDTH-1:0] session;
-        input behind;
-        begin
-            if (kind == KIND_ACK) begin
-                item_hit = ack_hit(session);
-            end else begin
-                item_hit = tx_hit(session) ||
-                    (behind && kind == KIND_TX && three_segment && three_session_reg == session);
-            end
-        end
-    endfunction
+    wire one_tx_overtaken = tx_hit[one_session_reg] ||
+        (one_kind_reg == KIND_TX && three_segment && three_session_reg == one_session_reg);
+    wire two_tx_overtaken = tx_hit[two_session_reg] ||
+        (two_kind_reg == KIND_TX && three_segment && three_session_reg == two_session_reg);
+    wire one_overtaken = one_kind_reg == KIND_ACK ? ack_hit[one_session_reg] : one_tx_overtaken;
+    wire two_overtaken = two_kind_reg == KIND_ACK ? ack_hit[two_session_reg] : two_tx_overtaken;
+    wire three_overtaken = three_kind_reg == KIND_ACK ? ack_hit[three_session_reg] :
+        tx_hit[three_session_reg];
 
     // Start the next slot once the previous visit is done
     reg visit_found;
@@ -516,14 +493,14 @@ module coa_timer_wheel #(
     wire one_credit_low = st_credit < {3'b000, st_eff_mss};
 
     // A segment of a session closed since its RTT step does nothing
-    wire one_reset = closed_hit(one_session_reg);
+    wire one_reset = closed_hit[one_session_reg];
     wire one_segment_closed = one_kind_reg == KIND_SEGMENT && !session_open[one_session_reg];
     wire one_closed = one_reset || one_segment_closed;
 
     always @(posedge clk) begin
         two_kind_reg       <= one_kind_reg;
         two_session_reg    <= one_session_reg;
-        two_kill_reg       <= item_hit(one_kind_reg, one_session_reg, 1'b1);
+        two_kill_reg       <= one_overtaken;
         two_kill_all_reg   <= one_closed;
         two_nxt_seen_reg   <= nxt_wr_valid && nxt_wr_session == one_session_reg;
         two_mode_reg       <= tx_mode[one_session_reg];
@@ -733,8 +710,8 @@ module coa_timer_wheel #(
     always @(posedge clk) begin
         three_kind_reg            <= two_kind_reg;
         three_session_reg         <= two_session_reg;
-        three_kill_reg            <= two_kill_reg || item_hit(two_kind_reg, two_session_reg, 1'b1);
-        three_kill_all_reg        <= two_kill_all_reg || closed_hit(two_session_reg);
+        three_kill_reg            <= two_kill_reg || two_overtaken;
+        three_kill_all_reg        <= two_kill_all_reg || closed_hit[two_session_reg];
         three_nxt_seen_reg        <= two_nxt_seen_reg || two_nxt_now;
         three_keep_reg            <= act_keep;
         three_keep_slot_reg       <= two_deadline_reg[4:0];
@@ -760,8 +737,8 @@ module coa_timer_wheel #(
     end
 
     // Apply unless a write of the session got in first
-    wire three_killed = three_kill_reg || item_hit(three_kind_reg, three_session_reg, 1'b0);
-    wire three_reset = three_kill_all_reg || closed_hit(three_session_reg);
+    wire three_killed = three_kill_reg || three_overtaken;
+    wire three_reset = three_kill_all_reg || closed_hit[three_session_reg];
     wire three_dead = three_segment ? three_reset : three_killed;
     wire three_live = three_valid_reg && !three_dead;
 
@@ -797,18 +774,6 @@ module coa_timer_wheel #(
         req_type_reg       <= three_req_type_reg;
         expire_session_reg <= three_session_reg;
         expire_code_reg    <= three_expire_code_reg;
-    end
-
-    // Cancels of a pending ACK, by session
-    reg [SESSIONS-1:0] cancel_hit;
-
-    always @* begin
-        cancel_hit = {SESSIONS{1'b0}};
-        for (k = 0; k < SOURCES; k = k + 1) begin
-            if (cancel_now[k]) begin
-                cancel_hit[cancel_session_reg[k]] = 1'b1;
-            end
-        end
     end
 
     // Per-session timer state
