@@ -141,7 +141,7 @@ module coa_timer_wheel #(
     wire [31:0] ack_deadline[0:SESSIONS-1];
     wire [31:0] ack_target[0:SESSIONS-1];
 
-    // Wheel, one bit per timer and slot; ACK timers in the upper half
+    // Wheel slots, ACK timers in the upper half
     wire [TIMERS-1:0] wheel_mem[0:SLOTS-1];
     reg [TIMERS-1:0] visit_reg;
     reg [4:0] visit_slot_reg;
@@ -230,7 +230,7 @@ module coa_timer_wheel #(
     reg [SESSION_WIDTH-1:0] expire_session_reg;
     reg [1:0] expire_code_reg;
 
-    // Tick: add the increment, or wrap by the modulus
+    // Add the increment or wrap by the modulus
     wire [16:0] phase_added = phase_reg + {1'b0, cfg_tick_increment};
     wire [17:0] phase_wrapped = {1'b0, phase_reg} - {1'b0, phase_gap_reg};
     wire phase_wrap = !phase_wrapped[17];
@@ -251,19 +251,15 @@ module coa_timer_wheel #(
         end
     end
 
-    // Limit the configured delays; a zero delay is taken as 1 us
-    function [31:0] delay_of;
-        input [31:0] value;
-        begin
-            if (value[31]) begin
-                delay_of = {1'b0, DELAY_LIMIT};
-            end else if (value == 32'd0) begin
-                delay_of = 32'd1;
-            end else begin
-                delay_of = value;
-            end
-        end
-    endfunction
+    // Limit the configured delays
+    // Take a zero delay as 1 us and cut long ones to 2^31 - 1, because deadlines are compared
+    // modulo 2^32.
+    wire [31:0] time_wait_delay = cfg_time_wait[31] ? {1'b0, DELAY_LIMIT} :
+        cfg_time_wait == 32'd0 ? 32'd1 : cfg_time_wait;
+    wire [31:0] keepalive_idle_delay = cfg_keepalive_idle[31] ? {1'b0, DELAY_LIMIT} :
+        cfg_keepalive_idle;
+    wire [31:0] keepalive_interval_delay = cfg_keepalive_interval[31] ? {1'b0, DELAY_LIMIT} :
+        cfg_keepalive_interval == 32'd0 ? 32'd1 : cfg_keepalive_interval;
 
     wire [19:0] rto_max_floor = cfg_rto_max == 20'd0 ? 20'd1 : cfg_rto_max;
     wire [19:0] rto_min_floor = cfg_rto_min == 20'd0 ? 20'd1 : cfg_rto_min;
@@ -277,15 +273,16 @@ module coa_timer_wheel #(
         rto_high_reg                 <= rto_max_floor;
         rto_low_reg                  <= rto_low;
         rto_initial_reg              <= rto_initial_clamped;
-        time_wait_delay_reg          <= delay_of(cfg_time_wait);
-        keepalive_idle_delay_reg     <= delay_of(cfg_keepalive_idle);
-        keepalive_interval_delay_reg <= delay_of(cfg_keepalive_interval);
+        time_wait_delay_reg          <= time_wait_delay;
+        keepalive_idle_delay_reg     <= keepalive_idle_delay;
+        keepalive_interval_delay_reg <= keepalive_interval_delay;
         keepalive_limit_reg          <= keepalive_limit;
         keepalive_enabled_reg        <= cfg_keepalive_idle != 32'd0;
         delack_now_reg               <= cfg_delack_time == 16'd0;
     end
 
-    // Prepare deadlines for the next cycle; the carry in adds a tick due at this edge
+    // Prepare deadlines for the next cycle
+    // Add a tick due at this edge as a carry in, so a deadline counts from the time the arm sees.
     wire [31:0] time_base = rst ? 32'd0 : time_now_reg;
     wire [31:0] time_carry = {31'd0, tick_reg && !rst};
 
@@ -376,60 +373,43 @@ module coa_timer_wheel #(
         end
     end
 
-    // Session reset and transmit timer writes seen by an item in the pipeline
-    function closed_hit;
-        input [SESSION_WIDTH-1:0] session;
-        begin
-            closed_hit = (init_valid && init_session == session) ||
-                (state_closed && state_wr_session == session);
-        end
-    endfunction
+    // Cancels of a pending ACK, by session
+    reg [SESSIONS-1:0] cancel_hit;
 
-    function tx_hit;
-        input [SESSION_WIDTH-1:0] session;
-        begin
-            tx_hit = closed_hit(session);
-            if ((state_time_wait || state_check) && state_wr_session == session) begin
-                tx_hit = 1'b1;
-            end
-            if (nxt_arm && nxt_session_reg == session) begin
-                tx_hit = 1'b1;
-            end
-            if (result_check && result_session == session) begin
-                tx_hit = 1'b1;
+    always @* begin
+        cancel_hit = {SESSIONS{1'b0}};
+        for (k = 0; k < SOURCES; k = k + 1) begin
+            if (cancel_now[k]) begin
+                cancel_hit[cancel_session_reg[k]] = 1'b1;
             end
         end
-    endfunction
+    end
 
-    function ack_hit;
-        input [SESSION_WIDTH-1:0] session;
-        integer j;
-        begin
-            ack_hit = closed_hit(session) || (seg_ack && seg_session == session);
-            for (j = 0; j < SOURCES; j = j + 1) begin
-                if (cancel_now[j] && cancel_session_reg[j] == session) begin
-                    ack_hit = 1'b1;
-                end
-            end
-        end
-    endfunction
+    // Writes that overtake a pipeline item, by session
+    localparam [SESSIONS-1:0] SESSION_ONE = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+
+    wire [SESSIONS-1:0] init_hot = init_valid ? SESSION_ONE << init_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] state_hot = SESSION_ONE << state_wr_session;
+    wire [SESSIONS-1:0] nxt_hot = nxt_arm ? SESSION_ONE << nxt_session_reg : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] result_hot = result_check ? SESSION_ONE << result_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] seg_hot = seg_ack ? SESSION_ONE << seg_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] closed_state_hot = state_closed ? state_hot : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] tx_state_hot = state_time_wait || state_check ? state_hot : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] closed_hit = init_hot | closed_state_hot;
+    wire [SESSIONS-1:0] tx_hit = closed_hit | tx_state_hot | nxt_hot | result_hot;
+    wire [SESSIONS-1:0] ack_hit = closed_hit | seg_hot | cancel_hit;
 
     // A segment item at stage three changes the transmit timer behind it
     wire three_segment = three_valid_reg && three_kind_reg == KIND_SEGMENT;
 
-    function item_hit;
-        input [1:0] kind;
-        input [SESSION_WIDTH-1:0] session;
-        input behind;
-        begin
-            if (kind == KIND_ACK) begin
-                item_hit = ack_hit(session);
-            end else begin
-                item_hit = tx_hit(session) ||
-                    (behind && kind == KIND_TX && three_segment && three_session_reg == session);
-            end
-        end
-    endfunction
+    wire one_tx_overtaken = tx_hit[one_session_reg] ||
+        (one_kind_reg == KIND_TX && three_segment && three_session_reg == one_session_reg);
+    wire two_tx_overtaken = tx_hit[two_session_reg] ||
+        (two_kind_reg == KIND_TX && three_segment && three_session_reg == two_session_reg);
+    wire one_overtaken = one_kind_reg == KIND_ACK ? ack_hit[one_session_reg] : one_tx_overtaken;
+    wire two_overtaken = two_kind_reg == KIND_ACK ? ack_hit[two_session_reg] : two_tx_overtaken;
+    wire three_overtaken = three_kind_reg == KIND_ACK ? ack_hit[three_session_reg] :
+        tx_hit[three_session_reg];
 
     // Start the next slot once the previous visit is done
     reg visit_found;
@@ -468,7 +448,8 @@ module coa_timer_wheel #(
         end
     end
 
-    // Issue a visited timer or a finished segment; the segment wins
+    // Issue a visited timer or a finished segment
+    // A finished segment takes the cycle and the visit waits.
     always @(posedge clk) begin
         if (rst) begin
             one_valid_reg <= 1'b0;
@@ -498,7 +479,7 @@ module coa_timer_wheel #(
         end
     end
 
-    // Stage one: read the timer state and the session table
+    // Read the timer state and the session table
     always @(posedge clk) begin
         if (rst) begin
             two_valid_reg <= 1'b0;
@@ -511,11 +492,16 @@ module coa_timer_wheel #(
         tx_deadline[one_session_reg];
     wire one_credit_low = st_credit < {3'b000, st_eff_mss};
 
+    // A segment of a session closed since its RTT step does nothing
+    wire one_reset = closed_hit[one_session_reg];
+    wire one_segment_closed = one_kind_reg == KIND_SEGMENT && !session_open[one_session_reg];
+    wire one_closed = one_reset || one_segment_closed;
+
     always @(posedge clk) begin
         two_kind_reg       <= one_kind_reg;
         two_session_reg    <= one_session_reg;
-        two_kill_reg       <= item_hit(one_kind_reg, one_session_reg, 1'b1);
-        two_kill_all_reg   <= closed_hit(one_session_reg);
+        two_kill_reg       <= one_overtaken;
+        two_kill_all_reg   <= one_closed;
         two_nxt_seen_reg   <= nxt_wr_valid && nxt_wr_session == one_session_reg;
         two_mode_reg       <= tx_mode[one_session_reg];
         two_deadline_reg   <= one_deadline;
@@ -532,7 +518,7 @@ module coa_timer_wheel #(
         two_credit_low_reg <= one_credit_low;
     end
 
-    // Stage two: decide the use of the transmit timer and what to do
+    // Decide the use and the action
     /* verilator lint_off UNUSEDSIGNAL */
     wire [31:0] two_late = time_now_reg - two_deadline_reg;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -660,7 +646,7 @@ module coa_timer_wheel #(
                         end
                     endcase
                 end else if (two_mode_reg != MODE_NONE) begin
-                    // Conditions changed since the arm: start the timer in its new use
+                    // Start the timer in its new use
                     act_tx_write = 1'b1;
                     act_mode     = two_use;
                     case (two_use)
@@ -676,7 +662,7 @@ module coa_timer_wheel #(
             end
 
             default: begin
-                // Segment: clear the keepalive count and take the new credit
+                // Clear the keepalive count and take the credit
                 act_keepalive_write = 1'b1;
                 act_refused_clear   = !two_credit_low_reg;
                 act_req_out         = seg_ack_now_reg;
@@ -724,8 +710,8 @@ module coa_timer_wheel #(
     always @(posedge clk) begin
         three_kind_reg            <= two_kind_reg;
         three_session_reg         <= two_session_reg;
-        three_kill_reg            <= two_kill_reg || item_hit(two_kind_reg, two_session_reg, 1'b1);
-        three_kill_all_reg        <= two_kill_all_reg || closed_hit(two_session_reg);
+        three_kill_reg            <= two_kill_reg || two_overtaken;
+        three_kill_all_reg        <= two_kill_all_reg || closed_hit[two_session_reg];
         three_nxt_seen_reg        <= two_nxt_seen_reg || two_nxt_now;
         three_keep_reg            <= act_keep;
         three_keep_slot_reg       <= two_deadline_reg[4:0];
@@ -750,9 +736,9 @@ module coa_timer_wheel #(
         three_base_reg            <= two_base_reg;
     end
 
-    // Stage three: apply, unless a write of the same session got in first
-    wire three_killed = three_kill_reg || item_hit(three_kind_reg, three_session_reg, 1'b0);
-    wire three_reset = three_kill_all_reg || closed_hit(three_session_reg);
+    // Apply unless a write of the session got in first
+    wire three_killed = three_kill_reg || three_overtaken;
+    wire three_reset = three_kill_all_reg || closed_hit[three_session_reg];
     wire three_dead = three_segment ? three_reset : three_killed;
     wire three_live = three_valid_reg && !three_dead;
 
@@ -788,18 +774,6 @@ module coa_timer_wheel #(
         req_type_reg       <= three_req_type_reg;
         expire_session_reg <= three_session_reg;
         expire_code_reg    <= three_expire_code_reg;
-    end
-
-    // Cancels of a pending ACK, by session
-    reg [SESSIONS-1:0] cancel_hit;
-
-    always @* begin
-        cancel_hit = {SESSIONS{1'b0}};
-        for (k = 0; k < SOURCES; k = k + 1) begin
-            if (cancel_now[k]) begin
-                cancel_hit[cancel_session_reg[k]] = 1'b1;
-            end
-        end
     end
 
     // Per-session timer state
@@ -960,7 +934,8 @@ module coa_timer_wheel #(
         end
     end
 
-    // Wheel: sets win over the visit's clear
+    // Set and clear wheel bits
+    // A set wins over the visit's clear of the same bit.
     wire [  TIMERS-1:0] visit_clear = {{(TIMERS - 1) {1'b0}}, 1'b1} << visit_index;
     wire [SESSIONS-1:0] seg_session_hot = {{(SESSIONS - 1) {1'b0}}, 1'b1} << seg_session;
     wire [  TIMERS-1:0] extra_hot = {{(TIMERS - 1) {1'b0}}, 1'b1} << extra_index;

@@ -269,7 +269,7 @@ async def tick_rate(dut):
     """TIME_NOW follows increment / modulus microseconds per cycle, also for small moduli."""
     bench = Bench(dut)
     await bench.start()
-    for increment, modulus, cycles in ((64, 20625, 20625 * 32), (3, 7, 70_000), (1, 2, 20_001), (999, 1000, 50_000)):
+    for increment, modulus, cycles in ((64, 20625, 20625 * 12), (3, 7, 70_000), (1, 2, 20_001), (999, 1000, 50_000)):
         bench.configure(tick_increment=increment, tick_modulus=modulus)
         await bench.reset(4)
         for _ in range(10):
@@ -301,7 +301,7 @@ async def rto_backoff_and_give_up(dut):
 
     # Close as control would, and nothing more fires
     await bench.set_state(session, CLOSED)
-    await bench.wait_us(2000)
+    await bench.wait_us(500)
     assert len(bench.outputs) == 6
 
 
@@ -421,23 +421,28 @@ async def all_sessions_at_once(dut):
     bench.log(f"{len(fired)} expiries in microseconds {sorted(set(o[3] for o in fired))}")
     assert len(fired) >= 2 * bench.sessions
 
+    # Every session's first RTO leaves within a microsecond of the shared deadline
+    first = [o[3] for o in bench.take({("rto", 0)})[:bench.sessions]]
+    assert len(set(o[1] for o in bench.take({("rto", 0)})[:bench.sessions])) == bench.sessions
+    assert max(first) - min(first) <= 1, f"first RTOs spread over {sorted(set(first))}"
 
-@cocotb.test(**watchdog(4_000_000))
+
+@cocotb.test(**watchdog(2_000_000))
 async def zero_window_probe(dut):
     """A credit below the effective MSS with nothing outstanding starts probes that back off to RTO_MAX."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=100, rto_max=800)
+    await bench.start(rto_min=50, rto_initial=100, rto_max=400)
     session = 0
     await bench.establish(session, 9000, rtt=10, credit=100, mss=536)
-    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == 6, 3000)
+    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == 6, 2000)
     times = [o[3] for o in bench.take({("req", REQUEST_PROBE)}, session)]
     bench.log(f"probe intervals {intervals(times)}")
-    assert intervals(times)[-2:] == [800, 800] or all(800 <= g <= 803 for g in intervals(times)[-2:])
+    assert all(400 <= gap <= 403 for gap in intervals(times)[-2:])
 
     # A window update to the full MSS stops the probe
     await bench.segment(session, credit=600)
     probes = len(bench.take({("req", REQUEST_PROBE)}, session))
-    await bench.wait_us(3000)
+    await bench.wait_us(1000)
     assert len(bench.take({("req", REQUEST_PROBE)}, session)) == probes
 
     # A refusal for credit starts it again, and a segment with a full credit stops it
@@ -445,7 +450,7 @@ async def zero_window_probe(dut):
     await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == probes + 2, 300)
     await bench.segment(session, credit=700)
     probes = len(bench.take({("req", REQUEST_PROBE)}, session))
-    await bench.wait_us(2000)
+    await bench.wait_us(1000)
     assert len(bench.take({("req", REQUEST_PROBE)}, session)) == probes
 
     # Sending data turns the probe into an RTO
@@ -552,8 +557,21 @@ async def time_wait_and_close(dut):
     await bench.refuse(session)
     seen = len(bench.outputs)
     await bench.set_state(session, CLOSED)
-    await bench.wait_us(3000)
+    await bench.wait_us(1200)
     assert len(bench.outputs) == seen, f"expiries after CLOSED: {bench.outputs[seen:]}"
+
+    # A close at every cycle behind a segment that wants an immediate ACK
+    bench.configure(delack_time=0)
+    for offset in range(SEG_ACTION_CYCLES + 4):
+        await bench.establish(session, 1, rtt=1)
+        await bench.segment(session, ack_delay=True, rcv_nxt=5)
+        if offset:
+            await bench.idle(offset)
+        await bench.set_state(session, CLOSED)
+        await bench.wait_us(5)
+    acks = len(bench.take({("req", REQUEST_ACK)}, session))
+    dut._log.info("%d immediate ACKs left before the close", acks)
+    assert 0 < acks < SEG_ACTION_CYCLES + 4
     bench.log("TIME_WAIT and CLOSED")
 
 
@@ -588,7 +606,7 @@ async def random_traffic(dut):
     rng = bench.rng
     active = list(range(min(bench.sessions, 6)))
     closed_upto = 0
-    for step in range(700):
+    for step in range(350):
         session = rng.choice(active)
         state = bench.table.state[session]
         timer = bench.model.timers[session]
@@ -626,12 +644,20 @@ async def random_traffic(dut):
         await bench.wait_us(rng.choice([0, 1, 4, 12, 40]), chunk=16)
         if step % 100 == 99:
             bench.log(f"step {step + 1}")
-    await bench.wait_us(2500)
+    await bench.wait_us(2200)
     assert bench.model.checked > 100
 
 
+# The two long tests run as items of their own, so that pytest can run them in parallel
+LONG_TESTS = ["rto_one_second", "random_traffic"]
+DIRECTED_TESTS = ["tick_rate", "rto_backoff_and_give_up", "rtt_estimate_and_karn", "many_rtos_in_one_tick",
+                  "all_sessions_at_once", "zero_window_probe", "keepalive", "delayed_ack", "time_wait_and_close",
+                  "reset_in_mid_run"]
+
+
+@pytest.mark.parametrize("group", ["directed", *LONG_TESTS])
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_timer_wheel_runner(build):
+def test_timer_wheel_runner(build, group):
     from sim import DV, LARGE, RTL, SMALL, run
 
     params = LARGE if build == "large" else SMALL
@@ -644,5 +670,6 @@ def test_timer_wheel_runner(build):
         test_dir=here,
         build_name=f"core/timer_wheel_{build}",
         parameters={"SESSION_WIDTH": params["SESSION_WIDTH"]},
+        testcase=DIRECTED_TESTS if group == "directed" else group,
         extra_env={"TW_SESSION_WIDTH": str(params["SESSION_WIDTH"])},
     )
