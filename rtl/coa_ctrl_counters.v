@@ -68,6 +68,8 @@ module coa_ctrl_counters #(
     localparam QUEUES = 5;
     localparam QW = 11 + COUNTS + SW;
     localparam QUEUE_DEPTH = 4;
+    localparam LEVEL_WIDTH = $clog2(QUEUE_DEPTH + 2);
+    localparam [3:0] HOST_WAIT_LIMIT = 4'd15;
 
     localparam QUEUE_RESULT = 0;
     localparam QUEUE_SEGMENT = 1;
@@ -121,7 +123,7 @@ module coa_ctrl_counters #(
     reg host_busy_reg;
     reg host_done_reg;
     reg [31:0] host_rdata_reg;
-    reg host_op_pending_reg;
+    wire host_accept = host_valid && !host_busy_reg && !host_done_reg;
 
     // Counter pipeline
     reg s1_valid_reg;
@@ -142,6 +144,27 @@ module coa_ctrl_counters #(
     reg history2_valid_reg;
     reg [ADDR_WIDTH-1:0] history2_addr_reg;
     reg [31:0] history2_data_reg;
+
+    // Ignore event inputs in reset and in the first cycle after it. Every source is reset in the
+    // same cycles, so a valid there comes from state that reset has not reached yet.
+    reg started_reg;
+    wire events_on = started_reg && !rst;
+
+    always @(posedge clk) begin
+        started_reg <= 1'b1;
+        if (rst) begin
+            started_reg <= 1'b0;
+        end
+    end
+
+    wire result_event = result_valid && events_on;
+    wire seg_event = seg_valid && events_on;
+    wire drop_event = drop_valid && events_on;
+    wire rtx_sent_event = rtx_sent_valid && events_on;
+    wire rtx_fast_event = rtx_fast_valid && events_on;
+    wire rto_event = rto_valid && events_on;
+    wire field_event = field_drop && events_on;
+    wire decision_event = decision_drop && events_on;
 
     // Turn each source event into a counter mask
     wire [3:0] forced_now = {2'd0, forced_count_reg[2*result_session+:2]};
@@ -175,12 +198,12 @@ module coa_ctrl_counters #(
     wire [COUNTS-1:0] rtx_fast_mask = single_one << COUNT_FAST_RETRANSMITS;
 
     wire [QUEUES-1:0] push;
-    assign push[QUEUE_RESULT] = result_valid && |result_mask;
-    assign push[QUEUE_SEGMENT] = seg_valid;
-    assign push[QUEUE_DROP] = drop_valid && drop_session_valid;
-    assign push[QUEUE_RTX_SENT] = rtx_sent_valid;
-    assign push[QUEUE_RTX_FAST] = rtx_fast_valid;
-    wire give_up_push = expire_valid && expire_code == EXPIRE_RTX_GIVE_UP;
+    assign push[QUEUE_RESULT] = result_event && |result_mask;
+    assign push[QUEUE_SEGMENT] = seg_event;
+    assign push[QUEUE_DROP] = drop_event && drop_session_valid;
+    assign push[QUEUE_RTX_SENT] = rtx_sent_event;
+    assign push[QUEUE_RTX_FAST] = rtx_fast_event;
+    wire give_up_push = expire_valid && events_on && expire_code == EXPIRE_RTX_GIVE_UP;
 
     wire [QUEUES*QW-1:0] push_data = {
         {11'd1, rtx_fast_mask, rtx_fast_session},
@@ -192,9 +215,9 @@ module coa_ctrl_counters #(
 
     // Queue per source
     wire [QUEUES-1:0] queue_ready;
+    wire [QUEUES-1:0] pop;
     wire [QUEUES-1:0] head_valid;
     wire [QUEUES*QW-1:0] head_data;
-    wire [QUEUES-1:0] pop;
 
     genvar q;
     generate
@@ -221,28 +244,58 @@ module coa_ctrl_counters #(
     integer j;
     reg [SESSIONS-1:0] rto_pending_reg;
     reg [SESSIONS-1:0] give_up_pending_reg;
+    reg [SESSIONS-1:0] rto_owed_reg;
+    reg [SESSIONS-1:0] give_up_owed_reg;
+    reg host_op_pending_reg;
     reg [SW-1:0] timer_pick;
     reg timer_pick_give_up;
-    wire timer_issue = |rto_pending_reg || |give_up_pending_reg;
+
+    // Serve only the expiries owed to a waiting host operation
+    wire [SESSIONS-1:0] rto_ready = host_op_pending_reg ? rto_pending_reg & rto_owed_reg :
+        rto_pending_reg;
+    wire [SESSIONS-1:0] give_up_ready = host_op_pending_reg ?
+        give_up_pending_reg & give_up_owed_reg : give_up_pending_reg;
+    wire timer_issue = |rto_ready || |give_up_ready;
 
     always @* begin
         timer_pick = {SW{1'b0}};
         timer_pick_give_up = 1'b0;
         for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
-            if (give_up_pending_reg[i]) begin
+            if (give_up_ready[i]) begin
                 timer_pick = i[SW-1:0];
                 timer_pick_give_up = 1'b1;
             end
         end
         for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
-            if (rto_pending_reg[i]) begin
+            if (rto_ready[i]) begin
                 timer_pick = i[SW-1:0];
                 timer_pick_give_up = 1'b0;
             end
         end
     end
 
+    // Count the entries held in each queue
+    reg [QUEUES*LEVEL_WIDTH-1:0] level_reg;
+    reg [QUEUES*LEVEL_WIDTH-1:0] level_next;
+    reg [QUEUES*LEVEL_WIDTH-1:0] owed_reg;
+    reg [QUEUES-1:0] owed;
+
+    always @* begin
+        for (i = 0; i < QUEUES; i = i + 1) begin
+            owed[i] = owed_reg[i*LEVEL_WIDTH+:LEVEL_WIDTH] != {LEVEL_WIDTH{1'b0}};
+        end
+    end
+
+    always @* begin
+        for (i = 0; i < QUEUES; i = i + 1) begin
+            level_next[i*LEVEL_WIDTH+:LEVEL_WIDTH] = level_reg[i*LEVEL_WIDTH+:LEVEL_WIDTH] +
+                {{(LEVEL_WIDTH - 1) {1'b0}}, push[i] && queue_ready[i]} -
+                {{(LEVEL_WIDTH - 1) {1'b0}}, pop[i]};
+        end
+    end
+
     // Pick the first queue with work and its lowest counter left
+    wire [QUEUES-1:0] head_ready = host_op_pending_reg ? head_valid & owed : head_valid;
     reg [QUEUES*COUNTS-1:0] served_reg;
     reg [QUEUES-1:0] pick_queue;
     reg [QW-1:0] pick_head;
@@ -255,7 +308,7 @@ module coa_ctrl_counters #(
         pick_head   = {QW{1'b0}};
         pick_served = {COUNTS{1'b0}};
         for (i = QUEUES - 1; i >= 0; i = i - 1) begin
-            if (head_valid[i]) begin
+            if (head_ready[i]) begin
                 pick_queue  = {{(QUEUES - 1) {1'b0}}, 1'b1} << i;
                 pick_head   = head_data[i*QW+:QW];
                 pick_served = served_reg[i*COUNTS+:COUNTS];
@@ -270,7 +323,7 @@ module coa_ctrl_counters #(
         end
     end
 
-    wire queue_issue = |head_valid;
+    wire queue_issue = |head_ready;
     wire increment_issue = queue_issue || timer_issue;
     wire timer_taken = !queue_issue && timer_issue;
     wire [COUNTS-1:0] pick_bit = single_one << pick_index;
@@ -280,22 +333,69 @@ module coa_ctrl_counters #(
     assign pop = pick_last ? pick_queue : {QUEUES{1'b0}};
 
     // Set and take the pending timer bits
+    wire host_snapshot = host_accept && host_counter;
+    wire [SESSIONS-1:0] session_one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+    wire [SESSIONS-1:0] rto_taken = timer_taken && !timer_pick_give_up ?
+        session_one << timer_pick : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] give_up_taken = timer_taken && timer_pick_give_up ?
+        session_one << timer_pick : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] rto_set = rto_event ? session_one << rto_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] give_up_set = give_up_push ? session_one << expire_session :
+        {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] rto_pending_next = rto_pending_reg & ~rto_taken | rto_set;
+    wire [SESSIONS-1:0] give_up_pending_next = give_up_pending_reg & ~give_up_taken | give_up_set;
+
     always @(posedge clk) begin
-        if (timer_taken && !timer_pick_give_up) begin
-            rto_pending_reg[timer_pick] <= 1'b0;
-        end
-        if (timer_taken && timer_pick_give_up) begin
-            give_up_pending_reg[timer_pick] <= 1'b0;
-        end
-        if (rto_valid) begin
-            rto_pending_reg[rto_session] <= 1'b1;
-        end
-        if (give_up_push) begin
-            give_up_pending_reg[expire_session] <= 1'b1;
-        end
+        rto_pending_reg <= rto_pending_next;
+        give_up_pending_reg <= give_up_pending_next;
         if (rst) begin
             rto_pending_reg <= {SESSIONS{1'b0}};
             give_up_pending_reg <= {SESSIONS{1'b0}};
+        end
+    end
+
+    // Give the host the slot after the increments it waits for, ahead of later ones
+    wire host_issue = host_op_pending_reg && owed == {QUEUES{1'b0}} &&
+        rto_owed_reg == {SESSIONS{1'b0}} && give_up_owed_reg == {SESSIONS{1'b0}};
+
+    // Note the increments that a host operation waits for. The list is taken again every cycle
+    // for the first 15 cycles of the wait, so a burst that is still arriving is cleared with the
+    // counter, and then frozen, so the wait is bounded however busy the sources are.
+    reg [3:0] host_wait_reg;
+    wire host_refresh = host_snapshot ||
+        (host_op_pending_reg && !host_issue && host_wait_reg != HOST_WAIT_LIMIT);
+
+    always @(posedge clk) begin
+        if (host_snapshot) begin
+            host_wait_reg <= 4'd0;
+        end else if (host_refresh) begin
+            host_wait_reg <= host_wait_reg + 4'd1;
+        end
+        if (rst) begin
+            host_wait_reg <= 4'd0;
+        end
+    end
+
+    always @(posedge clk) begin
+        level_reg <= level_next;
+        for (i = 0; i < QUEUES; i = i + 1) begin
+            if (pop[i] && owed[i]) begin
+                owed_reg[i*LEVEL_WIDTH+:LEVEL_WIDTH] <= owed_reg[i*LEVEL_WIDTH+:LEVEL_WIDTH] -
+                    {{(LEVEL_WIDTH - 1) {1'b0}}, 1'b1};
+            end
+        end
+        rto_owed_reg <= rto_owed_reg & ~rto_taken;
+        give_up_owed_reg <= give_up_owed_reg & ~give_up_taken;
+        if (host_refresh) begin
+            owed_reg <= level_next;
+            rto_owed_reg <= rto_pending_next;
+            give_up_owed_reg <= give_up_pending_next;
+        end
+        if (rst) begin
+            level_reg <= {(QUEUES * LEVEL_WIDTH) {1'b0}};
+            owed_reg <= {(QUEUES * LEVEL_WIDTH) {1'b0}};
+            rto_owed_reg <= {SESSIONS{1'b0}};
+            give_up_owed_reg <= {SESSIONS{1'b0}};
         end
     end
 
@@ -311,9 +411,6 @@ module coa_ctrl_counters #(
         end
     end
 
-    // Give the host a slot only when no increment waits, so a clear follows every earlier event
-    wire host_issue = host_op_pending_reg && !increment_issue && push == {QUEUES{1'b0}} &&
-        !rto_valid && !give_up_push;
     wire [1:0] issue_op = increment_issue ? OP_INCREMENT : host_write ? OP_CLEAR : OP_READ;
     wire [ADDR_WIDTH-1:0] issue_addr = queue_issue ? {pick_head[SW-1:0], pick_index} :
         timer_issue ? {timer_pick, COUNT_RTO_TIMEOUTS} : {host_session, host_offset};
@@ -388,9 +485,9 @@ module coa_ctrl_counters #(
 
     // Count orders per session that still owe the final result of a forced abort
     always @(posedge clk) begin
-        if (result_valid && result_forced && forced_now != 4'd3) begin
+        if (result_event && result_forced && forced_now != 4'd3) begin
             forced_count_reg[2*result_session+:2] <= forced_now[1:0] + 2'd1;
-        end else if (result_valid && result_aborted && forced_now != 4'd0) begin
+        end else if (result_event && result_aborted && forced_now != 4'd0) begin
             forced_count_reg[2*result_session+:2] <= forced_now[1:0] - 2'd1;
         end
         if (rst) begin
@@ -399,7 +496,6 @@ module coa_ctrl_counters #(
     end
 
     // Host access to flops answers in the next cycle
-    wire host_accept = host_valid && !host_busy_reg && !host_done_reg;
     wire host_flop_write = host_accept && host_write;
     wire host_pipe_done = s2_valid_reg && s2_op_reg != OP_INCREMENT;
     reg [31:0] flop_rdata;
@@ -463,18 +559,18 @@ module coa_ctrl_counters #(
     // Count global drops, a clear winning over an increment in the same cycle
     wire clear_field = host_flop_write && region_global && global_offset == ADDR_FIELD_DROPS;
     wire clear_decision = host_flop_write && region_global && global_offset == ADDR_DECISION_DROPS;
-    wire drop_counted = drop_valid && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
+    wire drop_counted = drop_event && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
     wire [3:0] drop_slot = drop_reason - 4'd1;
 
     always @(posedge clk) begin
         if (clear_field) begin
             field_drops_reg <= 32'd0;
-        end else if (field_drop) begin
+        end else if (field_event) begin
             field_drops_reg <= field_drops_reg + 32'd1;
         end
         if (clear_decision) begin
             decision_drops_reg <= 32'd0;
-        end else if (decision_drop) begin
+        end else if (decision_event) begin
             decision_drops_reg <= decision_drops_reg + 32'd1;
         end
         for (i = 0; i < DROP_REASONS; i = i + 1) begin
@@ -499,9 +595,9 @@ module coa_ctrl_counters #(
         error_set[ERROR_RTX_GIVE_UP] = note_valid && note_last_error == LAST_ERROR_RTX_GIVE_UP;
         error_set[ERROR_KEEPALIVE_GIVE_UP] = note_valid && note_last_error == LAST_ERROR_KEEPALIVE;
         error_set[ERROR_RST_RECEIVED] = note_valid && note_last_error == LAST_ERROR_RST;
-        error_set[ERROR_FIFO_DROP] = drop_valid && drop_reason == DROP_FIFO_FULL;
-        error_set[ERROR_FORCED_ABORT] = result_valid && result_forced;
-        error_set[ERROR_STRATEGY_DROP] = field_drop || decision_drop;
+        error_set[ERROR_FIFO_DROP] = drop_event && drop_reason == DROP_FIFO_FULL;
+        error_set[ERROR_FORCED_ABORT] = result_event && result_forced;
+        error_set[ERROR_STRATEGY_DROP] = field_event || decision_event;
     end
 
     wire clear_errors = host_flop_write && region_global && global_offset == ADDR_ERROR_STATUS;

@@ -19,6 +19,7 @@ module coa_ctrl_counters_checker #(
     input wire                          host_valid,
     input wire                          host_done,
     input wire                          host_issue,
+    input wire                          host_op_pending_reg,
     input wire                          increment_issue,
     input wire                          s2_valid_reg,
     input wire [                   1:0] s2_op_reg,
@@ -45,6 +46,19 @@ module coa_ctrl_counters_checker #(
         give_up_push |-> !give_up_pending_reg[expire_session] ||
             (timer_taken && timer_pick_give_up && timer_pick == expire_session))
     else $error("coa_ctrl_counters: give-up of a session while its last one is still pending");
+
+    // A waiting host operation gets its slot within its wait bound: 15 cycles of refreshed
+    // snapshots, then every op of full queues and every pending timer bit
+    localparam HOST_WAIT_BOUND = 15 + 5 * 5 * 3 + 2 * (1 << SESSION_WIDTH) + 4;
+    reg [15:0] host_wait_reg;
+
+    always @(posedge clk) begin
+        if (rst || !host_op_pending_reg || host_issue) host_wait_reg <= 16'd0;
+        else host_wait_reg <= host_wait_reg + 16'd1;
+    end
+
+    assert property (@(posedge clk) disable iff (rst) host_wait_reg <= 16'(HOST_WAIT_BOUND))
+    else $error("coa_ctrl_counters: host operation waited %0d cycles", host_wait_reg);
 
     // Host slot only when no increment is issued
     assert property (@(posedge clk) disable iff (rst) !(host_issue && increment_issue))
@@ -87,6 +101,7 @@ bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .host_valid         (host_valid),
     .host_done          (host_done),
     .host_issue         (host_issue),
+    .host_op_pending_reg(host_op_pending_reg),
     .increment_issue    (increment_issue),
     .s2_valid_reg       (s2_valid_reg),
     .s2_op_reg          (s2_op_reg),
