@@ -1926,6 +1926,69 @@ async def test_counter_read_first_cycle_after_reset(dut):
     dut._log.info("counter read answered %d cycles after reset", cycle + 2)
 
 
+def every_source(session, other, result_code, length):
+    """One cycle with every counter and timer source valid."""
+    return {"result_valid": 1, "result_code": result_code, "result_session": session,
+            "result_length": length, "seg_valid": 1, "seg_session": session, "seg_dup": 1,
+            "seg_delivered": length + 60, "drop_valid": 1, "drop_reason": 10, "drop_session_valid": 1,
+            "drop_session": other, "rtx_sent_valid": 1, "rtx_sent_session": session,
+            "rtx_fast_valid": 1, "rtx_fast_session": other, "rto_valid": 1, "rto_session": session,
+            "expire_valid": 1, "expire_session": other, "expire_code": EXPIRE_RTX_GIVE_UP,
+            "field_drop": 1, "decision_drop": 1}
+
+
+@cocotb.test(**WATCHDOG)
+async def test_sources_first_cycle_after_reset(dut):
+    """Pulse every source in the first two cycles after reset and clear a counter at once."""
+    harness = await setup(dut, 30)
+    sessions = sorted({0, harness.sessions - 1})
+    other = sessions[-1]
+    keys = counter_keys(sessions)
+    model = CounterModel(harness)
+    for key in keys:
+        await clear_counter(harness, model, key)
+    dut._log.info("%d counters cleared before reset", len(keys))
+
+    # Queue a pulse of every source for the first and for the second cycle after reset
+    dut.rst.value = 1
+    harness.in_reset = True
+    await harness.cycles(3)
+    harness.stimulus += [every_source(0, other, 0, 40), every_source(0, other, 0, 24)]
+    reset_cycle = harness.cycle
+    first = harness.cycle + 1
+    dut.rst.value = 0
+    harness.in_reset = False
+    for key in keys:
+        if len(key) == 1 or key[0] == "drop":
+            model.clear(key, reset_cycle, reset_cycle)
+
+    # Clear a counter right after reset; it must be answered while the increments are queued
+    cleared = (0, ORDERS_LAUNCHED)
+    await clear_counter(harness, model, cleared)
+    dut._log.info("clear of ORDERS_LAUNCHED answered in cycle %d, reset ended in cycle %d",
+                  harness.cycle, first)
+    assert [cycle for cycle, _ in harness.applied if cycle >= first][:2] == [first, first + 1]
+
+    # Drop the first cycle's pulses from the model, because control ignores them
+    harness.applied = [(cycle, values) for cycle, values in harness.applied if cycle != first]
+    await harness.cycles(40)
+    for key in keys:
+        value = await check_counter(harness, model, key)
+        if key != cleared:
+            low, high = model.bounds(key, harness.cycle, harness.cycle)
+            assert low == high == value, f"counter {key}: {value}, expected {low}"
+    dut._log.info("only the second cycle's pulses were counted on %d counters", len(keys))
+
+    # Count on after the clear
+    harness.stimulus += [every_source(0, other, 2, 0)] + [{}] * 30
+    while harness.stimulus:
+        await harness.cycles(1)
+    await harness.cycles(20)
+    for key in keys:
+        await check_counter(harness, model, key)
+    dut._log.info("counting goes on after the clear")
+
+
 def fin_outcome(state):
     """State after launch reports the FIN sent."""
     return {ESTABLISHED: FIN_WAIT_1, CLOSE_WAIT: LAST_ACK}.get(state, state)

@@ -14,7 +14,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 
 COUNTER_BASE = 0x020000
 ORDERS_LAUNCHED, ORDERS_COMMITTED, ORDERS_ABORTED, ORDERS_FORCED, ORDERS_REFUSED = range(5)
-BYTES_COMMITTED, RTO_TIMEOUTS, SEGMENTS_RECEIVED, BYTES_DELIVERED = 5, 7, 10, 11
+BYTES_COMMITTED, SEGMENTS_RETRANSMITTED, RTO_TIMEOUTS, FAST_RETRANSMITS = 5, 6, 7, 8
+DUP_ACKS, SEGMENTS_RECEIVED, BYTES_DELIVERED, SEGMENTS_DROPPED = 9, 10, 11, 12
 EXPIRE_RTX_GIVE_UP = 2
 
 INPUTS = ["result_valid", "result_code", "result_session", "result_length", "field_drop",
@@ -198,6 +199,129 @@ async def test_clear_then_count(dut):
         value = await bench.read(session, SEGMENTS_RECEIVED)
         assert value == 2, f"trial {trial}: {value} after a clear and two segments"
     dut._log.info("clears checked")
+
+
+def worst_results(rng, cycles):
+    """Results at the fastest rates the launch can give, with their counter increments."""
+    plan = [None] * cycles
+    next_commit = 0
+    for cycle in range(0, cycles - 4, 3):
+        # Commit one order per 14-cycle frame and abort or refuse every other trigger
+        if cycle >= next_commit:
+            plan[cycle] = (0, rng.randint(1, 256))
+            next_commit = cycle + 14
+        elif rng.random() < 0.5:
+            plan[cycle] = (1, 0)
+        else:
+            plan[cycle] = (rng.randint(2, 6), 0)
+
+    # Empty the launch's four-entry result queue in consecutive cycles now and then
+    for start in range(40, cycles - 8, 97):
+        plan[start:start + 4] = [(rng.randint(8, 14), 0), (1, 0), (rng.randint(2, 6), 0), (1, 0)]
+        plan[start + 4:start + 6] = [None, None]
+    return plan
+
+
+@cocotb.test(**WATCHDOG)
+async def test_worst_bursts(dut):
+    """Every source at its fastest spacing with RTO storms on every session, then exact reads."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(5)
+    sessions = list(range(bench.sessions))
+    counters = [ORDERS_LAUNCHED, ORDERS_COMMITTED, ORDERS_ABORTED, ORDERS_FORCED, ORDERS_REFUSED,
+                BYTES_COMMITTED, SEGMENTS_RETRANSMITTED, RTO_TIMEOUTS, FAST_RETRANSMITS, DUP_ACKS,
+                SEGMENTS_RECEIVED, BYTES_DELIVERED, SEGMENTS_DROPPED]
+    watched = sorted(set([0, bench.sessions - 1]))
+    for session in watched:
+        for index in counters:
+            await bench.clear(session, index)
+    dut._log.info("counters of sessions %s cleared", watched)
+
+    cycles = 3000
+    results = worst_results(rng, cycles)
+    forced = {}
+    owing = []
+    plan = [{} for _ in range(cycles)]
+    for cycle, result in enumerate(results):
+        if result is None:
+            continue
+        code, length = result
+        session = rng.choice(watched)
+        if code == 1 and owing:
+            session = owing.pop(0)
+        elif code >= 8:
+            owing.append(session)
+        plan[cycle].update(result_valid=1, result_code=code, result_session=session, result_length=length)
+        if code == 0:
+            bench.add(session, ORDERS_LAUNCHED)
+            bench.add(session, ORDERS_COMMITTED)
+            bench.add(session, BYTES_COMMITTED, length)
+        elif code == 1:
+            bench.add(session, ORDERS_LAUNCHED)
+            if forced.get(session, 0):
+                forced[session] -= 1
+            else:
+                bench.add(session, ORDERS_ABORTED)
+        elif code >= 8:
+            bench.add(session, ORDERS_FORCED)
+            forced[session] = forced.get(session, 0) + 1
+        else:
+            bench.add(session, ORDERS_REFUSED)
+
+    # Receive a frame every 16 cycles that counts three times or is dropped, with a fast retransmit
+    for cycle in range(1, cycles, 16):
+        session = rng.choice(watched)
+        if rng.random() < 0.7:
+            delivered = rng.randint(1, 1460)
+            plan[cycle].update(seg_valid=1, seg_session=session, seg_dup=1, seg_delivered=delivered)
+            bench.add(session, SEGMENTS_RECEIVED)
+            bench.add(session, DUP_ACKS)
+            bench.add(session, BYTES_DELIVERED, delivered)
+            plan[cycle].update(rtx_fast_valid=1, rtx_fast_session=session)
+            bench.add(session, FAST_RETRANSMITS)
+        else:
+            plan[cycle].update(seg_valid=1, seg_session=session, drop_valid=1, drop_reason=10,
+                               drop_session_valid=1, drop_session=session)
+            bench.add(session, SEGMENTS_RECEIVED)
+            bench.add(session, SEGMENTS_DROPPED)
+
+    # Send a retransmitted segment every 14 cycles
+    for cycle in range(2, cycles, 14):
+        session = rng.choice(watched)
+        plan[cycle].update(rtx_sent_valid=1, rtx_sent_session=session)
+        bench.add(session, SEGMENTS_RETRANSMITTED)
+
+    # Fire the RTO of every session within one microsecond, twice
+    storm_gap = max(1, 322 // bench.sessions)
+    for start in (500, 2000):
+        for index, session in enumerate(sessions):
+            cycle = start + index * storm_gap
+            if index % 8 == 7:
+                plan[cycle].update(expire_valid=1, expire_session=session, expire_code=EXPIRE_RTX_GIVE_UP)
+            else:
+                plan[cycle].update(rto_valid=1, rto_session=session)
+            if session in watched:
+                bench.add(session, RTO_TIMEOUTS)
+
+    bench.stimulus += plan
+    dut._log.info("%d cycles of worst-case traffic queued", cycles)
+    deepest = [0] * 5
+    width = len(dut.level_reg.value) // 5
+    for step in range(cycles):
+        await RisingEdge(dut.clk)
+        levels = int(dut.level_reg.value)
+        for queue in range(5):
+            deepest[queue] = max(deepest[queue], (levels >> (queue * width)) & ((1 << width) - 1))
+        if step % 500 == 499:
+            dut._log.info("cycle %d of the worst-case traffic, deepest queues %s", step + 1, deepest)
+    await bench.idle(200)
+    for session in watched:
+        for index in counters:
+            value = await bench.read(session, index)
+            assert value == bench.expect[(session, index)], \
+                f"session {session} counter {index}: {value}, expected {bench.expect[(session, index)]}"
+        dut._log.info("session %d: all 13 counters exact", session)
 
 
 @pytest.mark.parametrize("build", ["small", "large"])
