@@ -894,27 +894,74 @@ the small one to flops. One operation enters per cycle:
 Each source has its own queue, served in this order: results (up to three
 counters per entry), segments (up to three), session drops, retransmitted
 segments, fast retransmits. Each is a ``coa_fifo`` of 4 entries plus its
-output register. RTO expiries and retransmission give-ups are pending
-bits per session, served after the queues. A host read or clear takes a
-cycle in which no increment waits and none arrives, so a clear follows
-every event that came before it.
+output register, so it holds 5 entries. RTO expiries and retransmission
+give-ups are pending bits per session, served after the queues, so a storm
+of expiries only waits and is never lost.
 
-The queues cannot overflow while each source keeps the spacing that the
-line gives it. Increments arriving faster trip the bound checker.
+Every queue is sized for the worst burst of its source while the queues
+ahead of it take their share of the one increment per cycle:
 
 .. list-table::
    :header-rows: 1
 
    * - Source
-     - Minimum spacing
+     - Increments per entry
+     - Fastest arrival
+     - Worst load (increments per cycle)
    * - ``result_*``
-     - none (at most two results per order, and a refusal every 3 cycles)
-   * - ``seg_*``, ``drop_*``, ``rtx_fast_*``
-     - 15 cycles (one 60-byte frame)
+     - 3 (``COMMITTED``), 2 (``ABORTED``), 1 (forced, refused)
+     - a trigger every 3 cycles, one committed order per 14-cycle frame,
+       and the launch's four-entry result queue emptied in 4 consecutive
+       cycles
+     - 0.74
+   * - ``seg_*``, with ``drop_*`` or ``rtx_fast_*`` of the same frame
+     - 3, and 1 more for the drop or the fast retransmit
+     - one received frame every 16 cycles
+     - 0.25
    * - ``rtx_sent_*``
-     - 14 cycles (one 54-byte frame)
+     - 1
+     - one 54-byte frame every 14 cycles
+     - 0.07
    * - ``rto_*``, ``expire_*``
-     - none across sessions, one per session until counted
+     - 1
+     - 64 expiries in one microsecond (322 cycles), one per session until
+       counted
+     - 0.20 for that microsecond
+
+Orders and retransmitted segments share the transmit line, so the result
+and retransmission loads do not peak together, and the queues stay below
+one increment per cycle. The timer bits take what is left and catch up
+after a storm. The unit testbench runs every source near these rates for
+3,000 cycles (results 0.61, received frames 0.21, retransmissions 0.07,
+and two storms of every session's RTO), and the bound checker fails the
+run if a push meets a full queue. The deepest queues it reaches, in
+entries of the 5 available:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Results
+     - Segments
+     - Session drops
+     - Retransmitted
+     - Fast retransmits
+   * - 3
+     - 1
+     - 1
+     - 2
+     - 3
+
+Event inputs are ignored in reset and in the first cycle after it. Every
+source is reset in the same cycles, so a valid in those cycles cannot be an
+event, and taking it would count from state that reset has not reached.
+
+A host read or clear of a session counter is placed in the pipeline after
+the increments that were queued or pending when it was accepted, and ahead
+of later ones. The list of increments to wait for is taken again in each of
+the first 15 cycles of the wait, so a burst still arriving is cleared with
+the counter. After that it is frozen, so the host waits for at most 15
+cycles plus the entries then held (at most 5 x 5 x 3 increments) and the
+pending timer bits (2 x 2^SESSION_WIDTH), however busy the sources are.
 
 ``ORDERS_ABORTED`` leaves out final ``ABORTED`` results of orders that had
 a forced abort. Control keeps a count per session of forced aborts whose
