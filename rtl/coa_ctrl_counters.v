@@ -358,9 +358,9 @@ module coa_ctrl_counters #(
     wire host_issue = host_op_pending_reg && owed == {QUEUES{1'b0}} &&
         rto_owed_reg == {SESSIONS{1'b0}} && give_up_owed_reg == {SESSIONS{1'b0}};
 
-    // Note the increments that a host operation waits for. The list is taken again every cycle
-    // for the first 15 cycles of the wait, so a burst that is still arriving is cleared with the
-    // counter, and then frozen, so the wait is bounded however busy the sources are.
+    // Note the increments that a host operation waits for. The list is taken again in each of the
+    // first 15 cycles of the wait to take in a burst that is still arriving, then frozen to bound
+    // the wait however busy the sources are.
     reg [3:0] host_wait_reg;
     wire host_refresh = host_snapshot ||
         (host_op_pending_reg && !host_issue && host_wait_reg != HOST_WAIT_LIMIT);
