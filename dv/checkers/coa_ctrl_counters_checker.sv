@@ -19,6 +19,7 @@ module coa_ctrl_counters_checker #(
     input wire                          host_valid,
     input wire                          host_done,
     input wire                          host_issue,
+    input wire                          host_op_pending_reg,
     input wire                          increment_issue,
     input wire                          s2_valid_reg,
     input wire [                   1:0] s2_op_reg,
@@ -27,8 +28,16 @@ module coa_ctrl_counters_checker #(
     input wire                          irq
 );
 
+    // Check nothing before the first reset edge. The flag starts clear, so the first edge is not
+    // checked against the random initial rst and state.
+    reg reset_seen_reg = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) reset_seen_reg <= 1'b1;
+    end
+
     // No counter queue overflows
-    assert property (@(posedge clk) disable iff (rst) (push & ~queue_ready) == 5'd0)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) (push & ~queue_ready) == 5'd0)
     else
         $error(
             "coa_ctrl_counters: counter queue full, an increment is lost (push %b ready %b)",
@@ -37,32 +46,45 @@ module coa_ctrl_counters_checker #(
         );
 
     // A session's timer fires again only after its last expiry was counted
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
         rto_valid |-> !rto_pending_reg[rto_session] ||
             (timer_taken && !timer_pick_give_up && timer_pick == rto_session))
     else $error("coa_ctrl_counters: RTO of a session while its last one is still pending");
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
         give_up_push |-> !give_up_pending_reg[expire_session] ||
             (timer_taken && timer_pick_give_up && timer_pick == expire_session))
     else $error("coa_ctrl_counters: give-up of a session while its last one is still pending");
 
+    // A waiting host operation gets its slot within its wait bound: 15 cycles of refreshed
+    // snapshots, then every op of full queues and every pending timer bit
+    localparam HOST_WAIT_BOUND = 15 + 5 * 5 * 3 + 2 * (1 << SESSION_WIDTH) + 4;
+    reg [15:0] host_wait_reg;
+
+    always @(posedge clk) begin
+        if (rst || !host_op_pending_reg || host_issue) host_wait_reg <= 16'd0;
+        else host_wait_reg <= host_wait_reg + 16'd1;
+    end
+
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) host_wait_reg <= 16'(HOST_WAIT_BOUND))
+    else $error("coa_ctrl_counters: host operation waited %0d cycles", host_wait_reg);
+
     // Host slot only when no increment is issued
-    assert property (@(posedge clk) disable iff (rst) !(host_issue && increment_issue))
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) !(host_issue && increment_issue))
     else $error("coa_ctrl_counters: host access and increment in one slot");
 
     // A response answers a request
-    assert property (@(posedge clk) disable iff (rst) host_done |-> host_valid)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) host_done |-> host_valid)
     else $error("coa_ctrl_counters: host response without a request");
-    assert property (@(posedge clk) disable iff (rst) host_done |=> !host_done)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) host_done |=> !host_done)
     else $error("coa_ctrl_counters: host response longer than one cycle");
 
     // A host operation leaves the pipeline only for a waiting request
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
         s2_valid_reg && s2_op_reg != 2'd0 |-> host_valid)
     else $error("coa_ctrl_counters: host operation without a request");
 
     // An enabled error raises the interrupt two cycles later
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
         (error_status_reg & error_enable) != 6'd0 ##1 (error_status_reg & error_enable) != 6'd0 |=> irq)
     else $error("coa_ctrl_counters: enabled error without irq");
 
@@ -87,6 +109,7 @@ bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .host_valid         (host_valid),
     .host_done          (host_done),
     .host_issue         (host_issue),
+    .host_op_pending_reg(host_op_pending_reg),
     .increment_issue    (increment_issue),
     .s2_valid_reg       (s2_valid_reg),
     .s2_op_reg          (s2_op_reg),
