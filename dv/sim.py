@@ -39,7 +39,7 @@ def sim_sources(name="coa_toe"):
 
 def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
         testcase=None, seed=None, extra_build_args=(), extra_env=None, timescale=("1ns", "1ps")):
-    """Build top with Verilator (assertions on, random initial state) and run a cocotb module."""
+    """Build top with Verilator (assertions on, random initial state from a fixed seed) and run a cocotb module."""
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -75,7 +75,7 @@ def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
         build_dir=str(build_dir),
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{os.environ.get('COA_INIT_SEED', '1')}"],
         extra_env=env,
         results_xml=str(results_xml),
     )

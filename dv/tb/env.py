@@ -349,8 +349,10 @@ class TopEnv:
     async def start(self, reset_cycles=8):
         """Start the clock and the cycle loop, apply reset and wait until the ports accept transfers."""
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_PERIOD_PS // 2).start())
+        # Drive reset before the first rising edge, which comes half a period in
         dut.rst.value = 1
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_PERIOD_PS // 2)
+                          .start(start_high=False))
         for name in ("m_axis_tx_tready", "s_axis_rx_tvalid", "s_axis_rx_tdata", "s_axis_rx_tkeep",
                      "s_axis_rx_tlast", "s_axis_rx_tuser", "s_trig_valid", "s_trig_session", "s_trig_template",
                      "s_field_valid", "s_field_offset", "s_field_data", "s_decision_commit",

@@ -117,9 +117,10 @@ class Bench:
 
     async def start(self, reset_cycles=8, raw_axil=False):
         dut = self.dut
-        Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start()
-        self._idle_inputs()
+        # Drive reset before the first rising edge, which comes half a period in
         dut.rst.value = 1
+        Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start(start_high=False)
+        self._idle_inputs()
         self.raw_axil = raw_axil
         self.raw_ops = []
         self.raw_active = {}
