@@ -299,8 +299,7 @@ async def refusal_reasons(dut):
     settle(env, faults, "refusal_reasons")
 
 
-# Known issue: close is not built, so this test is expected to fail until it is
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def refusal_closing(dut):
     """A trigger while a close waits for an order in flight is refused with REFUSED_CLOSING."""
     env = await setup(dut)
