@@ -1,7 +1,7 @@
 # Coari-TOE reference model
 
 import struct
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 MASK32 = 0xFFFFFFFF
 
@@ -50,6 +50,10 @@ DROP_IP_CHECKSUM = 6
 DROP_LENGTH = 7
 DROP_TCP_CHECKSUM = 8
 DROP_NO_SESSION = 9
+DROP_SEQUENCE = 10
+DROP_FIFO_FULL = 11
+DROP_STATE = 12
+DROP_REASONS = tuple(range(1, 13))
 
 # Command codes and results
 CMD_OPEN = 1
@@ -60,11 +64,13 @@ CMD_NOT_CLOSED = 1
 CMD_NOT_OPEN = 2
 CMD_BAD_PARAMETER = 3
 CMD_UNSUPPORTED = 4
+CMD_WRONG_STATE = 5
 
 HEADER_BYTES = 54
 TEMPLATE_BYTES = 256
 MAX_FIELDS = 8
 RX_FIFO_BYTES = 4096
+RX_FIFO_PACKETS = 32
 DEFAULT_PEER_MSS = 536
 MAX_SCALE = 14
 
@@ -75,8 +81,27 @@ REG_LOCAL_MAC_LO = 0x010
 REG_LOCAL_MAC_HI = 0x014
 REG_LOCAL_IP = 0x018
 REG_BG_CAP = 0x020
+REG_TICK_INCREMENT = 0x024
+REG_TICK_MODULUS = 0x028
+REG_RTO_MIN = 0x02C
+REG_RTO_MAX = 0x030
+REG_RTO_INITIAL = 0x034
+REG_RETRY_LIMIT = 0x038
+REG_DELACK_TIME = 0x03C
+REG_KEEPALIVE_IDLE = 0x040
+REG_KEEPALIVE_INTERVAL = 0x044
+REG_KEEPALIVE_COUNT = 0x048
+REG_TIME_WAIT_TIME = 0x04C
+REG_TIME_NOW = 0x050
+REG_ERROR_STATUS = 0x080
+REG_ERROR_ENABLE = 0x084
+REG_EVENT_ENABLE = 0x088
+REG_IRQ_STATUS = 0x08C
+REG_EVENT_SESSIONS_LO = 0x090
+REG_EVENT_SESSIONS_HI = 0x094
 REG_FIELD_DROPS = 0x0C0
 REG_DECISION_DROPS = 0x0C4
+REG_DROP_COUNT = 0x0C8
 REG_OPEN_REMOTE_MAC_LO = 0x100
 REG_OPEN_REMOTE_MAC_HI = 0x104
 REG_OPEN_REMOTE_IP = 0x108
@@ -105,6 +130,52 @@ SESSION_SND_WND = 0x0C
 SESSION_RCV_NXT = 0x10
 SESSION_PEER = 0x14
 SESSION_CREDIT = 0x18
+SESSION_EVENTS = 0x1C
+SESSION_LAST_ERROR = 0x20
+
+# Session counters, by word
+ORDERS_LAUNCHED = 0
+ORDERS_COMMITTED = 1
+ORDERS_ABORTED = 2
+ORDERS_FORCED = 3
+ORDERS_REFUSED = 4
+BYTES_COMMITTED = 5
+SEGMENTS_RETRANSMITTED = 6
+RTO_TIMEOUTS = 7
+FAST_RETRANSMITS = 8
+DUP_ACKS = 9
+SEGMENTS_RECEIVED = 10
+BYTES_DELIVERED = 11
+SEGMENTS_DROPPED = 12
+COUNTERS = 13
+COUNTER_NAMES = ("ORDERS_LAUNCHED", "ORDERS_COMMITTED", "ORDERS_ABORTED", "ORDERS_FORCED",
+                 "ORDERS_REFUSED", "BYTES_COMMITTED", "SEGMENTS_RETRANSMITTED", "RTO_TIMEOUTS",
+                 "FAST_RETRANSMITS", "DUP_ACKS", "SEGMENTS_RECEIVED", "BYTES_DELIVERED",
+                 "SEGMENTS_DROPPED")
+
+# ERROR_STATUS bits
+ERROR_RTX_GIVE_UP = 0x01
+ERROR_KEEPALIVE_GIVE_UP = 0x02
+ERROR_RST_RECEIVED = 0x04
+ERROR_FIFO_DROP = 0x08
+ERROR_FORCED_ABORT = 0x10
+ERROR_STRATEGY_DROP = 0x20
+ERROR_MASK = 0x3F
+
+# SESSION_EVENTS bits
+EVENT_ESTABLISHED = 0x01
+EVENT_PEER_FIN = 0x02
+EVENT_RST = 0x04
+EVENT_CLOSED = 0x08
+EVENT_GIVE_UP = 0x10
+EVENT_MASK = 0x1F
+
+# SESSION_LAST_ERROR codes
+LAST_ERROR_NONE = 0
+LAST_ERROR_RST = 1
+LAST_ERROR_RTX_GIVE_UP = 2
+LAST_ERROR_KEEPALIVE = 3
+LAST_ERROR_HOST_ABORT = 4
 
 ID_VALUE = 0x434F4131
 BG_CAP_RESET = 1518
@@ -119,6 +190,19 @@ RW_MASKS = {
     REG_LOCAL_MAC_HI: 0x0000FFFF,
     REG_LOCAL_IP: 0xFFFFFFFF,
     REG_BG_CAP: 0x000007FF,
+    REG_TICK_INCREMENT: 0x0000FFFF,
+    REG_TICK_MODULUS: 0x0000FFFF,
+    REG_RTO_MIN: 0x000FFFFF,
+    REG_RTO_MAX: 0x000FFFFF,
+    REG_RTO_INITIAL: 0x000FFFFF,
+    REG_RETRY_LIMIT: 0x000000FF,
+    REG_DELACK_TIME: 0x0000FFFF,
+    REG_KEEPALIVE_IDLE: 0xFFFFFFFF,
+    REG_KEEPALIVE_INTERVAL: 0xFFFFFFFF,
+    REG_KEEPALIVE_COUNT: 0x000000FF,
+    REG_TIME_WAIT_TIME: 0xFFFFFFFF,
+    REG_ERROR_ENABLE: ERROR_MASK,
+    REG_EVENT_ENABLE: EVENT_MASK,
     REG_OPEN_REMOTE_MAC_LO: 0xFFFFFFFF,
     REG_OPEN_REMOTE_MAC_HI: 0x0000FFFF,
     REG_OPEN_REMOTE_IP: 0xFFFFFFFF,
@@ -129,6 +213,21 @@ RW_MASKS = {
     REG_OPEN_ISN: 0xFFFFFFFF,
 }
 DESC_MASK = 0x01FF03FF
+
+# Reset values of the RW registers that do not reset to zero
+RESET_VALUES = {
+    REG_BG_CAP: BG_CAP_RESET,
+    REG_TICK_INCREMENT: 64,
+    REG_TICK_MODULUS: 20625,
+    REG_RTO_MIN: 1000,
+    REG_RTO_MAX: 1000000,
+    REG_RTO_INITIAL: 1000000,
+    REG_RETRY_LIMIT: 8,
+    REG_DELACK_TIME: 200,
+    REG_KEEPALIVE_INTERVAL: 1000000,
+    REG_KEEPALIVE_COUNT: 5,
+    REG_TIME_WAIT_TIME: 1000000,
+}
 
 
 # Sequence arithmetic
@@ -659,19 +758,24 @@ class EngineModel:
         self.templates = {}
         self.descriptors = {}
         self.rings = {}
+        self.counters = {}
         self.reset()
 
     # Reset and registers
 
     def reset(self):
-        self.regs = {addr: 0 for addr in RW_MASKS}
-        self.regs[REG_BG_CAP] = BG_CAP_RESET
+        self.regs = {addr: RESET_VALUES.get(addr, 0) for addr in RW_MASKS}
         self.field_drops = 0
         self.decision_drops = 0
+        self.drop_counts = {reason: 0 for reason in DROP_REASONS}
         self.command_status = 0
         self.sessions = [Session(s) for s in range(self.build.sessions)]
         self.valid = {}
         self.fifo_used = 0
+        self.error_status = 0
+        self.events = {s: None for s in range(self.build.sessions)}
+        self.last_error = {s: None for s in range(self.build.sessions)}
+        self.recover = {}
 
     @property
     def local_mac(self):
@@ -711,15 +815,29 @@ class EngineModel:
                 return ("absent", session, 0, register)
             if register <= SESSION_CREDIT and register % 4 == 0:
                 return ("session", session, 0, register)
+            if register == SESSION_EVENTS:
+                return ("events", session, 0, register)
+            if register == SESSION_LAST_ERROR:
+                return ("last_error", session, 0, register)
             return ("reserved", session, 0, register)
         if COUNTER_BASE <= addr < COUNTER_BASE + 64 * SESSION_STRIDE:
-            session = (addr - COUNTER_BASE) // SESSION_STRIDE
+            offset = addr - COUNTER_BASE
+            session, word = offset // SESSION_STRIDE, (offset % SESSION_STRIDE) // 4
             if session >= self.build.sessions:
-                return ("absent", session, 0, 0)
-            return ("reserved", session, 0, 0)
+                return ("absent", session, 0, word)
+            if word < COUNTERS and addr % 4 == 0:
+                return ("counter", session, 0, word)
+            return ("reserved", session, 0, word)
         if addr in RW_MASKS:
             return ("rw", 0, 0, addr)
-        if addr in (REG_ID, REG_BUILD, REG_FIELD_DROPS, REG_DECISION_DROPS, REG_COMMAND_STATUS):
+        if REG_DROP_COUNT <= addr < REG_DROP_COUNT + 4 * len(DROP_REASONS) and addr % 4 == 0:
+            return ("drop_count", 0, 0, (addr - REG_DROP_COUNT) // 4 + 1)
+        if addr in (REG_FIELD_DROPS, REG_DECISION_DROPS):
+            return ("global_counter", 0, 0, addr)
+        if addr == REG_ERROR_STATUS:
+            return ("error_status", 0, 0, addr)
+        if addr in (REG_ID, REG_BUILD, REG_COMMAND_STATUS, REG_TIME_NOW, REG_IRQ_STATUS,
+                    REG_EVENT_SESSIONS_LO, REG_EVENT_SESSIONS_HI):
             return ("ro", 0, 0, addr)
         if addr == REG_COMMAND:
             return ("command", 0, 0, addr)
@@ -745,19 +863,40 @@ class EngineModel:
         if kind == "rw":
             return OKAY, self.regs[word], MASK32
         if kind == "ro":
+            if word == REG_TIME_NOW:
+                return OKAY, 0, 0
+            if word in (REG_IRQ_STATUS, REG_EVENT_SESSIONS_LO, REG_EVENT_SESSIONS_HI):
+                return (OKAY, *self.interrupt_register(word))
             values = {
                 REG_ID: ID_VALUE,
                 REG_BUILD: self.build.build_register,
-                REG_FIELD_DROPS: self.field_drops & MASK32,
-                REG_DECISION_DROPS: self.decision_drops & MASK32,
                 REG_COMMAND_STATUS: self.command_status,
             }
             return OKAY, values[word], MASK32
+        if kind == "global_counter":
+            value = self.field_drops if word == REG_FIELD_DROPS else self.decision_drops
+            return OKAY, value & MASK32, MASK32
+        if kind == "drop_count":
+            return OKAY, self.drop_counts[word] & MASK32, MASK32
+        if kind == "error_status":
+            return OKAY, self.error_status, MASK32
+        if kind == "counter":
+            value = self.counters.get((session, word))
+            return OKAY, value or 0, 0 if value is None else MASK32
+        if kind == "events":
+            value = self.events[session]
+            return OKAY, value or 0, 0 if value is None else MASK32
+        if kind == "last_error":
+            value = self.last_error[session]
+            return OKAY, value or 0, 0 if value is None else MASK32
         if kind in ("reserved", "command"):
             return OKAY, 0, MASK32 if kind == "reserved" else 0
         if kind == "session":
             known = word == SESSION_STATE or self.sessions[session].state != CLOSED
-            return OKAY, self.session_register(session, word), MASK32 if known else 0
+            mask = MASK32 if known else 0
+            if word == SESSION_STATE and self.sessions[session].state not in (ESTABLISHED, CLOSE_WAIT):
+                mask &= ~0x10
+            return OKAY, self.session_register(session, word), mask
         if kind == "desc":
             desc = self.descriptors.get((session, template))
             return OKAY, desc or 0, 0 if desc is None else MASK32
@@ -797,7 +936,23 @@ class EngineModel:
         elif kind == "template":
             self.templates.setdefault((session, template), {})[word] = data & MASK32
             self.valid[(session, template)] = False
-        elif kind not in ("reserved", "command"):
+        elif kind == "global_counter":
+            if word == REG_FIELD_DROPS:
+                self.field_drops = 0
+            else:
+                self.decision_drops = 0
+        elif kind == "drop_count":
+            self.drop_counts[word] = 0
+        elif kind == "counter":
+            self.counters[(session, word)] = 0
+        elif kind == "error_status":
+            self.error_status &= ~data & ERROR_MASK
+        elif kind == "events":
+            if self.events[session] is None and data & EVENT_MASK == EVENT_MASK:
+                self.events[session] = 0
+            elif self.events[session] is not None:
+                self.events[session] &= ~data & EVENT_MASK
+        elif kind not in ("reserved", "command", "ro", "last_error", "session", "desc_status", "ring"):
             return None
         return OKAY
 
@@ -838,8 +993,10 @@ class EngineModel:
                 result = CMD_BAD_PARAMETER
             elif self.sessions[session].state == CLOSED:
                 result = CMD_NOT_OPEN
+            elif code == CMD_CLOSE:
+                result = self.close(session)
             else:
-                result = None
+                result = self.host_abort(session)
         else:
             result = CMD_UNSUPPORTED
         if result is not None:
@@ -856,6 +1013,7 @@ class EngineModel:
         if s.state != CLOSED:
             return CMD_NOT_CLOSED
         isn = o["isn"]
+        self.recover[session] = isn
         self.sessions[session] = Session(
             index=session, state=SYN_SENT, snd_una=isn, snd_nxt=seq_add(isn, 1), isn=isn,
             loc_mss=o["mss"], eff_mss=o["mss"], rcv_scale=o["scale"],
@@ -908,9 +1066,11 @@ class EngineModel:
 
     def drop_field(self):
         self.field_drops += 1
+        self.error_status |= ERROR_STRATEGY_DROP
 
     def drop_decision(self):
         self.decision_drops += 1
+        self.error_status |= ERROR_STRATEGY_DROP
 
     # Rings
 
@@ -1008,13 +1168,15 @@ class EngineModel:
         """Process one received frame at its last beat and return what it causes."""
         drop, seg, session = self.validate(frame, tuser)
         out = RxOutcome(drop=drop, session=session)
-        if drop:
-            return out
-        s = self.sessions[session]
-        if s.state == SYN_SENT:
-            self._receive_syn_sent(s, seg, out)
-        else:
-            self._receive_synchronized(s, seg, out, fifo_free)
+        before = None
+        if not drop:
+            s = self.sessions[session]
+            before = replace(s)
+            if s.state == SYN_SENT:
+                self._receive_syn_sent(s, seg, out)
+            else:
+                self._receive_synchronized(s, seg, out, fifo_free)
+        self.account_receive(frame, out, before)
         return out
 
     def _receive_syn_sent(self, s, seg, out):
@@ -1087,6 +1249,8 @@ class EngineModel:
         if not seg.payload and not seg.has(FIN) and seg.ack == una_before and same_window \
                 and s.snd_una != s.snd_nxt:
             s.dup_count = min(s.dup_count + 1, 3)
+        if self.fin_acknowledged(s, seg):
+            return
 
         # Payload and FIN
         length = len(seg.payload)
@@ -1119,3 +1283,209 @@ class EngineModel:
         s = self.sessions[session]
         s.state = CLOSED
         s.closing = False
+
+    # Close, abort and timer expiries
+
+    def close(self, session):
+        """Apply a close command and return its result; the FIN itself is sent by send_fin()."""
+        s = self.sessions[session]
+        if s.state not in (ESTABLISHED, CLOSE_WAIT):
+            return CMD_WRONG_STATE
+        s.closing = True
+        return CMD_DONE
+
+    def fin_due(self, session):
+        """True when a requested FIN can go: closing, not yet sent and a credit of at least 1."""
+        s = self.sessions[session]
+        return s.closing and not s.fin_sent and s.state in (ESTABLISHED, CLOSE_WAIT) \
+            and s.credit(self.build.ring_bytes) >= 1
+
+    def send_fin(self, session):
+        """Take the FIN's sequence number, enter FIN_WAIT_1 or LAST_ACK and return the FIN frame."""
+        s = self.sessions[session]
+        s.snd_nxt = seq_add(s.snd_nxt, 1)
+        s.fin_sent = True
+        s.state = FIN_WAIT_1 if s.state == ESTABLISHED else LAST_ACK
+        return self.fin_frame(session)
+
+    def host_abort(self, session):
+        """Apply an abort command: CLOSED at once; the RST is rst_abort_frame() taken before this call."""
+        self.session_reset(session)
+        self.set_event(session, EVENT_CLOSED, LAST_ERROR_HOST_ABORT)
+        return CMD_DONE
+
+    def fin_acknowledged(self, s, seg):
+        """Move the close states on when an ACK covers our FIN; True when the session closed."""
+        if not (s.fin_sent and seg.ack == s.snd_nxt):
+            return False
+        if s.state == FIN_WAIT_1:
+            s.state = FIN_WAIT_2
+        elif s.state == CLOSING:
+            s.state = TIME_WAIT
+        elif s.state == LAST_ACK:
+            s.state = CLOSED
+            s.closing = False
+            return True
+        return False
+
+    def time_wait_expired(self, session):
+        s = self.sessions[session]
+        if s.state == TIME_WAIT:
+            s.state = CLOSED
+            s.closing = False
+            self.set_event(session, EVENT_CLOSED)
+
+    # Counters and status
+
+    def count(self, session, counter, amount=1):
+        """Add to a session counter; a counter never cleared since power-up stays unknown."""
+        key = (session, counter)
+        if self.counters.get(key) is not None:
+            self.counters[key] = (self.counters[key] + amount) & MASK32
+
+    def counter(self, session, counter):
+        return self.counters.get((session, counter))
+
+    def set_event(self, session, bits, last_error=None):
+        if self.events[session] is not None:
+            self.events[session] |= bits
+        if last_error is not None:
+            self.last_error[session] = last_error
+
+    def count_results(self, results):
+        """Count the results of one trigger, given as (code, session, seq, length) in issue order."""
+        codes = [r[0] for r in results]
+        forced = any(8 <= c <= 14 for c in codes)
+        for code, session, _, length in results:
+            if code == COMMITTED:
+                self.count(session, ORDERS_LAUNCHED)
+                self.count(session, ORDERS_COMMITTED)
+                self.count(session, BYTES_COMMITTED, length)
+            elif code == ABORTED:
+                self.count(session, ORDERS_LAUNCHED)
+                if not forced:
+                    self.count(session, ORDERS_ABORTED)
+            elif REFUSED_STATE <= code <= REFUSED_CREDIT:
+                self.count(session, ORDERS_REFUSED)
+            elif FORCED_DEADLINE <= code <= FORCED_RESET:
+                self.count(session, ORDERS_FORCED)
+                self.error_status |= ERROR_FORCED_ABORT
+
+    def lookup(self, seg):
+        """Lowest session with an enabled key that matches a parsed segment, or -1."""
+        for s in self.sessions:
+            if s.state != CLOSED and s.remote_ip == seg.src_ip and s.remote_port == seg.sport \
+                    and s.local_port == seg.dport:
+                return s.index
+        return -1
+
+    def session_drop_reason(self, before, seg, out):
+        """Drop reason of a segment that passed the checks up to the session lookup (0 for none).
+
+        Returns None for a SYN or a segment without ACK on a synchronized session, which the
+        specification drops without naming the reason.
+        """
+        if before.state == SYN_SENT:
+            acceptable = seg.has(ACK) and seg.ack == seq_add(before.isn, 1)
+            if seg.has(ACK) and not acceptable:
+                return DROP_SEQUENCE
+            if seg.has(RST):
+                return 0 if acceptable else DROP_SEQUENCE
+            return 0 if seg.has(SYN) and acceptable else DROP_STATE
+        if seg.has(RST):
+            return 0 if seg.seq == before.rcv_nxt else DROP_SEQUENCE
+        if seg.has(SYN) or not seg.has(ACK):
+            return None
+        if seq_lt(before.snd_nxt, seg.ack):
+            return DROP_SEQUENCE
+        if not seg.payload and not seg.has(FIN):
+            return 0
+        if before.state not in (ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2):
+            return DROP_STATE
+        length = len(seg.payload)
+        at_edge = seg.seq == before.rcv_nxt or (
+            seq_le(seg.seq, before.rcv_nxt) and seq_lt(before.rcv_nxt, seq_add(seg.seq, length)))
+        if not at_edge:
+            return DROP_SEQUENCE
+        if out.payload_lost:
+            return DROP_FIFO_FULL
+        return 0
+
+    def is_duplicate_ack(self, before, seg):
+        """True when a segment counts as a duplicate ACK against the session as it was before it."""
+        if before.state == SYN_SENT or seg.has(RST) or seg.has(SYN) or seg.has(FIN) or seg.payload:
+            return False
+        if not seg.has(ACK) or seg.ack != before.snd_una or before.snd_una == before.snd_nxt:
+            return False
+        window = seg.window << before.peer_scale if before.ws_ok else seg.window
+        return window == before.snd_wnd
+
+    def account_receive(self, frame, out, before):
+        """Update drop counts, session counters, events and error bits for one received frame."""
+        if out.drop:
+            self.drop_counts[out.drop] += 1
+            if out.drop >= DROP_TCP_CHECKSUM:
+                seg = parse_frame(frame)
+                session = self.lookup(seg) if seg is not None else -1
+                if session >= 0:
+                    self.count(session, SEGMENTS_DROPPED)
+            return
+        session = out.session
+        seg = parse_frame(frame)
+        s = self.sessions[session]
+        self.count(session, SEGMENTS_RECEIVED)
+        reason = self.session_drop_reason(before, seg, out)
+        out.notes.append(f"drop reason {reason}")
+        if reason:
+            self.drop_counts[reason] += 1
+            self.count(session, SEGMENTS_DROPPED)
+            if reason == DROP_FIFO_FULL:
+                self.error_status |= ERROR_FIFO_DROP
+        self.count(session, BYTES_DELIVERED, len(out.delivered))
+
+        # Duplicate ACKs and fast retransmit
+        if self.is_duplicate_ack(before, seg):
+            self.count(session, DUP_ACKS)
+            recover = self.recover.get(session, before.isn)
+            if before.dup_count == 2 and seq_lt(recover, before.snd_una):
+                self.recover[session] = before.snd_nxt
+                out.notes.append("fast retransmit")
+                self.count(session, FAST_RETRANSMITS)
+                self.count(session, SEGMENTS_RETRANSMITTED)
+
+        # Session events
+        if before.state == SYN_SENT and s.state == ESTABLISHED:
+            self.set_event(session, EVENT_ESTABLISHED)
+        if seg.has(FIN) and before.state in (ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2) and \
+                s.rcv_nxt == seq_add(seg.seq, len(seg.payload) + 1) and s.rcv_nxt != before.rcv_nxt:
+            self.set_event(session, EVENT_PEER_FIN)
+        if out.closed:
+            self.error_status |= ERROR_RST_RECEIVED
+            self.set_event(session, EVENT_RST | EVENT_CLOSED, LAST_ERROR_RST)
+        elif before.state != CLOSED and s.state == CLOSED:
+            self.set_event(session, EVENT_CLOSED)
+
+    def interrupt_register(self, register):
+        """Return (value, known mask) of IRQ_STATUS, EVENT_SESSIONS_LO or EVENT_SESSIONS_HI."""
+        enable = self.regs[REG_EVENT_ENABLE]
+        bits = 0
+        unknown = 0
+        for session, events in self.events.items():
+            if events is None and enable:
+                unknown |= 1 << session
+            elif events is not None and events & enable:
+                bits |= 1 << session
+        if register == REG_EVENT_SESSIONS_LO:
+            return bits & MASK32, ~unknown & MASK32
+        if register == REG_EVENT_SESSIONS_HI:
+            return (bits >> 32) & MASK32, ~(unknown >> 32) & MASK32
+        value = int(bool(self.error_status & self.regs[REG_ERROR_ENABLE])) | (int(bool(bits)) << 1)
+        mask = MASK32 if bits or not unknown else MASK32 & ~2
+        return value, mask
+
+    def irq(self):
+        """Expected irq level, or None when it depends on event bits the model does not know."""
+        value, mask = self.interrupt_register(REG_IRQ_STATUS)
+        if value:
+            return 1
+        return 0 if mask & 2 else None

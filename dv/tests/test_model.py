@@ -621,12 +621,12 @@ def test_register_decode_and_slverr():
     assert e.write(m.TEMPLATE_BASE + 8192 * 4, 1) == m.SLVERR
     assert e.write(m.TEMPLATE_BASE + 256 * 8, 1) == m.SLVERR
     assert e.write(m.REG_LOCAL_IP, 5, strobe=0x3) == m.SLVERR and e.read(m.REG_LOCAL_IP)[1] == 0
-    assert e.write(0x30, 5) == m.OKAY and e.read(0x30)[1:] == (0, m.MASK32)
+    assert e.write(0x58, 5) == m.OKAY and e.read(0x58)[1:] == (0, m.MASK32)
     assert e.write(m.REG_BG_CAP, 10) == m.OKAY and e.read(m.REG_BG_CAP)[1] == 64
     e.write(m.REG_BG_CAP, 2000)
     assert e.read(m.REG_BG_CAP)[1] == 1518
     assert e.decode(m.SESSION_BASE + 64 * 3 + 0x18)[0] == "session"
-    assert e.decode(m.SESSION_BASE + 64 * 3 + 0x1C)[0] == "reserved"
+    assert e.decode(m.SESSION_BASE + 64 * 3 + 0x24)[0] == "reserved"
     assert e.decode(m.RING_BASE + 4096)[0] == "reserved"
     assert m.EngineModel(m.LARGE).decode(m.RING_BASE + 8188)[0] == "ring"
 
