@@ -1,0 +1,231 @@
+# Connection state machine and command tests
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from ctrl_bench import CYCLES_PER_US, STATE_NAMES, CtrlBench, message  # noqa: E402
+from rx_bench import BenchError, m  # noqa: E402
+
+ISN = 0x00010000
+PEER_ISN = 0x00700000
+
+
+async def started(dut, seed, **kwargs):
+    bench = CtrlBench(dut, seed=seed, **kwargs)
+    await bench.start()
+    await bench.prepare()
+    return bench
+
+
+async def drive_to(bench, session, state, isn):
+    """Open a session and take it to state with the peer's help; returns the peer."""
+    if state == m.SYN_SENT:
+        peer = await bench.start_open(session, isn)
+        await bench.expect_frame(bench.model.syn_frame(session), "SYN")
+        return peer
+    peer, _ = await bench.open_session(session, isn=isn, peer_isn=PEER_ISN, peer_window=8000)
+    if state in (m.CLOSE_WAIT, m.LAST_ACK):
+        await bench.peer_fin(session)
+    if state in (m.FIN_WAIT_1, m.FIN_WAIT_2, m.CLOSING, m.TIME_WAIT, m.LAST_ACK):
+        await bench.close(session)
+    if state == m.FIN_WAIT_2:
+        await bench.peer_send(session, m.ACK, note="ACK of the FIN")
+    if state == m.CLOSING:
+        await bench.peer_fin(session, ack=m.seq_add(bench.model.sessions[session].snd_nxt, -1))
+    if state == m.TIME_WAIT:
+        await bench.peer_fin(session)
+    await bench.expect_state(session, state, "reached")
+    return peer
+
+
+@cocotb.test()
+async def test_active_close(dut):
+    """ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2, TIME_WAIT and CLOSED after TIME_WAIT_TIME."""
+    bench = await started(dut, 51)
+    wait_us = 20
+    await bench.write_checked(m.REG_TIME_WAIT_TIME, wait_us)
+    peer, _ = await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 1))
+    await bench.run_order(0, 0)
+    await bench.peer_send(0, m.ACK, note="ACK of the order")
+    await bench.check_session(0)
+
+    # Close and check the FIN and the refused trigger
+    await bench.close(0)
+    await bench.expect_state(0, m.FIN_WAIT_1, "after close")
+    await bench.check_session(0)
+    await bench.run_order(0, 0)
+    await bench.peer_send(0, m.ACK, note="ACK of the FIN")
+    await bench.expect_state(0, m.FIN_WAIT_2, "FIN acknowledged")
+
+    # Receive data and the FIN in FIN_WAIT_2
+    await bench.peer_send(0, m.ACK | m.PSH, payload=message(300, 2), note="data in FIN_WAIT_2")
+    peer.seq = m.seq_add(peer.seq, 300)
+    await bench.peer_fin(0)
+    fin_end = bench.rx.sent[-1].end_cycle
+    await bench.expect_state(0, m.TIME_WAIT, "peer FIN")
+    await bench.check_session(0)
+
+    # Time TIME_WAIT from the FIN's last beat
+    closed = await bench.wait_state(0, m.CLOSED, timeout=int((wait_us + 10) * CYCLES_PER_US))
+    elapsed = closed - fin_end
+    low, high = (wait_us - 1) * CYCLES_PER_US, (wait_us + 2) * CYCLES_PER_US + 120
+    dut._log.info("TIME_WAIT of %d us ended %d cycles after the FIN (allowed %d to %d)", wait_us, elapsed,
+                  low, high)
+    if not low <= elapsed <= high:
+        raise BenchError(f"TIME_WAIT lasted {elapsed} cycles, expected {low:.0f} to {high:.0f}")
+    bench.model.time_wait_expired(0)
+    await bench.settle()
+    if bench.new_frames():
+        raise BenchError("the TIME_WAIT expiry sent a frame")
+    await bench.check_status((0,), "after TIME_WAIT")
+    await bench.check_counters(0, "after the close")
+
+    # A segment for the closed session finds no session, and the session opens again
+    await bench.peer_send(0, m.ACK, note="after CLOSED")
+    await bench.check_drop_counts("after CLOSED")
+    await bench.open_session(0, isn=ISN + 0x5000, peer_isn=PEER_ISN + 0x5000, peer_window=8000)
+    await bench.run_order(0, 0)
+    bench.finish("active_close")
+
+
+@cocotb.test()
+async def test_passive_close(dut):
+    """Peer FIN to CLOSE_WAIT, orders still accepted, then close to LAST_ACK and CLOSED."""
+    bench = await started(dut, 52)
+    peer, _ = await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 1, message(100, 3))
+    await bench.peer_fin(0)
+    await bench.expect_state(0, m.CLOSE_WAIT, "peer FIN")
+
+    # Orders and peer data in CLOSE_WAIT
+    code, _ = await bench.run_order(0, 1)
+    if code is not None:
+        raise BenchError(f"order in CLOSE_WAIT refused with {code}")
+    await bench.peer_send(0, m.ACK, note="ACK of the order")
+    await bench.peer_send(0, m.ACK | m.PSH, payload=message(40, 4), note="data in CLOSE_WAIT")
+    await bench.check_session(0)
+
+    # Close from CLOSE_WAIT
+    await bench.close(0)
+    await bench.expect_state(0, m.LAST_ACK, "close in CLOSE_WAIT")
+    await bench.run_order(0, 1)
+    for code in (m.CMD_CLOSE, m.CMD_OPEN):
+        await bench.command_checked(code, 0)
+    await bench.peer_send(0, m.ACK, note="ACK of the FIN")
+    await bench.expect_state(0, m.CLOSED, "FIN acknowledged in LAST_ACK")
+
+    # Check the closed session
+    for code in (m.CMD_CLOSE, m.CMD_ABORT):
+        await bench.command_checked(code, 0, expect=m.CMD_NOT_OPEN)
+    await bench.peer_send(0, m.ACK | m.PSH, payload=b"late", note="after CLOSED")
+    await bench.check_status((0,), "after LAST_ACK")
+    await bench.check_counters(0, "after the passive close")
+    await bench.check_drop_counts("after the passive close")
+    bench.finish("passive_close")
+
+
+@cocotb.test()
+async def test_simultaneous_close(dut):
+    """FIN_WAIT_1 and a peer FIN to CLOSING, then TIME_WAIT; repeated FINs are acknowledged again."""
+    bench = await started(dut, 53)
+    await bench.write_checked(m.REG_TIME_WAIT_TIME, 8)
+    peer = await drive_to(bench, 0, m.CLOSING, ISN)
+    await bench.check_session(0)
+    await bench.peer_send(0, m.ACK | m.FIN, seq=m.seq_add(peer.seq, -1),
+                          ack=m.seq_add(bench.model.sessions[0].snd_nxt, -1), note="FIN again in CLOSING")
+    await bench.peer_send(0, m.ACK, note="ACK of our FIN")
+    await bench.expect_state(0, m.TIME_WAIT, "FIN acknowledged in CLOSING")
+    await bench.peer_send(0, m.ACK | m.FIN, seq=m.seq_add(peer.seq, -1), note="FIN again in TIME_WAIT")
+    await bench.wait_state(0, m.CLOSED, timeout=int(20 * CYCLES_PER_US))
+    bench.model.time_wait_expired(0)
+    await bench.check_status((0,), "after CLOSING")
+    await bench.check_counters(0, "after CLOSING")
+
+    # A FIN that also acknowledges ours goes straight to TIME_WAIT, and an abort there sends RST
+    await drive_to(bench, 1, m.TIME_WAIT, ISN + 0x100)
+    await bench.check_session(1)
+    await bench.write_checked(m.REG_TIME_WAIT_TIME, 1000000)
+    await bench.abort(1)
+    await bench.expect_state(1, m.CLOSED, "abort in TIME_WAIT")
+    await bench.check_status((0, 1), "after the abort")
+    bench.finish("simultaneous_close")
+
+
+@cocotb.test()
+async def test_rst_in_every_state(dut):
+    """An RST at RCV.NXT closes the session from every state; close answers 5 where it must."""
+    bench = await started(dut, 54)
+    states = (m.SYN_SENT, m.ESTABLISHED, m.FIN_WAIT_1, m.FIN_WAIT_2, m.CLOSING, m.TIME_WAIT, m.CLOSE_WAIT,
+              m.LAST_ACK)
+    await bench.load_template(0, 0, message(64, 5))
+    for index, state in enumerate(states):
+        isn = ISN + 0x10000 * index
+        await drive_to(bench, 0, state, isn)
+        expect = m.CMD_DONE if state in (m.ESTABLISHED, m.CLOSE_WAIT) else m.CMD_WRONG_STATE
+        if expect == m.CMD_WRONG_STATE:
+            await bench.command_checked(m.CMD_CLOSE, 0, expect=expect)
+            await bench.command_checked(m.CMD_OPEN, 0, expect=m.CMD_NOT_CLOSED)
+        if state == m.SYN_SENT:
+            frame = bench.peer_frame(0, m.RST | m.ACK, seq=0, ack=m.seq_add(isn, 1))
+        else:
+            frame = bench.peer_frame(0, m.RST | m.ACK)
+        outcome = await bench.peer_send(0, m.RST, frame=frame, note=f"RST in {STATE_NAMES[state]}")
+        if not outcome.closed:
+            raise BenchError(f"model did not take the RST in {STATE_NAMES[state]}")
+        await bench.expect_state(0, m.CLOSED, f"RST in {STATE_NAMES[state]}")
+        await bench.check_status((0,), f"RST in {STATE_NAMES[state]}")
+        await bench.check_counters(0, f"RST in {STATE_NAMES[state]}")
+        await bench.write_checked(m.REG_ERROR_STATUS, m.ERROR_RST_RECEIVED)
+        await bench.clear_session_status(0, counters=False)
+    bench.finish("rst_every_state")
+
+
+@cocotb.test()
+async def test_abort_in_every_state(dut):
+    """A host abort sends RST with ACK at SND.NXT and closes the session from every state."""
+    bench = await started(dut, 55)
+    states = (m.SYN_SENT, m.ESTABLISHED, m.FIN_WAIT_1, m.FIN_WAIT_2, m.CLOSING, m.TIME_WAIT, m.CLOSE_WAIT,
+              m.LAST_ACK)
+    for index, state in enumerate(states):
+        await drive_to(bench, 0, state, ISN + 0x20000 * index)
+        await bench.abort(0)
+        await bench.expect_state(0, m.CLOSED, f"abort in {STATE_NAMES[state]}")
+        await bench.settle()
+        if bench.new_frames():
+            raise BenchError(f"abort in {STATE_NAMES[state]} sent more than the RST")
+        await bench.check_status((0,), f"abort in {STATE_NAMES[state]}")
+        await bench.clear_session_status(0, counters=False)
+    await bench.check_counters(0, "after the aborts")
+    bench.finish("abort_every_state")
+
+
+@cocotb.test()
+async def test_command_results(dut):
+    """Every command result: done, not CLOSED, CLOSED, bad parameter, unknown command, wrong state."""
+    bench = await started(dut, 56)
+    sessions = bench.build.sessions
+    await bench.command_checked(m.CMD_CLOSE, 0, expect=m.CMD_NOT_OPEN)
+    await bench.command_checked(m.CMD_ABORT, 0, expect=m.CMD_NOT_OPEN)
+    for code in (0, 4, 7, 15):
+        await bench.command_checked(code, 0, expect=m.CMD_UNSUPPORTED)
+    for mss, scale in ((63, 0), (1461, 0), (1460, 15)):
+        await bench.start_open(1, isn=5, mss=mss, scale=scale, expect=m.CMD_BAD_PARAMETER)
+    if sessions < 64:
+        for code in (m.CMD_OPEN, m.CMD_CLOSE, m.CMD_ABORT):
+            await bench.command_checked(code, sessions, expect=m.CMD_BAD_PARAMETER)
+            await bench.command_checked(code, 63, expect=m.CMD_BAD_PARAMETER)
+    await bench.expect_read(m.REG_COMMAND, "COMMAND reads zero")
+
+    # Wrong states for close
+    await drive_to(bench, 1, m.SYN_SENT, ISN)
+    await bench.command_checked(m.CMD_CLOSE, 1, expect=m.CMD_WRONG_STATE)
+    await bench.command_checked(m.CMD_OPEN, 1, expect=m.CMD_NOT_CLOSED)
+    await bench.expect_state(1, m.SYN_SENT, "after refused commands")
+    await bench.abort(1)
+    await bench.expect_read(m.REG_COMMAND_STATUS, "after the abort")
+    bench.finish("command_results")

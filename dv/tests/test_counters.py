@@ -1,0 +1,309 @@
+# Counter, error status and interrupt tests
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from ctrl_bench import CtrlBench, message  # noqa: E402
+from rx_bench import DAMAGES, BenchError, damage_frame, m  # noqa: E402
+
+ISN = 0x7FFFF000
+PEER_ISN = 0x00300000
+
+
+async def started(dut, seed, raw_axil=False, **kwargs):
+    bench = CtrlBench(dut, seed=seed, **kwargs)
+    await bench.start(raw_axil=raw_axil)
+    await bench.prepare()
+    return bench
+
+
+async def strategy_drops(bench, rng):
+    """Present fields and decisions with no open order and count them in the model."""
+    start = bench.cycle + 4
+    for offset in range(rng.randint(1, 4)):
+        strobe = {}
+        if rng.random() < 0.7:
+            strobe["field"] = (54 + 4 * rng.randrange(10), rng.getrandbits(32))
+            bench.model.drop_field()
+        if rng.random() < 0.5 or not strobe:
+            strobe["decision"] = rng.choice(("commit", "abort"))
+            bench.model.drop_decision()
+        bench.strobes[start + 2 * offset] = strobe
+    await bench.cycles(20)
+
+
+async def random_receive(bench, rng, session, peer):
+    """Send one random segment of the peer: in order, out of order, old, duplicate ACK or unacceptable."""
+    s = bench.model.sessions[session]
+    kind = rng.choice(("data", "data", "ahead", "old", "dup", "above", "rst_out", "window"))
+    if kind == "dup" and (s.snd_una == s.snd_nxt or s.dup_count >= 2):
+        kind = "data"
+    if kind == "data":
+        length = rng.randint(1, 300)
+        await bench.peer_send(session, m.ACK | m.PSH, payload=message(length, rng.randrange(256)), note="data")
+        peer.seq = m.seq_add(peer.seq, length)
+    elif kind == "ahead":
+        await bench.peer_send(session, m.ACK, seq=m.seq_add(peer.seq, rng.randint(1, 500)),
+                              payload=message(20, 1), note="out of order")
+    elif kind == "old":
+        await bench.peer_send(session, m.ACK, seq=m.seq_add(peer.seq, -rng.randint(10, 40)),
+                              payload=message(8, 2), note="old")
+    elif kind == "dup":
+        await bench.peer_send(session, m.ACK, ack=s.snd_una, note="duplicate ACK")
+    elif kind == "above":
+        await bench.peer_send(session, m.ACK, ack=m.seq_add(s.snd_nxt, rng.randint(1, 1000)), note="above SND.NXT")
+    elif kind == "rst_out":
+        await bench.peer_send(session, m.RST | m.ACK, seq=m.seq_add(peer.seq, 70000), note="RST outside")
+    else:
+        peer.window = rng.choice((4000, 6000, 8000))
+        await bench.peer_send(session, m.ACK, note="window update")
+
+
+async def random_traffic(dut, seed, steps):
+    bench = await started(dut, seed, host_ready=0.7)
+    rng = random.Random(seed)
+    sessions = (0, 1)
+    peers = {}
+    for session in sessions:
+        peer, _ = await bench.open_session(session, isn=ISN + 0x1000 * session, peer_isn=PEER_ISN,
+                                           peer_window=8000, mss=200 if session else 1460)
+        peers[session] = peer
+        await bench.load_template(session, 0, message(64, session))
+        await bench.load_template(session, 1, message(256, session + 7))
+    dut._log.info("two sessions open, session 1 with MSS 200")
+
+    # Run random steps and compare everything the model counts
+    for step in range(steps):
+        session = rng.choice(sessions)
+        action = rng.choice(("order", "order", "unfinished", "refusal", "strategy", "receive", "receive",
+                             "receive", "damage", "ack"))
+        dut._log.info("step %d: %s on session %d", step, action, session)
+        if action == "order":
+            await bench.run_order(session, 0)
+        elif action == "unfinished":
+            await bench.run_unfinished_order(session, 0, rng.choice(("abort", "range", "undecided")))
+        elif action == "refusal":
+            await bench.run_order(session, rng.choice((1, 2)))
+        elif action == "strategy":
+            await strategy_drops(bench, rng)
+        elif action == "receive":
+            await random_receive(bench, rng, session, peers[session])
+        elif action == "damage":
+            kind = rng.choice(DAMAGES)
+            frame, tuser = damage_frame(bench, kind, message(rng.randint(1, 200), step))
+            await bench.peer_send(0, m.ACK, frame=frame, tuser=tuser, note=f"damaged {kind}")
+        else:
+            await bench.peer_send(session, m.ACK, note="ACK of everything")
+        if step % 25 == 24:
+            for checked in sessions:
+                await bench.check_counters(checked, f"after step {step}")
+            await bench.check_drop_counts(f"after step {step}")
+            await bench.check_status(sessions, f"after step {step}")
+
+    # Drop for FIFO space with the host stalled, then for the session's state
+    bench.host_stall = True
+    for index in range(m.RX_FIFO_PACKETS + 1):
+        await bench.peer_send(0, m.ACK | m.PSH, payload=message(5, index), note=f"small {index}",
+                              check=index == m.RX_FIFO_PACKETS)
+        if index < m.RX_FIFO_PACKETS:
+            peers[0].seq = m.seq_add(peers[0].seq, 5)
+    bench.host_stall = False
+    await bench.settle()
+    bench.new_host_packets()
+    await bench.peer_fin(1)
+    await bench.peer_send(1, m.ACK | m.PSH, payload=b"after FIN", note="data in CLOSE_WAIT")
+    for checked in sessions:
+        await bench.check_counters(checked, "at the end")
+    await bench.check_drop_counts("at the end")
+    await bench.check_status(sessions, "at the end")
+    bench.finish(f"counters_{seed}")
+
+
+@cocotb.test()
+async def test_counters_random(dut):
+    """Random orders, refusals, strategy drops and received segments with errors on two sessions."""
+    await random_traffic(dut, 61, 100)
+
+
+@cocotb.test()
+async def test_counters_random_second_seed(dut):
+    """The same with another seed."""
+    await random_traffic(dut, 62, 100)
+
+
+@cocotb.test()
+async def test_fast_retransmit_counters(dut):
+    """Four duplicate ACKs count four and take one fast retransmit of the segment at SND.UNA."""
+    bench = await started(dut, 63)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(120, 3))
+    for _ in range(3):
+        await bench.run_order(0, 0)
+    s = bench.model.sessions[0]
+    una = s.snd_una
+    for index in range(4):
+        outcome = await bench.peer_send(0, m.ACK, ack=una, check=False, note=f"duplicate {index + 1}")
+        await bench.settle()
+        frames = bench.new_frames()
+        if "fast retransmit" in outcome.notes:
+            data = bytes(bench.model.rings[0][(una + i) % bench.build.ring_bytes] for i in range(120))
+            segments = [m.parse_frame(f.data) for f in frames]
+            if len(segments) != 1 or segments[0].seq != una or segments[0].payload[:120] != data:
+                raise BenchError(f"fast retransmit sent {[(g.seq, len(g.payload)) for g in segments]},"
+                                 f" expected a segment at 0x{una:08x}")
+            dut._log.info("fast retransmit of %d bytes at 0x%08x", len(segments[0].payload), una)
+        elif frames:
+            raise BenchError(f"duplicate ACK {index + 1} drew {len(frames)} frame(s)")
+    await bench.check_counters(0, "after four duplicate ACKs")
+    await bench.peer_send(0, m.ACK, note="ACK of everything")
+    await bench.check_counters(0, "after the ACK")
+    bench.finish("fast_retransmit_counters")
+
+
+@cocotb.test()
+async def test_counters_consecutive_and_clear(dut):
+    """Refusals and segments of one session land in consecutive cycles; a clear in the middle loses none."""
+    bench = await started(dut, 64, raw_axil=True)
+    peer, _ = await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    bench.fifo_room = True
+    s = bench.model.sessions[0]
+    await bench.write_checked(m.DESC_BASE + 8 * 3, m.descriptor_word(0))
+
+    async def burst(triggers, segments, clear_at=None):
+        """Refused triggers back to back and segments every 16 cycles; returns handshake and end cycles."""
+        start = bench.cycle + 20
+        sent = []
+        for index in range(segments):
+            frame = bench.peer_frame(0, m.ACK | m.PSH, payload=message(8, index))
+            outcome = bench.model.receive(frame, fifo_free=m.RX_FIFO_BYTES)
+            peer.seq = m.seq_add(peer.seq, 8)
+            bench.send_at(start + 17 * index, frame)
+            sent.append(outcome)
+        refusals = [bench.trigger(0, 3) for _ in range(triggers)]
+        clear = None
+        if clear_at is not None:
+            await bench.cycles(clear_at)
+            clear = bench.raw_request("write", m.COUNTER_BASE + 4 * m.ORDERS_REFUSED, 0, start=bench.cycle)
+            second = bench.raw_request("write", m.COUNTER_BASE + 4 * m.SEGMENTS_RECEIVED, 0, start=bench.cycle)
+            await second["event"].wait()
+            clear["second"] = second
+        await bench.wait_until(lambda: all(t.cycle >= 0 for t in refusals), 2000, "every trigger")
+        await bench.wait_results(0)
+        await bench.settle()
+        # ACK requests of one session merge, so only the last acknowledgment is fixed
+        frames = [m.parse_frame(f.data) for f in bench.new_frames()]
+        if segments and (not frames or frames[-1].ack != s.rcv_nxt or any(f.flags != m.ACK for f in frames)):
+            raise BenchError(f"{segments} segments drew {[(f.flags, f.ack) for f in frames]},"
+                             f" expected ACKs ending at 0x{s.rcv_nxt:08x}")
+        packets = [p.data for p in bench.new_host_packets()]
+        if packets != [o.delivered for o in sent]:
+            raise BenchError(f"host got {[len(p) for p in packets]} bytes per packet, expected {segments} of 8")
+        expected = [(m.REFUSED_TEMPLATE, 0, s.snd_nxt, 0)] * triggers
+        got = [r.key() for r in bench.new_results()]
+        if got != expected:
+            raise BenchError(f"burst results {got[:4]}..., expected {triggers} times {expected[:1]}")
+        bench.model.count_results(expected)
+        ends = [f.end_cycle for f in bench.rx.sent[-segments:]]
+        return [t.cycle for t in refusals], ends, clear
+
+    handshakes, ends, _ = await burst(30, 6)
+    dut._log.info("burst of 30 refusals (cycles %d to %d) and 6 segments (ends %s)", handshakes[0],
+                  handshakes[-1], ends)
+    await bench.check_counters(0, "after the first burst")
+
+    # Clear two counters in the middle of a burst
+    handshakes, ends, clear = await burst(30, 6, clear_at=50)
+    second = clear["second"]
+    dut._log.info("clear of ORDERS_REFUSED: AW %d, B %d; of SEGMENTS_RECEIVED: AW %d, B %d",
+                  clear["aw_cycle"], clear["b_cycle"], second["aw_cycle"], second["b_cycle"])
+    faults = []
+    for counter, op, stamps, lag in ((m.ORDERS_REFUSED, clear, handshakes, 20),
+                                     (m.SEGMENTS_RECEIVED, second, ends, 40)):
+        value = (await bench.read(m.COUNTER_BASE + 4 * counter))[1]
+        low = sum(1 for c in stamps if c > op["b_cycle"])
+        high = sum(1 for c in stamps if c >= op["aw_cycle"] - lag)
+        dut._log.info("%s after the clear: %d, allowed %d to %d", m.COUNTER_NAMES[counter], value, low, high)
+        if not low <= value <= high:
+            faults.append(f"{m.COUNTER_NAMES[counter]} {value} after a clear, expected {low} to {high}")
+        bench.model.counters[(0, counter)] = value
+
+    # Count exactly again from the value the clear left
+    await burst(12, 4)
+    await bench.check_counters(0, "after a burst that follows the clear")
+    if faults:
+        raise BenchError("; ".join(faults))
+    bench.finish("counters_consecutive")
+
+
+async def expect_irq_after(bench, op, expected, what):
+    """Check irq follows a register write within 3 cycles of its response."""
+    await bench.cycles(5)
+    level = bench.irq_log[op["b_cycle"] + 3]
+    if level != expected:
+        raise BenchError(f"irq {level} three cycles after {what} (B in cycle {op['b_cycle']}), expected {expected}")
+    bench.log.info("cycle %d: irq %d within 3 cycles of %s", op["b_cycle"] + 3, level, what)
+
+
+async def write_timed(bench, addr, value):
+    bench.model.write(addr, value)
+    op = bench.raw_request("write", addr, value, start=bench.cycle)
+    await op["event"].wait()
+    return op
+
+
+@cocotb.test()
+async def test_interrupt(dut):
+    """irq raised by enabled error and event bits, masked by the enables and cleared by writing 1."""
+    bench = await started(dut, 65, raw_axil=True)
+    await bench.check_status(what="after clearing")
+    session = 33 if bench.build.sessions == 64 else 3
+
+    # Error bit 5 from a dropped field, then enable, mask and clear
+    bench.strobes[bench.cycle + 3] = {"field": (60, 1)}
+    bench.model.drop_field()
+    await bench.cycles(10)
+    await bench.check_status(what="strategy drop, not enabled")
+    for value, what in ((m.ERROR_STRATEGY_DROP, "enable"), (0, "mask"), (m.ERROR_MASK, "enable all")):
+        op = await write_timed(bench, m.REG_ERROR_ENABLE, value)
+        await expect_irq_after(bench, op, bench.model.irq(), f"ERROR_ENABLE {value:#x} ({what})")
+    await bench.check_status(what="error enabled")
+    op = await write_timed(bench, m.REG_ERROR_STATUS, 0)
+    await expect_irq_after(bench, op, 1, "a write of 0 to ERROR_STATUS")
+    op = await write_timed(bench, m.REG_ERROR_STATUS, m.ERROR_STRATEGY_DROP)
+    await expect_irq_after(bench, op, 0, "clearing bit 5")
+    await bench.check_status(what="error cleared")
+
+    # Session event from the handshake, on a session with its bit in EVENT_SESSIONS
+    peer, _ = await bench.open_session(session, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.check_status((session,), "ESTABLISHED, not enabled")
+    op = await write_timed(bench, m.REG_EVENT_ENABLE, m.EVENT_ESTABLISHED)
+    await expect_irq_after(bench, op, 1, "EVENT_ENABLE")
+    await bench.check_status((session,), "ESTABLISHED enabled")
+    op = await write_timed(bench, m.SESSION_BASE + 64 * session + m.SESSION_EVENTS, m.EVENT_CLOSED)
+    await expect_irq_after(bench, op, 1, "clearing an event bit that is not set")
+    op = await write_timed(bench, m.SESSION_BASE + 64 * session + m.SESSION_EVENTS, m.EVENT_ESTABLISHED)
+    await expect_irq_after(bench, op, 0, "clearing the event")
+
+    # RST from the peer raises an error and two events
+    await bench.write_checked(m.REG_EVENT_ENABLE, m.EVENT_MASK)
+    await bench.peer_send(session, m.RST | m.ACK, note="RST")
+    await bench.check_status((session,), "RST enabled everywhere")
+    op = await write_timed(bench, m.REG_ERROR_STATUS, m.ERROR_MASK)
+    await expect_irq_after(bench, op, 1, "clearing the errors while events stay")
+    await bench.check_status((session,), "events only")
+    op = await write_timed(bench, m.REG_EVENT_ENABLE, m.EVENT_GIVE_UP)
+    await expect_irq_after(bench, op, 0, "masking the events")
+    await bench.check_status((session,), "events masked")
+
+    # A forced abort raises bit 4
+    await bench.write_checked(m.REG_ERROR_ENABLE, m.ERROR_FORCED_ABORT)
+    await bench.open_session(0, isn=ISN + 0x100, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 9))
+    await bench.run_unfinished_order(0, 0, "undecided")
+    await bench.check_status((0, session), "forced abort")
+    bench.finish("interrupt")
