@@ -33,7 +33,7 @@ class CtrlBench(Bench):
     # Cycle hooks
 
     def _drive(self):
-        for frame, user in self.rx_at.pop(self.cycle + 1, []):
+        for frame, user in self.rx_at.pop(self.cycle, []):
             self.rx.send(frame, user=user, gap=0)
         if self.cycle > self.watchdog:
             raise BenchError(f"watchdog: test still running after {self.watchdog} cycles")

@@ -193,7 +193,6 @@ async def test_counters_consecutive_and_clear(dut):
             await second["event"].wait()
             clear["second"] = second
         await bench.wait_until(lambda: all(t.cycle >= 0 for t in refusals), 2000, "every trigger")
-        await bench.wait_results(0)
         await bench.settle()
         # ACK requests of one session merge, so only the last acknowledgment is fixed
         frames = [m.parse_frame(f.data) for f in bench.new_frames()]

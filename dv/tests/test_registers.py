@@ -10,16 +10,24 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from rx_bench import Bench, BenchError, m  # noqa: E402
 
 GLOBAL_REGISTERS = (m.REG_ID, m.REG_BUILD, m.REG_LOCAL_MAC_LO, m.REG_LOCAL_MAC_HI, m.REG_LOCAL_IP,
-                    m.REG_BG_CAP, m.REG_FIELD_DROPS, m.REG_DECISION_DROPS,
+                    m.REG_BG_CAP, m.REG_TICK_INCREMENT, m.REG_TICK_MODULUS, m.REG_RTO_MIN, m.REG_RTO_MAX,
+                    m.REG_RTO_INITIAL, m.REG_RETRY_LIMIT, m.REG_DELACK_TIME, m.REG_KEEPALIVE_IDLE,
+                    m.REG_KEEPALIVE_INTERVAL, m.REG_KEEPALIVE_COUNT, m.REG_TIME_WAIT_TIME,
+                    m.REG_ERROR_STATUS, m.REG_ERROR_ENABLE, m.REG_EVENT_ENABLE, m.REG_IRQ_STATUS,
+                    m.REG_EVENT_SESSIONS_LO, m.REG_EVENT_SESSIONS_HI, m.REG_FIELD_DROPS,
+                    m.REG_DECISION_DROPS, *(m.REG_DROP_COUNT + 4 * i for i in range(12)),
                     m.REG_OPEN_REMOTE_MAC_LO, m.REG_OPEN_REMOTE_MAC_HI, m.REG_OPEN_REMOTE_IP,
                     m.REG_OPEN_PORTS, m.REG_OPEN_MSS, m.REG_OPEN_RCV_WINDOW, m.REG_OPEN_RCV_SCALE,
                     m.REG_OPEN_ISN, m.REG_COMMAND_STATUS)
 
 # Reserved in both builds
-RESERVED = (0x008, 0x00C, 0x01C, 0x024, 0x050, 0x07C, 0x080, 0x0A0, 0x0BC, 0x0C8, 0x0FC, 0x120,
-            0x13C, 0x148, 0x1000, 0xFFFC, m.SESSION_BASE + 0x1C, m.SESSION_BASE + 0x3C,
-            m.SESSION_BASE + 64 + 0x20, m.COUNTER_BASE, m.COUNTER_BASE + 0x3C, 0x30000,
-            m.DESC_BASE + 64 * 256, 0x80000, 0xFFFFC)
+RESERVED = (0x008, 0x00C, 0x01C, 0x054, 0x07C, 0x098, 0x0A0, 0x0BC, 0x0F8, 0x0FC, 0x120,
+            0x13C, 0x148, 0x1000, 0xFFFC, m.SESSION_BASE + 0x24, m.SESSION_BASE + 0x3C,
+            m.SESSION_BASE + 64 + 0x28, m.COUNTER_BASE + 0x34, m.COUNTER_BASE + 0x38,
+            m.COUNTER_BASE + 0x3C, 0x30000, m.DESC_BASE + 64 * 256, 0x80000, 0xFFFFC)
+
+# Written with legal values only, because the tick must stay below its modulus
+TICK_REGISTERS = (m.REG_TICK_INCREMENT, m.REG_TICK_MODULUS)
 
 
 def message(length, salt=0):
@@ -50,20 +58,29 @@ async def test_register_read_write(dut):
     """RW registers keep their fields, BG_CAP is clamped, RO registers ignore writes."""
     bench = await started(dut, 32)
     patterns = (0xFFFFFFFF, 0x00000000, 0xA5A55A5A, 0x12345678)
+    registers = [addr for addr in m.RW_MASKS if addr not in TICK_REGISTERS]
     for pattern in patterns:
-        for addr in m.RW_MASKS:
+        for addr in registers:
             await bench.write_checked(addr, pattern)
-        for addr in m.RW_MASKS:
+        for addr in registers:
             await bench.expect_read(addr, f"after writing 0x{pattern:08x}")
         dut._log.info("RW registers hold pattern 0x%08x", pattern)
+    for increment, modulus in ((1, 2), (1000, 0xFFFF), (64, 20625)):
+        await bench.write_checked(m.REG_TICK_MODULUS, modulus)
+        await bench.write_checked(m.REG_TICK_INCREMENT, increment)
+        for addr in TICK_REGISTERS:
+            await bench.expect_read(addr, f"tick {increment}/{modulus}")
+    await bench.write_checked(m.REG_ERROR_ENABLE, 0)
+    await bench.write_checked(m.REG_EVENT_ENABLE, 0)
     for value in (10, 63, 64, 700, 1518, 1519, 2000, 2047):
         await bench.write_checked(m.REG_BG_CAP, value)
         read = await bench.expect_read(m.REG_BG_CAP, f"after writing {value}")
         dut._log.info("BG_CAP written %d reads %d", value, read)
 
     # Write the RO registers and check that nothing changes
-    read_only = (m.REG_ID, m.REG_BUILD, m.REG_FIELD_DROPS, m.REG_DECISION_DROPS, m.REG_COMMAND_STATUS,
-                 m.SESSION_BASE, m.SESSION_BASE + m.SESSION_SND_NXT, m.DESC_BASE + 4, m.RING_BASE)
+    read_only = (m.REG_ID, m.REG_BUILD, m.REG_COMMAND_STATUS, m.REG_IRQ_STATUS, m.REG_EVENT_SESSIONS_LO,
+                 m.REG_EVENT_SESSIONS_HI, m.SESSION_BASE, m.SESSION_BASE + m.SESSION_SND_NXT,
+                 m.SESSION_BASE + m.SESSION_LAST_ERROR, m.DESC_BASE + 4, m.RING_BASE)
     for addr in read_only:
         before = (await bench.read(addr))[1]
         resp = await bench.write(addr, 0x5A5A5A5A)
@@ -96,13 +113,15 @@ async def test_register_slverr(dut):
     await bench.write_checked(m.DESC_BASE, m.descriptor_word(20))
     await bench.write_checked(m.TEMPLATE_BASE, 0x11111111)
     for strobe in (0x1, 0x3, 0x6, 0xC, 0x7, 0xE, 0x8):
-        for addr in (m.REG_LOCAL_IP, m.REG_OPEN_ISN, m.DESC_BASE, m.TEMPLATE_BASE, 0x024):
+        for addr in (m.REG_LOCAL_IP, m.REG_OPEN_ISN, m.DESC_BASE, m.TEMPLATE_BASE, m.REG_RTO_MIN,
+                     m.REG_ERROR_ENABLE, m.COUNTER_BASE, m.REG_DROP_COUNT):
             expected = bench.model.write(addr, 0xFFFFFFFF, strobe)
             resp = await bench.write(addr, 0xFFFFFFFF, strobe)
             if resp != expected:
                 raise BenchError(f"strobe {strobe:x} at 0x{addr:06x}: response {resp}, expected {expected}")
         dut._log.info("strobe %x answered SLVERR", strobe)
-    for addr in (m.REG_LOCAL_IP, m.REG_OPEN_ISN, m.DESC_BASE, m.TEMPLATE_BASE):
+    for addr in (m.REG_LOCAL_IP, m.REG_OPEN_ISN, m.DESC_BASE, m.TEMPLATE_BASE, m.REG_RTO_MIN,
+                 m.REG_ERROR_ENABLE, m.REG_DROP_COUNT):
         await bench.expect_read(addr, "after partial writes")
 
     # Write addresses of sessions and templates the build lacks
@@ -113,7 +132,8 @@ async def test_register_slverr(dut):
                    m.TEMPLATE_BASE + 256 * 31 + 0xFC]
     if build.sessions < 64:
         absent += [m.DESC_BASE + 256 * build.sessions, m.TEMPLATE_BASE + 8192 * build.sessions,
-                   m.SESSION_BASE + 64 * build.sessions]
+                   m.SESSION_BASE + 64 * build.sessions, m.SESSION_BASE + 64 * build.sessions + 0x1C,
+                   m.COUNTER_BASE + 64 * build.sessions, m.COUNTER_BASE + 64 * 63 + 0x30]
     for addr in absent:
         await bench.write_checked(addr, 0xFFFFFFFF)
         dut._log.info("absent 0x%06x answered SLVERR", addr)
@@ -411,4 +431,70 @@ async def test_register_port_handshakes(dut):
         raise BenchError(f"same-cycle read returned 0x{read['data']:08x}")
     bench.model.write(m.REG_LOCAL_IP, 0x5A5A0001)
     await bench.expect_read(m.REG_LOCAL_IP, "after the same-cycle write")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_time_now(dut):
+    """TIME_NOW counts microseconds at TICK_INCREMENT / TICK_MODULUS per cycle."""
+    bench = await started(dut, 44)
+    faults = []
+    for increment, modulus in ((64, 20625), (1031, 20625), (1, 2)):
+        await bench.write_checked(m.REG_TICK_MODULUS, modulus)
+        await bench.write_checked(m.REG_TICK_INCREMENT, increment)
+        await bench.cycles(10)
+        first = (await bench.read(m.REG_TIME_NOW))[1]
+        start = bench.cycle
+        await bench.cycles(3000)
+        second = (await bench.read(m.REG_TIME_NOW))[1]
+        cycles = bench.cycle - start
+        expected = cycles * increment / modulus
+        delta = (second - first) & m.MASK32
+        dut._log.info("tick %d/%d: TIME_NOW advanced %d in %d cycles, expected %.1f", increment, modulus,
+                      delta, cycles, expected)
+        if abs(delta - expected) > 2:
+            faults.append(f"tick {increment}/{modulus}: {delta} us in {cycles} cycles, expected {expected:.1f}")
+    await bench.write_checked(m.REG_TICK_INCREMENT, 64)
+    await bench.write_checked(m.REG_TICK_MODULUS, 20625)
+    if faults:
+        raise BenchError("; ".join(faults))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_counter_and_status_registers(dut):
+    """Counter words clear on any write, unused words are reserved, status bits clear only by 1."""
+    bench = await started(dut, 45)
+    last = bench.build.sessions - 1
+    for session in (0, last):
+        for counter in range(m.COUNTERS):
+            addr = m.COUNTER_BASE + 64 * session + 4 * counter
+            await bench.write_checked(addr, 0xFFFFFFFF)
+            await bench.expect_read(addr, f"counter {m.COUNTER_NAMES[counter]} after a write")
+        await bench.write_checked(m.SESSION_BASE + 64 * session + m.SESSION_EVENTS, 0xFFFFFFFF)
+        await bench.expect_read(m.SESSION_BASE + 64 * session + m.SESSION_EVENTS, "events cleared")
+    dut._log.info("counters of sessions 0 and %d clear on a write", last)
+
+    # Count refusals on a CLOSED session, then clear with a write of zero
+    for _ in range(3):
+        bench.trigger(last, 0)
+    await bench.wait_results(3)
+    code, seq, length = bench.model.launch_check(last, 0)
+    for _ in range(3):
+        bench.model.count_results([(code, last, seq, length)])
+    await bench.cycles(20)
+    await bench.expect_read(m.COUNTER_BASE + 64 * last + 4 * m.ORDERS_REFUSED, "three refusals")
+    await bench.write_checked(m.COUNTER_BASE + 64 * last + 4 * m.ORDERS_REFUSED, 0)
+    await bench.expect_read(m.COUNTER_BASE + 64 * last + 4 * m.ORDERS_REFUSED, "cleared with 0")
+
+    # Error bits: a write of 0 keeps them, a write of 1 clears only that bit
+    bench.strobes[bench.cycle + 3] = {"field": (60, 1)}
+    bench.model.drop_field()
+    await bench.cycles(10)
+    for value in (0, m.ERROR_MASK & ~m.ERROR_STRATEGY_DROP, m.ERROR_STRATEGY_DROP):
+        await bench.write_checked(m.REG_ERROR_STATUS, value)
+        await bench.expect_read(m.REG_ERROR_STATUS, f"after writing 0x{value:02x}")
+    await bench.expect_read(m.REG_FIELD_DROPS, "one field drop")
+    await bench.write_checked(m.REG_FIELD_DROPS, 0x1234)
+    await bench.expect_read(m.REG_FIELD_DROPS, "cleared")
     bench.finish()

@@ -8,6 +8,7 @@ from cocotb.triggers import RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+from ctrl_bench import CtrlBench  # noqa: E402
 from rx_bench import Bench, BenchError, m  # noqa: E402
 
 
@@ -189,4 +190,94 @@ async def test_access_first_cycle_after_reset(dut):
     bench.model.drop_decision()
     await bench.expect_read(m.REG_FIELD_DROPS, "field in the second cycle after reset")
     await bench.expect_read(m.REG_DECISION_DROPS, "decision in the second cycle after reset")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_keeps_counters_and_clears_status(dut):
+    """Reset in mid-traffic clears status, enables and irq but keeps the session counters."""
+    bench = CtrlBench(dut, seed=44)
+    bench.record_ready = True
+    await bench.start()
+    await bench.prepare()
+    await bench.write_checked(m.REG_ERROR_ENABLE, m.ERROR_MASK)
+    await bench.open_session(0, peer_window=6000)
+    await bench.load_template(0, 2, message(200, 6))
+    await bench.run_order(0, 2)
+    await bench.peer_send(0, m.ACK | m.PSH, payload=message(100, 7), note="data")
+    bench.peers[0].seq = m.seq_add(bench.peers[0].seq, 100)
+    bench.strobes[bench.cycle + 3] = {"decision": "commit"}
+    bench.model.drop_decision()
+    await bench.cycles(10)
+    await bench.check_status((0,), "before reset")
+    await bench.check_counters(0, "before reset")
+
+    # Reset while an order streams and a frame arrives
+    bench.trigger(0, 2, decisions={40: "commit"})
+    await bench.wait_until(lambda: bench.tx.current is not None and bench.tx.current.beats > 8, 200,
+                           "the order to stream")
+    bench.rx.send(bench.peer_frame(0, m.ACK, payload=message(300, 8)), gap=0)
+    await bench.wait_until(lambda: bench.rx.current is not None and bench.rx.offset > 40, 200,
+                           "the receive frame to start")
+    start = bench.cycle + 1
+    await bench.reset(6)
+    first = bench.reset_end
+    await bench.cycles(4)
+    high = [c for c in range(start + 1, first + 2) if bench.irq_log.get(c)]
+    if high:
+        raise BenchError(f"irq high in cycles {high[:5]} of reset or just after it")
+    dut._log.info("irq low from cycle %d, reset ended at %d", start + 1, first)
+
+    # Status and enables are reset, counters kept
+    for addr in (m.REG_ERROR_STATUS, m.REG_ERROR_ENABLE, m.REG_EVENT_ENABLE, m.REG_IRQ_STATUS,
+                 m.REG_FIELD_DROPS, m.REG_DECISION_DROPS, m.REG_DROP_COUNT + 4 * (m.DROP_TCP_CHECKSUM - 1)):
+        await bench.expect_read(addr, "after reset")
+    await bench.check_counters(0, "after reset")
+    await bench.settle(quiet=100)
+    if [f for f in bench.tx.frames if f.start_cycle > first]:
+        raise BenchError("a frame left after reset")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_control_access_first_cycle_after_reset(dut):
+    """A command and a counter read presented in the first cycle after reset get the stated outcome."""
+    bench = CtrlBench(dut, seed=45)
+    bench.record_ready = True
+    await bench.start(raw_axil=True)
+    await bench.prepare()
+    bench.trigger(0, 0)
+    await bench.wait_results(1)
+    bench.model.count_results([(m.REFUSED_STATE, 0, 0, 0)])
+    await bench.cycles(20)
+
+    # Queue a close and a counter read during reset
+    bench.begin_reset(5)
+    await RisingEdge(dut.clk)
+    write = bench.raw_request("write", m.REG_COMMAND, (m.CMD_CLOSE << 28) | 0)
+    read = bench.raw_request("read", m.COUNTER_BASE + 4 * m.ORDERS_REFUSED)
+    await bench.wait_reset_end()
+    first = bench.reset_end
+    await write["event"].wait()
+    await read["event"].wait()
+    await bench.cycles(4)
+    check_ready_log(bench, first)
+    dut._log.info("reset ends at cycle %d: command AW %d W %d B %d, counter AR %d R %d value %d", first,
+                  write["aw_cycle"], write["w_cycle"], write["b_cycle"], read["ar_cycle"], read["r_cycle"],
+                  read["data"])
+    if min(write["aw_cycle"], write["w_cycle"], read["ar_cycle"]) <= first:
+        raise BenchError("a register request was accepted in the first cycle after reset")
+    if read["resp"] != m.OKAY or read["data"] != bench.model.counter(0, m.ORDERS_REFUSED):
+        raise BenchError(f"ORDERS_REFUSED read {read['data']} ({read['resp']}) after reset,"
+                         f" expected {bench.model.counter(0, m.ORDERS_REFUSED)}")
+    expected = bench.model.command((m.CMD_CLOSE << 28) | 0)
+    for _ in range(20):
+        status = (await bench.read(m.REG_COMMAND_STATUS))[1]
+        if not status & 1:
+            break
+    if write["resp"] != m.OKAY or (status >> 8) & 0xF != expected:
+        raise BenchError(f"close after reset: response {write['resp']}, COMMAND_STATUS 0x{status:x},"
+                         f" expected result {expected}")
+    if any(bench.irq_log.get(c) for c in range(first - 4, bench.cycle)):
+        raise BenchError("irq high around reset")
     bench.finish()
