@@ -33,18 +33,48 @@ Top level
        ``test_window_shrink_refuses_trigger``
    * - Resets of a session
      - ``rst_during_frame``, ``test_rst_meets_trigger``,
-       ``test_abort_command``
+       ``test_abort_command``, ``test_abort_meets_trigger`` (aborts swept
+       across an order, the last-beat transfer included)
    * - Refusals
-     - ``refusal_reasons``, ``refusal_closing`` (expected to fail until
-       close is built)
+     - ``refusal_reasons``, ``refusal_closing``,
+       ``test_close_meets_trigger`` (closes swept across a trigger)
+   * - Connection states and commands
+     - ``test_active_close`` (TIME_WAIT timed against
+       ``TIME_WAIT_TIME``), ``test_passive_close``,
+       ``test_simultaneous_close``, ``test_rst_in_every_state``,
+       ``test_abort_in_every_state``, ``test_command_results`` (results 0
+       to 5), ``test_reopen_meets_old_connection``
+   * - Close into a closed window
+     - ``test_close_into_zero_window`` (the FIN waits for a credit of 1
+       past the retry limit and only probes leave)
+   * - Counters and error status
+     - ``test_counters_random`` (two seeds, every counter, every drop
+       reason and every error bit the traffic reaches),
+       ``test_fast_retransmit_counters``,
+       ``test_counters_consecutive_and_clear`` (refusals and segments of
+       one session in consecutive cycles, and a clear in the middle)
+   * - Interrupt
+     - ``test_interrupt`` (``irq`` within 3 cycles of every enable, mask
+       and clear, ``IRQ_STATUS`` and ``EVENT_SESSIONS_LO`` or ``_HI``)
+   * - Order path races
+     - ``test_ack_right_after_order_end`` (an ACK of the last byte 1 to
+       20 cycles after it left), ``test_template_write_not_starved``
+   * - Receive FIFO
+     - ``test_receive_fifo_packet_limit`` (32 packets with the host
+       stalled, the next one dropped and taken again once resent)
    * - Receive path
      - ``test_receive`` (19 directed cases), ``test_receive_random`` (nine
        seeds with errors, backpressure and orders on the line)
    * - Registers and templates
-     - ``test_registers`` (13 cases)
+     - ``test_registers`` (15 cases, ``TIME_NOW`` rates and counter and
+       status register semantics included)
    * - Block reset
      - ``test_reset_alone``, ``test_reset_in_traffic``,
-       ``test_access_first_cycle_after_reset``
+       ``test_access_first_cycle_after_reset``,
+       ``test_reset_keeps_counters_and_clears_status``,
+       ``test_control_access_first_cycle_after_reset``
+   * - Reference model
+     - ``test_model`` and ``test_model_control`` (plain pytest)
 
 Planned with the parts not built yet
 ------------------------------------
@@ -61,18 +91,12 @@ Planned with the parts not built yet
    * - FIN sent, then an RTO: the go-back data ends at SND.NXT - 1 and the
        FIN follows it.
      - retransmission
-   * - Three counter increments on consecutive cycles from different
-       sources.
-     - counters
    * - Fourteen RTOs on one tick re-armed in the same visit.
      - timer wheel
    * - A 1000-byte peer buffer, fifteen 64-byte orders, the window update
        lost: the probe runs because the credit is below the effective MSS,
        and orders are accepted again.
      - timer wheel
-   * - Close with the peer's window at 0: the FIN waits for a credit of 1
-       and the peer is never reset.
-     - close
    * - Every peer transition of RFC 9293 for an active open, loss,
        reordering and duplication at 1% in both directions.
      - retransmission, timers, close

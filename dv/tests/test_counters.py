@@ -75,6 +75,7 @@ async def random_traffic(dut, seed, steps):
         peers[session] = peer
         await bench.load_template(session, 0, message(64, session))
         await bench.load_template(session, 1, message(256, session + 7))
+        await bench.write_checked(m.DESC_BASE + 256 * session + 8 * 2, m.descriptor_word(0))
     dut._log.info("two sessions open, session 1 with MSS 200")
 
     # Run random steps and compare everything the model counts

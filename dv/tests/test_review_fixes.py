@@ -324,7 +324,9 @@ async def test_abort_meets_trigger(dut):
         if [r.key() for r in results] != expected:
             faults.append(f"abort at {relative}: results {[r.key() for r in results]}, expected {expected}")
         if [f.data for f in frames] != want:
-            faults.append(f"abort at {relative}: {len(frames)} passed frames differ from the model")
+            seqs = [hex(m.parse_frame(f.data).seq) for f in frames]
+            faults.append(f"abort at {relative}: passed frames at {seqs} differ from the model's"
+                          f" {[hex(m.parse_frame(w).seq) for w in want]} (an ABORTED order must end with tuser)")
         await bench.expect_state(0, m.CLOSED, "round over")
     dut._log.info("outcomes seen: %s", sorted(outcomes))
     if faults:
