@@ -78,6 +78,12 @@ async def random_traffic(dut, seed, steps):
         await bench.write_checked(m.DESC_BASE + 256 * session + 8 * 2, m.descriptor_word(0))
     dut._log.info("two sessions open, session 1 with MSS 200")
 
+    # Send one frame broken in each way first, so every early drop reason is reached
+    for index, kind in enumerate(DAMAGES):
+        frame, tuser = damage_frame(bench, kind, message(40 + index, index))
+        await bench.peer_send(0, m.ACK, frame=frame, tuser=tuser, note=f"damaged {kind}")
+    await bench.check_drop_counts("after one frame of each damage")
+
     # Run random steps and compare everything the model counts
     for step in range(steps):
         session = rng.choice(sessions)
@@ -108,11 +114,10 @@ async def random_traffic(dut, seed, steps):
 
     # Drop for FIFO space with the host stalled, then for the session's state
     bench.host_stall = True
-    for index in range(m.RX_FIFO_PACKETS + 1):
-        await bench.peer_send(0, m.ACK | m.PSH, payload=message(5, index), note=f"small {index}",
-                              check=index == m.RX_FIFO_PACKETS)
-        if index < m.RX_FIFO_PACKETS:
-            peers[0].seq = m.seq_add(peers[0].seq, 5)
+    for index in range(3):
+        outcome = await bench.peer_send(0, m.ACK | m.PSH, payload=message(1460, index), note=f"full {index}")
+        if not outcome.payload_lost:
+            peers[0].seq = m.seq_add(peers[0].seq, 1460)
     bench.host_stall = False
     await bench.settle()
     bench.new_host_packets()
