@@ -7,7 +7,8 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from rx_bench import Bench, BenchError, m  # noqa: E402
+from ctrl_bench import CtrlBench  # noqa: E402
+from rx_bench import BenchError, m  # noqa: E402
 
 GLOBAL_REGISTERS = (m.REG_ID, m.REG_BUILD, m.REG_LOCAL_MAC_LO, m.REG_LOCAL_MAC_HI, m.REG_LOCAL_IP,
                     m.REG_BG_CAP, m.REG_TICK_INCREMENT, m.REG_TICK_MODULUS, m.REG_RTO_MIN, m.REG_RTO_MAX,
@@ -35,7 +36,7 @@ def message(length, salt=0):
 
 
 async def started(dut, seed, raw_axil=False):
-    bench = Bench(dut, seed=seed)
+    bench = CtrlBench(dut, seed=seed)
     await bench.start(raw_axil=raw_axil)
     return bench
 
