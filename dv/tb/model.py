@@ -1328,6 +1328,18 @@ class EngineModel:
             return True
         return False
 
+    def give_up(self, session, keepalive=False):
+        """Close a session after a retransmission or keepalive give-up; returns the RST it sends."""
+        rst = self.rst_abort_frame(session)
+        self.session_reset(session)
+        if keepalive:
+            self.error_status |= ERROR_KEEPALIVE_GIVE_UP
+            self.set_event(session, EVENT_GIVE_UP | EVENT_CLOSED, LAST_ERROR_KEEPALIVE)
+        else:
+            self.error_status |= ERROR_RTX_GIVE_UP
+            self.set_event(session, EVENT_GIVE_UP | EVENT_CLOSED, LAST_ERROR_RTX_GIVE_UP)
+        return rst
+
     def time_wait_expired(self, session):
         s = self.sessions[session]
         if s.state == TIME_WAIT:

@@ -229,3 +229,74 @@ async def test_command_results(dut):
     await bench.abort(1)
     await bench.expect_read(m.REG_COMMAND_STATUS, "after the abort")
     bench.finish("command_results")
+
+
+@cocotb.test()
+async def test_keepalive_give_up(dut):
+    """Unanswered keepalives at SND.NXT - 1, then a give-up with RST, CLOSED and the stated status."""
+    bench = await started(dut, 57)
+    idle, interval, count = 20, 10, 2
+    for addr, value in ((m.REG_KEEPALIVE_IDLE, idle), (m.REG_KEEPALIVE_INTERVAL, interval),
+                        (m.REG_KEEPALIVE_COUNT, count)):
+        await bench.write_checked(addr, value)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 8))
+    await bench.run_order(0, 0)
+    await bench.peer_send(0, m.ACK, note="ACK of the order")
+    last_segment = bench.rx.sent[-1].end_cycle
+    s = bench.model.sessions[0]
+    keepalive = bench.model.control_frame(0, m.ACK, m.seq_add(s.snd_nxt, -1), s.rcv_nxt)
+    rst = bench.model.give_up(0, keepalive=True)
+
+    # Collect every frame until the session closes
+    await bench.wait_state(0, m.CLOSED, timeout=int((idle + count * interval + 20) * CYCLES_PER_US))
+    await bench.settle()
+    frames = bench.new_frames()
+    stamps = [round((f.end_cycle - last_segment) / CYCLES_PER_US, 1) for f in frames]
+    dut._log.info("frames after the last segment at %s us", stamps)
+    bench.compare_frames(frames, [keepalive] * count + [rst])
+    expected = [idle + k * interval for k in range(count + 1)]
+    late = [(got, want) for got, want in zip(stamps, expected) if not want - 1 <= got <= want + 3]
+    if late:
+        raise BenchError(f"keepalive and give-up times {stamps} us, expected {expected} us")
+    await bench.check_status((0,), "keepalive give-up")
+    await bench.check_counters(0, "keepalive give-up")
+    bench.finish("keepalive_give_up")
+
+
+@cocotb.test()
+async def test_retransmission_give_up(dut):
+    """An order never acknowledged is resent at each RTO, then the session gives up with RST."""
+    bench = await started(dut, 58)
+    rto, limit = 50, 2
+    for addr, value in ((m.REG_RTO_MIN, rto), (m.REG_RTO_MAX, rto), (m.REG_RTO_INITIAL, rto),
+                        (m.REG_RETRY_LIMIT, limit)):
+        await bench.write_checked(addr, value)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 9))
+    _, order = await bench.run_order(0, 0)
+    sent = bench.tx.passed()[-1].end_cycle
+    s = bench.model.sessions[0]
+    resend = m.build_frame(s.remote_mac, bench.model.local_mac, bench.model.local_ip, s.remote_ip, s.local_port,
+                           s.remote_port, order.seq, s.rcv_nxt, m.ACK | m.PSH, s.advertised_window(),
+                           order.payload())
+    rst = bench.model.give_up(0)
+    for _ in range(limit):
+        bench.model.count(0, m.RTO_TIMEOUTS)
+        bench.model.count(0, m.SEGMENTS_RETRANSMITTED)
+    bench.model.count(0, m.RTO_TIMEOUTS)
+
+    # Collect the resent segments and the RST
+    await bench.wait_state(0, m.CLOSED, timeout=int(((limit + 1) * rto + 20) * CYCLES_PER_US))
+    await bench.settle()
+    frames = bench.new_frames()
+    stamps = [round((f.end_cycle - sent) / CYCLES_PER_US, 1) for f in frames]
+    dut._log.info("frames after the order at %s us", stamps)
+    bench.compare_frames(frames, [resend] * limit + [rst])
+    expected = [rto * (k + 1) for k in range(limit + 1)]
+    late = [(got, want) for got, want in zip(stamps, expected) if not want - 1 <= got <= want + 4]
+    if late:
+        raise BenchError(f"resend and give-up times {stamps} us, expected about {expected} us")
+    await bench.check_status((0,), "retransmission give-up")
+    await bench.check_counters(0, "retransmission give-up")
+    bench.finish("retransmission_give_up")
