@@ -43,7 +43,8 @@ Top level
        ``TIME_WAIT_TIME``), ``test_passive_close``,
        ``test_simultaneous_close``, ``test_rst_in_every_state``,
        ``test_abort_in_every_state``, ``test_command_results`` (results 0
-       to 5), ``test_reopen_meets_old_connection``
+       to 5), ``test_keepalive_give_up``, ``test_retransmission_give_up``,
+       ``test_reopen_meets_old_connection``
    * - Close into a closed window
      - ``test_close_into_zero_window`` (the FIN waits for a credit of 1
        past the retry limit and only probes leave)
