@@ -180,6 +180,7 @@ LAST_ERROR_HOST_ABORT = 4
 ID_VALUE = 0x434F4131
 BG_CAP_RESET = 1518
 BG_CAP_MIN = 64
+RTO_LIMITS = (50, 1000000)
 
 OKAY = 0
 SLVERR = 2
@@ -773,8 +774,8 @@ class EngineModel:
         self.valid = {}
         self.fifo_used = 0
         self.error_status = 0
-        self.events = {s: None for s in range(self.build.sessions)}
-        self.last_error = {s: None for s in range(self.build.sessions)}
+        self.events = {s: 0 for s in range(self.build.sessions)}
+        self.last_error = {s: LAST_ERROR_NONE for s in range(self.build.sessions)}
         self.recover = {}
 
     @property
@@ -929,6 +930,8 @@ class EngineModel:
             value = data & RW_MASKS[word]
             if word == REG_BG_CAP:
                 value = min(max(value, BG_CAP_MIN), BG_CAP_RESET)
+            if word in (REG_RTO_MIN, REG_RTO_MAX, REG_RTO_INITIAL):
+                value = min(max(value, RTO_LIMITS[0]), RTO_LIMITS[1])
             self.regs[word] = value
         elif kind == "desc":
             self.descriptors[(session, template)] = data & DESC_MASK

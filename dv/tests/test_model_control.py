@@ -127,14 +127,24 @@ def test_rst_and_abort_status():
     print("RST and abort set the stated bits")
 
 
-def test_unknown_events_make_irq_unknown():
-    e = m.EngineModel(m.SMALL)
-    assert e.irq() == 0
+def test_reset_clears_status_and_open_keeps_it():
+    e = established(build=m.SMALL)
     e.write(m.REG_EVENT_ENABLE, m.EVENT_MASK)
-    assert e.irq() is None
-    for session in range(4):
-        e.write(m.SESSION_BASE + 64 * session + m.SESSION_EVENTS, 0xFFFFFFFF)
-    assert e.irq() == 0
+    assert e.irq() == 1 and e.events[0] == m.EVENT_ESTABLISHED
+    e.command((m.CMD_ABORT << 28) | 0)
+    e.command((m.CMD_OPEN << 28) | 0)
+    assert e.events[0] == m.EVENT_ESTABLISHED | m.EVENT_CLOSED
+    assert e.last_error[0] == m.LAST_ERROR_HOST_ABORT
+    e.reset()
+    assert e.irq() == 0 and e.events[0] == 0 and e.last_error[0] == 0
+    assert e.read(m.REG_RTO_MIN)[1] == 1000
+
+
+def test_rto_registers_clamped():
+    e = m.EngineModel(m.SMALL)
+    for value, stored in ((0, 50), (49, 50), (50, 50), (1000000, 1000000), (0xFFFFF, 1000000)):
+        e.write(m.REG_RTO_MAX, value)
+        assert e.read(m.REG_RTO_MAX)[1] == stored
 
 
 def test_counters_unknown_until_cleared():

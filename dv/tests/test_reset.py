@@ -72,6 +72,7 @@ async def test_reset_in_traffic(dut):
     bench.record_ready = True
     await bench.start()
     await bench.configure()
+    await bench.write_checked(m.REG_DELACK_TIME, 0)
     peer, _ = await bench.open_session(0, peer_window=6000)
     await bench.load_template(0, 2, message(200, 1))
     template_word = bench.model.read(m.TEMPLATE_BASE + 256 * 2 + 4)[1]
@@ -121,6 +122,7 @@ async def test_reset_in_traffic(dut):
 
     # Open again and check that receive works from a clean frame start
     await bench.configure()
+    await bench.write_checked(m.REG_DELACK_TIME, 0)
     bench.frame_cursor = len(bench.tx.passed())
     bench.host_cursor = len(bench.host_packets)
     bench.result_cursor = len(bench.results)

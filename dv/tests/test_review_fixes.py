@@ -74,21 +74,21 @@ async def test_template_write_not_starved(dut):
     bench = await started(dut, 72, raw_axil=True)
     await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=60000)
     await bench.load_template(0, 1, message(256, 2))
-    triggers = [bench.trigger(0, 1, decisions={1: "commit"}) for _ in range(10)]
+    triggers = [bench.trigger(0, 1, decisions={1: "commit"}) for _ in range(12)]
     await bench.wait_until(lambda: triggers[2].cycle >= 0, 2000, "three orders")
 
     # Write one template word while triggers keep coming
-    presented = bench.cycle + 1
-    write = bench.raw_request("write", m.TEMPLATE_BASE + 256 + 40, 0x5A5A5A5A, start=presented)
+    write = bench.raw_request("write", m.TEMPLATE_BASE + 256 + 40, 0x5A5A5A5A, start=bench.cycle + 1)
     await write["event"].wait()
     await bench.wait_until(lambda: all(t.cycle >= 0 for t in triggers), 20000, "every trigger")
     await bench.settle()
     results = bench.new_results()
     frames = bench.new_frames()
-    accepted = [t for t in triggers if t.cycle <= presented]
-    refused = [t for t in triggers if t.cycle > presented]
-    dut._log.info("write presented in cycle %d, AW %d, W %d, B %d; %d orders before it, %d triggers after",
-                  presented, write["aw_cycle"], write["w_cycle"], write["b_cycle"], len(accepted), len(refused))
+    handshake = max(write["aw_cycle"], write["w_cycle"])
+    accepted = [t for t in triggers if t.cycle < handshake + 3]
+    refused = [t for t in triggers if t.cycle >= handshake + 3]
+    dut._log.info("write handshake in cycle %d, response in %d; %d orders before it waits, %d triggers after",
+                  handshake, write["b_cycle"], len(accepted), len(refused))
 
     # Predict the results from the model
     expected = []
@@ -106,11 +106,12 @@ async def test_template_write_not_starved(dut):
     faults = []
     if got != expected:
         faults.append(f"results {[r[0] for r in got]}, expected {[r[0] for r in expected]}")
-    last_end = max((f.end_cycle for f in frames), default=presented)
-    if write["b_cycle"] > last_end + 8:
+    last_end = max((f.end_cycle for f in frames), default=handshake)
+    if write["b_cycle"] > last_end + 6:
         faults.append(f"write answered in cycle {write['b_cycle']}, last order frame ended in {last_end}")
-    if len(frames) != len(accepted):
-        faults.append(f"{len(frames)} frames for {len(accepted)} accepted orders")
+    if len(frames) != len(accepted) or not refused:
+        faults.append(f"{len(frames)} frames for {len(accepted)} accepted orders, {len(refused)} refused")
+    dut._log.info("write answered %d cycles after the last order frame", write["b_cycle"] - last_end)
     await bench.expect_read(m.TEMPLATE_BASE + 256 + 40, "the written word")
     await bench.expect_read(m.DESC_BASE + 8 + 4, "valid cleared")
     await bench.check_counters(0, "after the write")
