@@ -300,3 +300,30 @@ async def test_retransmission_give_up(dut):
     await bench.check_status((0,), "retransmission give-up")
     await bench.check_counters(0, "retransmission give-up")
     bench.finish("retransmission_give_up")
+
+
+@cocotb.test()
+async def test_peer_fin_while_fin_waits(dut):
+    """A peer FIN while our FIN waits for window moves to CLOSE_WAIT, and the FIN then leads to LAST_ACK."""
+    bench = await started(dut, 59)
+    peer, _ = await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    peer.window = 0
+    await bench.peer_send(0, m.ACK, note="window 0")
+    await bench.close(0, expect_fin=False)
+    await bench.peer_fin(0)
+    await bench.expect_state(0, m.CLOSE_WAIT, "peer FIN while the FIN waits")
+    await bench.check_session(0)
+
+    # Open the window and take the FIN
+    peer.window = 100
+    await bench.peer_send(0, m.ACK, check=False, note="window 100")
+    await bench.settle()
+    if not bench.model.fin_due(0):
+        raise BenchError("the model holds the FIN")
+    bench.compare_frames(bench.new_frames(), [bench.model.send_fin(0)])
+    await bench.expect_state(0, m.LAST_ACK, "FIN sent from CLOSE_WAIT")
+    await bench.peer_send(0, m.ACK, note="ACK of the FIN")
+    await bench.expect_state(0, m.CLOSED, "FIN acknowledged")
+    await bench.check_status((0,), "after the close")
+    await bench.check_counters(0, "after the close")
+    bench.finish("peer_fin_while_fin_waits")

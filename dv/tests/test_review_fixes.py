@@ -200,6 +200,7 @@ async def test_close_into_zero_window(dut):
     if result != m.CMD_DONE or bench.model.fin_due(0):
         raise BenchError(f"close answered {result}")
     await bench.expect_state(0, m.ESTABLISHED, "FIN waits")
+    await bench.command_checked(m.CMD_CLOSE, 0, expect=m.CMD_DONE)
     await bench.run_order(0, 0)
 
     # Wait past the retry limit, answering zero-window probes
