@@ -41,7 +41,8 @@ Top level
    * - Connection states and commands
      - ``test_active_close`` (TIME_WAIT timed against
        ``TIME_WAIT_TIME``), ``test_passive_close``,
-       ``test_simultaneous_close``, ``test_rst_in_every_state``,
+       ``test_simultaneous_close``, ``test_peer_fin_while_fin_waits``,
+       ``test_rst_in_every_state``,
        ``test_abort_in_every_state``, ``test_command_results`` (results 0
        to 5), ``test_keepalive_give_up``, ``test_retransmission_give_up``,
        ``test_reopen_meets_old_connection``
