@@ -216,13 +216,32 @@ on a template that is not valid is refused.
 Template bytes that a late field will overwrite, and the pad word, must
 be zero in the template. The engine does not check this.
 
-A host write to a template word or descriptor that an in-flight order
-uses (from its trigger handshake until its last beat is transferred, or
-until its refusal) is held, with its write response, until no in-flight
-order uses it. A write in the trigger handshake cycle of an order on the
-same template is held as well. Reads are never held. The descriptor
-memory and the template memory are not cleared by reset, but every
-valid bit is.
+A host write to a template word or to a descriptor waits, with its write
+response, while an order on that template is in flight (from its trigger
+handshake until its last beat is transferred, or until its refusal), and
+in the handshake cycle of a trigger on it. From the first cycle in which
+the write waits until it lands, the template counts as not valid, so
+every trigger on it with its handshake in that span is refused with
+``REFUSED_TEMPLATE``. The write then waits only for the orders that were
+in flight when it began to wait, which are at most the order on the line
+and one staged order. Repeated triggers therefore cannot hold the write,
+or the configuration port behind it.
+
+The write lands at most 3 cycles after the last beat of those orders is
+transferred, or after their refusal. A template word write also needs a
+cycle in which launch reads no message word, so while orders on other
+templates stream it can wait for up to the message part of one of their
+frames, until the header beats of the next. A descriptor write also
+waits for a sum that is still running (see Where requests meet). A write
+that meets no order lands within 3 cycles. Once it has landed, the
+template behaves like any rewritten template: a word write has cleared
+valid, and a descriptor write has started a new sum.
+
+The write starts to wait 3 cycles after its AXI4-Lite write handshake. A
+trigger whose handshake comes earlier can still be accepted, and the
+write then waits for that order. Reads never wait. The descriptor memory
+and the template memory are not cleared by reset, but every valid bit
+is.
 
 The order path
 --------------
@@ -382,15 +401,19 @@ Forced aborts, besides the field cases above:
      - the last beat is loaded with no decision taken
    * - 14
      - ``FORCED_RESET``
-     - a session reset (RST accepted or host abort) while the order is
-       in flight
+     - a session reset (RST accepted, host abort or give-up) while the
+       order is in flight and its last beat is not yet loaded
 
 A forced abort is reported at once and the order stays open until your
 decision, which is then consumed whatever it says. Fields for an order
 that has been force-aborted are ignored without a count.
 
 A session reset reaches every in-flight order of that session whose check
-is in the reset's cycle or earlier as ``FORCED_RESET``. A trigger whose
+is in the reset's cycle or earlier as ``FORCED_RESET``, unless the order's
+last beat was loaded into the output register before the reset's cycle.
+Such a beat can no longer change, so the order completes as it was
+decided (``COMMITTED`` and SND.NXT advanced, or ``ABORTED`` with
+``tuser``), and the RST that follows takes the advanced SND.NXT. A trigger whose
 check comes after the reset's cycle is refused with ``REFUSED_STATE``.
 A trigger in the cycle an RST is applied is therefore refused.
 
@@ -446,7 +469,8 @@ Control frames and the transmit arbiter
 ---------------------------------------
 
 A staged order always goes next. Otherwise the arbiter takes control
-frames (RST, then SYN and FIN, then ACK) before retransmitted data,
+frames (RST, then SYN and FIN, then ACK, probe and keepalive) before
+retransmitted data,
 round-robin across sessions within each class. Requests are per-session
 pending bits, so repeated requests merge. A background frame is started
 only when it is complete and never while an accepted order waits for the
@@ -480,6 +504,10 @@ order is waiting, and is requested again.
      - RST
      - SEG.ACK of the segment answered
      - 0
+   * - probe, keepalive
+     - ACK
+     - SND.NXT - 1
+     - RCV.NXT
 
 Sequence, acknowledgment and window are read when the frame starts, with
 an SND.NXT write in the same cycle forwarded. Control frames are 54
@@ -578,15 +606,17 @@ In every other state except CLOSED:
 - A segment without ACK is dropped.
 - An ACK with SND.UNA < SEG.ACK <= SND.NXT advances SND.UNA and clears the
   duplicate count. One above SND.NXT draws an ACK and the segment is
-  dropped. The window is taken when SND.UNA <= SEG.ACK <= SND.NXT and
+  dropped. SND.NXT is taken as it stands when the segment takes effect,
+  so an ACK of a frame that ended while the segment was being parsed is
+  accepted. The window is taken when SND.UNA <= SEG.ACK <= SND.NXT and
   either WL1 < SEG.SEQ, or WL1 = SEG.SEQ and WL2 <= SEG.ACK.
 - A segment with no payload, no SYN or FIN, SEG.ACK = SND.UNA, the same
   window and data outstanding counts as a duplicate ACK (saturating at 3).
 - In ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2, a segment whose first new
   byte is at RCV.NXT (SEG.SEQ <= RCV.NXT < SEG.SEQ + payload length, or
   a FIN with SEG.SEQ = RCV.NXT) delivers its bytes from RCV.NXT onwards,
-  advances
-  RCV.NXT and draws an ACK. A FIN that then sits at RCV.NXT is taken,
+  advances RCV.NXT and draws an ACK. Without a FIN that ACK is delayed
+  (see Delayed ACK). A FIN that then sits at RCV.NXT is taken,
   advances RCV.NXT by one and moves the connection on (ESTABLISHED to
   CLOSE_WAIT).
 - A segment whose new bytes (after the front trim) would not fit in the
@@ -599,8 +629,10 @@ In every other state except CLOSED:
   delivered and draws an ACK.
 
 The receive FIFO holds 4 KiB of payload shared by all sessions, counted
-in 4-byte words per packet, and at most 32 packets. Packets leave on
-``m_axis_host`` in arrival order.
+in 4-byte words per packet, and at most 32 packets. A packet is held from
+the end of its segment until the host takes its last beat. A segment whose
+new bytes would need a 33rd packet is treated like one whose bytes do not
+fit. Packets leave on ``m_axis_host`` in arrival order.
 
 Retransmission
 --------------
@@ -628,7 +660,17 @@ go-back skips what it covers. Once the FIN has been sent, data ends at
 SND.NXT - 1, and the FIN is sent again (``FIN``, ``ACK`` at SND.NXT - 1)
 after the data before it. If only the FIN is outstanding, only the FIN is
 sent. In SYN_SENT only the SYN is sent again. A second expiry during a
-go-back starts it again from SND.UNA.
+go-back starts it again from SND.UNA. The FIN is requested when the last
+data segment before it starts on the line, so it never overtakes that
+segment.
+
+Go-back and fast-retransmit segments never pass the peer's window: data
+ends at ``min(E, SND.UNA + SND.WND)``, where SND.WND is the peer's last
+accepted window. When that leaves nothing to send because the window is
+zero, the expiry sends a probe instead of data and the retry count does
+not increase, so a peer that holds its window at zero is never reset.
+Entering CLOSED, for any reason, drops every retransmission of the session
+that has not started on the line.
 
 An ACK that covers a segment while it is being read from the ring
 discards that segment, and the go-back continues at the new SND.UNA,
@@ -639,11 +681,13 @@ meantime.
 Fast retransmit
 ~~~~~~~~~~~~~~~
 
-When a duplicate ACK brings the duplicate count to 3 and SND.UNA is above
-the recovery point, the engine resends one segment starting at SND.UNA
-and sets the recovery point to SND.NXT. No further fast retransmit is
-taken until SND.UNA passes the recovery point. The recovery point is
-SND.UNA at open.
+When a duplicate ACK brings the duplicate count to 3 and the session is
+not in recovery, the engine resends one segment starting at SND.UNA (the
+FIN, if only the FIN is outstanding), records the recovery point SND.NXT
+and enters recovery. An ACK with SND.UNA at or above the recovery point
+ends recovery. No further fast retransmit is taken in recovery. A fast
+retransmit during a go-back only enters recovery, because the go-back
+already resends SND.UNA. Open and entering CLOSED end recovery.
 
 Timers
 ------
@@ -653,7 +697,13 @@ every cycle and, when it reaches ``TICK_MODULUS``, subtracts the modulus
 and advances the microsecond counter ``TIME_NOW`` by one. The reset values
 64 and 20625 give exactly 1 us on average at 322.265625 MHz. Every timer
 expires at the first wheel visit at or after its deadline, which is at
-most 2 us late while no more than 64 timers are due in one microsecond.
+most 2 us late while there are at least 160 cycles in a microsecond. A
+visit of a slot always completes, so with fewer cycles per microsecond
+(``TICK_MODULUS / TICK_INCREMENT`` below 160, as sped-up tests use)
+timers can expire later, but none is lost. Every deadline is at least one
+microsecond after the time it is set. A timer whose session is written
+(armed again, restarted or stopped) between its visit and its expiry does
+not expire in that visit.
 
 Each session has a transmit timer and an ACK timer. The transmit timer is
 used, in this order of precedence, for:
@@ -691,24 +741,43 @@ A probe and a keepalive are the same frame: ``ACK`` with sequence number
 SND.NXT - 1, no data, and the session's RCV.NXT and window. The peer
 answers it with an ACK carrying its window. A received segment of the
 session (one that passes the checks up to the session lookup) restarts
-the keepalive idle time and clears the keepalive count.
+the keepalive idle time and clears the keepalive count. The session gives
+up one ``KEEPALIVE_INTERVAL`` after its ``KEEPALIVE_COUNT``-th keepalive
+if no segment was received since the first one.
+
+The use of the transmit timer is chosen again after every event that can
+change it, from the session state as written by that event: an SND.NXT
+write, an ACK, a window update, a state write (ESTABLISHED and CLOSE_WAIT
+included) and a refusal for credit. An SND.NXT write and an ACK of the
+same session in one cycle are combined, so an ACK that empties the flight
+while an order ends leaves the RTO running for the new order. The first
+probe interval is the current RTO. The probe interval doubles with the
+RTO backoff and returns to the RTO when the probe condition ends.
+FIN_WAIT_2 has no timer, so a peer that never sends its FIN leaves the
+session in FIN_WAIT_2 until you abort it.
 
 Retransmission timeout
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The RTO follows RFC 6298 with a clock granularity of 1 us. It starts at
 ``RTO_INITIAL``. The first RTT sample R sets SRTT = R and RTTVAR = R / 2,
-and later ones update RTTVAR += (|SRTT - R| - RTTVAR) / 4 and SRTT +=
+and later ones update RTTVAR += (abs(SRTT - R) - RTTVAR) / 4 and SRTT +=
 (R - SRTT) / 8. Then RTO = SRTT + max(1, 4 RTTVAR), clamped to
-``RTO_MIN`` and ``RTO_MAX``. At most one sample is timed at a time,
-starting when a data segment, SYN or FIN advances SND.NXT and ending when
-an ACK covers its last sequence number. Karn's rule applies: a sample is
-dropped when any retransmission of the session happens while it is timed.
+``RTO_MIN`` and ``RTO_MAX``. Every division is an arithmetic shift right
+(floor). R saturates at 2^20 - 1 us, SRTT and RTTVAR are kept to 1/8 and
+1/4 us in 24 and 23 bits, and the doubled RTO saturates at ``RTO_MAX``.
+At most one sample is timed at a time, starting when a data segment, SYN
+or FIN advances SND.NXT and ending when an ACK covers its last sequence
+number, so a sample also contains the time the frame waited for the line.
+Karn's rule applies: a sample is dropped when any retransmission of the
+session happens while it is timed, and at every expiry of its
+retransmission timer.
 
 The RTO is armed when SND.NXT advances with nothing outstanding, and
 restarted (deadline now + RTO, backoff cleared, retry count zero) by
 every ACK that advances SND.UNA while data stays outstanding. An ACK that
-leaves nothing outstanding stops it. At expiry the backoff doubles the
+leaves nothing outstanding stops it and also clears the backoff and the
+retry count. At expiry the backoff doubles the
 RTO for the next expiry, up to ``RTO_MAX``. Giving up sends an RST (with
 ACK, at SND.NXT), closes the session and reports a retransmission give-up
 (see Error status).
@@ -718,12 +787,18 @@ Delayed ACK
 
 A segment that delivers new in-order payload without a FIN arms the ACK
 timer for ``DELACK_TIME`` microseconds instead of sending an ACK at once.
+A segment that arrives while an ACK is already pending raises the value
+to acknowledge but keeps the deadline, so the delay counts from the first
+unacknowledged segment.
 The ACK is sent at once instead when ``DELACK_TIME`` is zero, or when this
 is the second segment of at least the session's MSS (``OPEN_MSS``) since
 the last ACK sent. Every frame that carries an acknowledgment at or above
 the RCV.NXT to be acknowledged cancels the pending ACK: an order, a
 retransmitted segment, an ACK, a probe, a keepalive, a FIN or an RST with
-ACK. Segments that are out of order, old, or carry a FIN, and challenge
+ACK. A cancel also clears the count of full-size segments. A frame that
+carries a lower acknowledgment cancels nothing. An ACK already requested
+from the arbiter is sent even when an order carries the acknowledgment
+first. Segments that are out of order, old, or carry a FIN, and challenge
 ACKs, are answered at once as described in The receive path.
 
 Closing a session
@@ -736,7 +811,11 @@ answers 2. It sets the closing flag, so further triggers are refused with
 of at least 1, SND.NXT advances by one for the FIN, the FIN is sent, and
 the state becomes FIN_WAIT_1 (from ESTABLISHED) or LAST_ACK (from
 CLOSE_WAIT). The command itself completes at once, so a FIN that waits for
-a window never holds the configuration port. A host abort cancels a FIN
+a window never holds the configuration port. Several sessions can wait for
+their FIN at once, and the FINs are sent one at a time. A close while the
+closing flag is already set answers 0 and changes nothing. If a peer FIN
+turns ESTABLISHED into CLOSE_WAIT before the FIN is sent, the FIN leads
+to LAST_ACK. A host abort, an accepted RST or a give-up cancels a FIN
 that has not been sent. The connection then follows RFC 9293:
 
 .. list-table::
@@ -773,7 +852,8 @@ that has not been sent. The connection then follows RFC 9293:
      - RST accepted, host abort, retransmission or keepalive give-up
      - CLOSED
 
-A FIN received in TIME_WAIT is acknowledged again. Entering CLOSED for
+A FIN received in TIME_WAIT is acknowledged again (it does not restart
+the TIME_WAIT time). Entering CLOSED for
 any reason disables the receive lookup key and stops every timer of the
 session. Only an RST accepted from the peer and a host abort force-abort
 in-flight orders and drop pending control frames; a give-up does the same
@@ -783,11 +863,16 @@ Counters
 --------
 
 Each session has 16 counter words, of which 13 are used. Counters are 32
-bits, wrap at 2^32, and are not cleared by open or by reset. A write of
-any value to a counter address clears that counter. Counting never stops
-or loses an event, also while a counter is being read or cleared. A read
-returns a value at most a few cycles old. A clear and an increment of the
-same counter in one cycle leave the counter at zero.
+bits, wrap at 2^32, and are not cleared by open or by reset, so you must
+clear a counter before its first use. A write of any value to a counter
+address clears that counter. Counting never stops or loses an event, also
+while a counter is being read or cleared. A read returns a value at most a
+few cycles old. A clear takes effect in one cycle between the write's
+address handshake and its response. Events up to that cycle are cleared
+with the counter, so a clear and an increment of the same counter in one
+cycle leave it at zero, and events after it are counted. Counter words 13
+to 15 of a session are reserved. Every source has a queue deep enough for its worst burst (up to 64
+timer expiries in one microsecond), so no event is lost.
 
 .. list-table::
    :header-rows: 1
@@ -847,7 +932,9 @@ Error status and interrupt
 ``ERROR_STATUS`` holds sticky bits that are set by events and cleared by
 writing 1 to them. Each session also has a sticky ``SESSION_EVENTS``
 register, cleared in the same way, and a ``SESSION_LAST_ERROR`` code that
-holds the most recent error of the session until the next one.
+holds the most recent error of the session until the next one. An event
+in the cycle of a write that clears its bit leaves the bit set. Reset
+clears all three, and open clears none of them.
 
 .. list-table::
    :header-rows: 1
@@ -860,13 +947,13 @@ holds the most recent error of the session until the next one.
      - ESTABLISHED reached
    * - 1
      - a session gave up on keepalive
-     - peer FIN received
+     - a peer FIN moved the state on (to CLOSE_WAIT, CLOSING or TIME_WAIT)
    * - 2
      - an RST was accepted from a peer
      - RST accepted from the peer
    * - 3
      - a segment was dropped for receive FIFO space
-     - session became CLOSED
+     - session became CLOSED, for any reason
    * - 4
      - a forced abort was reported
      - retransmission or keepalive give-up
@@ -938,15 +1025,15 @@ an undefined sequence number.
    * - ``0x00002C``
      - ``RTO_MIN``
      - RW
-     - [19:0] minimum RTO in us (reset 1000)
+     - [19:0] minimum RTO in us, 50 to 1000000 (reset 1000). Other values are clamped.
    * - ``0x000030``
      - ``RTO_MAX``
      - RW
-     - [19:0] maximum RTO in us (reset 1000000); where it is below ``RTO_MIN`` it wins
+     - [19:0] maximum RTO in us, 50 to 1000000 (reset 1000000). Other values are clamped. Where it is below ``RTO_MIN``, it wins.
    * - ``0x000034``
      - ``RTO_INITIAL``
      - RW
-     - [19:0] RTO before the first RTT sample, in us (reset 1000000)
+     - [19:0] RTO before the first RTT sample in us, 50 to 1000000 (reset 1000000). Other values are clamped.
    * - ``0x000038``
      - ``RETRY_LIMIT``
      - RW
@@ -958,11 +1045,11 @@ an undefined sequence number.
    * - ``0x000040``
      - ``KEEPALIVE_IDLE``
      - RW
-     - idle time before the first keepalive in us, 0 for no keepalive (reset 0)
+     - [30:0] idle time before the first keepalive in us, 0 for no keepalive (reset 0)
    * - ``0x000044``
      - ``KEEPALIVE_INTERVAL``
      - RW
-     - time between keepalives in us, 0 taken as 1 (reset 1000000)
+     - [30:0] time between keepalives in us, 0 taken as 1 (reset 1000000)
    * - ``0x000048``
      - ``KEEPALIVE_COUNT``
      - RW
@@ -970,7 +1057,7 @@ an undefined sequence number.
    * - ``0x00004C``
      - ``TIME_WAIT_TIME``
      - RW
-     - time in TIME_WAIT in us (reset 1000000)
+     - [30:0] time in TIME_WAIT in us, 0 taken as 1 (reset 1000000)
    * - ``0x000050``
      - ``TIME_NOW``
      - RO
@@ -1160,22 +1247,48 @@ Where requests meet
    * - trigger and session reset in one cycle
      - refused (``REFUSED_STATE``)
    * - session reset and an in-flight order
-     - ``FORCED_RESET`` for every in-flight order of the session
+     - ``FORCED_RESET`` for every in-flight order of the session whose last
+       beat is not yet loaded
    * - commit and session reset in one cycle
      - the reset wins: ``FORCED_RESET``, the commit is consumed and the
        final result is ``ABORTED``
    * - host write and an in-flight order on one template
-     - the write is held until the order is no longer in flight
+     - the write waits for the orders in flight when it began to wait,
+       and triggers on the template meanwhile are refused
+       (``REFUSED_TEMPLATE``)
+   * - host write and a trigger handshake on its template in one cycle
+     - the write waits in that cycle; the trigger is refused if the write
+       was already waiting, and is otherwise an order the write waits for
    * - host template write and the sum of that template
      - the sum is cancelled and the descriptor stays invalid
    * - two descriptor writes
      - the second waits until the first sum has finished or been
        cancelled
+   * - ACK and probe (or keepalive) pending for one session
+     - one probe is sent and serves both; an ACK picked before the probe
+       request arrives is sent, and the probe follows it
    * - order and background frame
      - the order goes first; a background frame never starts while an
        accepted order waits
-   * - parser events and host commands in one cycle
-     - control applies one state change per cycle, parser events first
+   * - parser events, timer expiries, sent FINs and host commands in one
+       cycle
+     - control applies one state change per cycle, in that order, and a
+       later change sees the state that an earlier one wrote
+   * - close and a peer RST, a give-up or an abort of the same session
+     - whichever comes first wins, and a session that has become CLOSED
+       drops its pending FIN and sends none
+   * - counter clear and increments of that counter
+     - the clear follows every increment whose event came before it
+   * - sticky bit set and a write of 1 to it in one cycle
+     - the bit stays set
+   * - SND.NXT write and a received segment of the same session
+     - the segment sees every write made up to the cycle before it takes
+       effect (11 cycles after its last beat); a write in that cycle
+       counts as later
+   * - host stream transfers and a segment's FIFO room
+     - the room is judged 6 cycles after the segment's beat 11 is
+       received, and counts the words and packets the host has taken up
+       to 2 cycles before that
 
 Reset
 -----
@@ -1186,7 +1299,8 @@ every queue and buffer, and holds every ready low. A frame in progress on
 treats as an underrun. A partly delivered host packet is cut the same
 way. Templates, descriptors and rings keep their memory contents, but
 every descriptor valid bit is cleared, so each descriptor must be written
-again. Configuration registers return to their reset values (zero except
-``BG_CAP``). In the first cycle after reset every ready is still low.
+again. Configuration registers return to the reset values of the register
+map (zero where none is given). In the first cycle after reset every ready
+is still low.
 From the second cycle the block accepts transfers on every port. The
 first receive beat accepted after reset is taken as the start of a frame.

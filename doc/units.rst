@@ -73,9 +73,48 @@ Writes:
      - retransmission
      - retransmit pointer and recovery point
 
-The retransmit builder and the timer wheel have read ports that carry
-only the fields they use, named ``rtx_rd_<field>`` and ``tmr_rd_<field>``
-with the same timing as the entry ports.
+The retransmit builder and the timer wheel have narrow read ports that
+carry only the fields they use. Each is a mux addressed by the reader's
+registered index, with the same timing as the entry ports. The
+retransmit port shares ``rtx_rd_session`` with the retransmit entry
+port, and the timer port has its own ``tmr_rd_session``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Field
+   * - ``rtx_rd_state``, ``tmr_rd_state``
+     - 4
+     - connection state
+   * - ``rtx_rd_snd_una``, ``tmr_rd_snd_una``
+     - 32
+     - SND.UNA
+   * - ``rtx_rd_snd_nxt``, ``tmr_rd_snd_nxt``
+     - 32
+     - SND.NXT
+   * - ``rtx_rd_fin_sent``, ``tmr_rd_fin_sent``
+     - 1
+     - FIN_SENT
+   * - ``rtx_rd_eff_mss``, ``tmr_rd_eff_mss``
+     - 11
+     - effective MSS
+   * - ``tmr_rd_credit``
+     - 14
+     - credit
+   * - ``rtx_rd_rcv_nxt``
+     - 32
+     - RCV.NXT
+   * - ``rtx_rd_rcv_wnd``, ``rtx_rd_syn_wnd``
+     - 16
+     - advertised windows
+   * - ``rtx_rd_ws_ok``
+     - 1
+     - WS_OK
+   * - ``rtx_rd_ip_sum``, ``rtx_rd_tcp_sum``
+     - 16
+     - header template sums
 
 RE and credit are recomputed in the cycle that ``rx_wr_re_en`` or
 ``nxt_wr_valid`` writes the session (or ``init_valid``), from the values
@@ -105,8 +144,17 @@ descriptor valid bits (reset flops) and the template sum engine.
        ``{session, word}`` and ``{session, template, word}``
    * - ``use_valid``, ``use_addr``
      - launch's two order slots (registered): ``{session, template}`` of
-       each in-flight order. Together with ``desc_rd_*`` in the handshake
+       each in-flight order. A bit falls for at least one cycle between
+       two orders of a slot. Together with ``desc_rd_*`` in the handshake
        cycle they hold host writes
+   * - ``hold_valid``, ``hold_addr``
+     - registered. ``hold_valid`` rises in the cycle after a pending
+       template word or ``DESC`` write first meets a ``use_*`` slot or a
+       ``desc_rd_*`` handshake on its template, with ``hold_addr`` that
+       ``{session, template}``, and falls in the cycle after the write
+       lands. While it is up, the write waits only for the slots in use
+       when it rose (until their ``use_valid`` bit falls or their address
+       changes) and for handshakes on the template
    * - ``arb_rd_*``
      - arbiter header read. ``arb_rd_en`` and the address are held until
        ``arb_rd_grant`` (combinational, low in a cycle where launch reads
@@ -122,7 +170,7 @@ descriptor valid bits (reset flops) and the template sum engine.
        request (writes too). The store takes one read and one write at a
        time; a read is answered while a write waits, and a write is
        answered only when no read is outstanding. A write to
-       ``DESC_STATUS`` changes nothing. ``host_addr`` is ``{session, template,
+       ``DESC_STATUS`` changes nothing and never waits. ``host_addr`` is ``{session, template,
        word}``; with ``host_desc`` set, word bit 0 selects ``DESC`` (0)
        or ``DESC_STATUS`` (1). Read data for ``DESC`` uses the register
        layout of the interface specification
@@ -179,6 +227,10 @@ block's trigger, field, decision and result ports.
        refused, and while a staged order waits
    * - ``st_rd_*``
      - session table read port
+   * - ``hold_valid``, ``hold_addr``
+     - from the template store. A trigger whose cycle 1 sees
+       ``hold_valid`` with ``hold_addr`` equal to its ``{session,
+       template}`` is checked as if its descriptor were not valid
    * - ``nxt_wr_*``
      - SND.NXT update in the cycle after the transfer of a committed
        frame's last beat (registered), and at a FIN
@@ -196,15 +248,18 @@ block's trigger, field, decision and result ports.
        writes SND.NXT + 1 with ``nxt_wr_fin`` and pulses ``fin_done_*``.
        A session reset cancels a waiting FIN without ``fin_done``
    * - ``reset_valid``, ``reset_session``
-     - session reset from control (RST accepted or host abort), applied
-       as described in the interface specification
+     - session reset from control (RST accepted, host abort or give-up),
+       applied as described in the interface specification. An order
+       whose last beat was loaded before the reset finishes as it was
+       decided, with its SND.NXT write and ``ack_sent`` pulse
    * - ``inflight_valid``, ``inflight_session``
      - the two order slots, for control's open and close waits
    * - ``field_drop``, ``decision_drop``
      - pulses for a field or decision with no open order
    * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
      - pulse in the cycle of the ``nxt_wr_*`` write of an order end, with
-       the acknowledgment number the frame carried
+       the acknowledgment number the frame carried (RCV.NXT as read at
+       its check); a FIN write has none
 
 Retransmission
 --------------
@@ -214,60 +269,198 @@ Retransmission
 bytes to ring alignment and writes whole words, merging the first word of
 an order with its copy of the session's partly filled last word. It
 updates that copy only from a frame whose ``tap_commit`` is set. Tap writes
-always win the memory port; host reads (``host_*``, valid/ready with one
-response each) and the builder's reads take the other cycles.
+always win the memory port. Host reads (``host_*``, valid/ready with one
+response each) take the free cycles first, and the builder reads in the
+cycles that are left.
 
-The builder keeps its own per-session go-back state (resend point, end
-point, recovery point and FIN and SYN flags) and owns the retransmit
-stream. Its ports besides the tap and host reads:
+Behind the rings sit two submodules. ``coa_rtx_sched`` keeps the go-back
+state of every session in flops: the resend point P, the data end E, the
+recovery point R, and flags for go-back work, a pending fast retransmit, a
+FIN that follows the data, and pending SYN and FIN requests.
+``coa_rtx_builder`` turns one segment at a time into a complete frame in one
+of two staging slots and sends the slots in turn on ``m_rtx``. The
+round-robin picks over sessions use ``coa_rtx_pick``, a tree of two-way
+picks six levels deep in the large build.
+
+Ports
+~~~~~
+
+Besides the tap and the host reads, ``coa_rtx`` has these ports. Widths
+are for ``SESSION_WIDTH`` = SW.
 
 .. list-table::
    :header-rows: 1
 
    * - Port
+     - Dir
+     - Width
      - Contract
-   * - ``st_*``
-     - session table read port ``rtx_rd_*`` (state, SND.UNA, SND.NXT,
-       FIN_SENT, effective MSS, RCV.NXT, RCV_WND, SYN_WND, WS_OK, IP_SUM,
-       TCP_SUM)
+   * - ``st_rd_session``
+     - out
+     - SW
+     - registered index of the session table read port ``rtx_rd_*``
+   * - ``st_state``, ``st_snd_una``, ``st_snd_nxt``, ``st_fin_sent``,
+       ``st_snd_wnd`` (to come), ``st_eff_mss``, ``st_rcv_nxt``, ``st_rcv_wnd``, ``st_syn_wnd``,
+       ``st_ws_ok``, ``st_ip_sum``, ``st_tcp_sum``
+     - in
+     - 4, 32, 32, 1, 11, 32, 16, 16, 1, 16, 16
+     - the entry addressed by ``st_rd_session``, as written up to the
+       previous edge
    * - ``rto_valid``, ``rto_session``
-     - from the timer wheel: go back to SND.UNA (or request the SYN or
-       FIN, see the interface specification)
+     - in
+     - 1, SW
+     - RTO expiry from the timer wheel
    * - ``seg_valid``, ``seg_session``, ``seg_una_en``, ``seg_una``,
        ``seg_dup_third``
-     - from the parser: SND.UNA moved (discard rule), third duplicate ACK
-       (fast retransmit)
+     - in
+     - 1, SW, 1, 32, 1
+     - segment report from the parser
    * - ``init_valid``, ``init_session``, ``init_isn``
-     - control's open: clears the session's go-back state, recovery
-       point ISN
+     - in
+     - 1, SW, 32
+     - open from control
    * - ``reset_valid``, ``reset_session``
-     - session reset: drops the session's go-back state and any segment
-       of it not yet on the line
+     - in
+     - 1, SW
+     - session reset from control
+   * - ``state_wr_valid``, ``state_wr_session``, ``state_wr_state``
+     - in
+     - 1, SW, 4
+     - snoop of control's state writes (to come): CLOSED acts as a session reset
    * - ``cfg_bg_cap``
-     - background frame cap in bytes
-   * - ``hdr_rd_*``
-     - header template reads through the template store's second arbiter
-       port, same contract as the arbiter's
-   * - ``m_rtx_*``
-     - retransmitted frames; ``tvalid`` rises only when a whole frame is
-       built, and stays high to its last beat
+     - in
+     - 11
+     - ``BG_CAP`` in bytes; values below 64 count as 64
+   * - ``hdr_rd_en``, ``hdr_rd_addr``, ``hdr_rd_grant``, ``hdr_rd_data``
+     - out, out, in, in
+     - 1, SW + 4, 1, 32
+     - header template read ``{session, word}``, held until granted, with
+       data in the cycle after the grant
+   * - ``m_rtx_tdata``, ``tkeep``, ``tvalid``, ``tready``, ``tlast``
+     - out (tready in)
+     - 32, 4, 1, 1, 1
+     - retransmitted frames
    * - ``req_valid``, ``req_session``, ``req_type``
+     - out
+     - 1, SW, 3
      - ``REQUEST_SYN`` or ``REQUEST_FIN`` to the arbiter, one-cycle pulse
    * - ``sent_valid``, ``sent_session``
-     - pulse when the first beat of a retransmitted data segment is
-       transferred (counters, Karn's rule)
-   * - ``fast_valid``, ``fast_session``
-     - pulse when a fast retransmit is taken (counters)
+     - out
+     - 1, SW
+     - a retransmitted data segment started on the line
    * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
-     - pulse with the first beat's transfer, carrying the segment's
-       acknowledgment number (delayed ACK cancel)
+     - out
+     - 1, SW, 32
+     - the same start, with the segment's acknowledgment number
+   * - ``fast_valid``, ``fast_session``
+     - out
+     - 1, SW
+     - a fast retransmit was taken
+
+``sent_*`` and ``ack_sent_*`` pulse in the cycle after the transfer of the
+frame's first beat. ``fast_valid`` pulses in the cycle after the event is
+applied. Every output comes from a register except ``hdr_rd_en`` and
+``hdr_rd_addr``, which follow the builder state.
+
+Events
+~~~~~~
+
+An RTO or a third duplicate ACK sets a pending bit of its session, so
+events never get lost and repeated ones merge. A resolver takes one pending
+session at a time, reads its table entry and applies the outcome two
+cycles after the read, four cycles per event. The outcome depends on the
+values read, not on those at the time of the event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Condition, as read
+     - Effect
+   * - RTO
+     - SYN_SENT
+     - ``REQUEST_SYN``
+   * - RTO
+     - open, FIN_SENT and SND.NXT - SND.UNA = 1
+     - ``REQUEST_FIN``, go-back work dropped
+   * - RTO
+     - open, other data outstanding
+     - P := SND.UNA, E := SND.NXT (SND.NXT - 1 with FIN_SENT), go-back
+       work set, FIN to follow when FIN_SENT
+   * - third duplicate
+     - open, data outstanding, SND.UNA > R
+     - R := SND.NXT and ``fast_valid``. One segment at SND.UNA, or
+       ``REQUEST_FIN`` when only the FIN is outstanding
+   * - ``init_valid``
+     -
+     - every flag cleared, P = E = R = ``init_isn``
+   * - ``reset_valid``
+     -
+     - every flag cleared, and a frame of the session not yet on the line
+       dropped
+
+Open means any state but CLOSED and SYN_SENT. An RTO with nothing
+outstanding, or in CLOSED, does nothing. ``init`` and ``reset`` win over
+every event of the same session in the same cycle.
+
+Segments
+~~~~~~~~
+
+When the builder is idle and the next slot is free, a planner picks a
+session with go-back work or a pending fast retransmit, round-robin, and
+reads its table entry. The segment is ``[S, S + L)`` with
+``S = max(P, SND.UNA)``, or ``S = SND.UNA`` for a fast retransmit, and
+``L = min(end - S, effective MSS, BG_CAP - 58)``. The end is E for a
+go-back and SND.NXT (SND.NXT - 1 with FIN_SENT) for a fast retransmit.
+RCV.NXT, the window (``RCV_WND`` when WS_OK is set, else ``SYN_WND``) and
+both header sums come from the same read. P moves to ``S + L`` once the
+frame is complete, unless a new RTO restarted the go-back meanwhile.
+
+When ``end - S`` is zero or negative, or the session is CLOSED or in
+SYN_SENT, the go-back is over. If a FIN was to follow and SND.UNA differs
+from SND.NXT, the FIN is requested. A FIN request waits while a data frame
+of the session is still in a slot, so the FIN follows the resent data on
+the line.
+
+The builder reads ring words from the word holding ``S - 2``, so payload
+byte 0 lands in beat 13 lane 2, writes the payload beats into the slot
+and adds them into the TCP checksum as it goes. It then reads header words
+0 to 12 and writes them with the per-frame fields filled in: total length
+40 + L, ID 0, IPv4 checksum, sequence S, acknowledgment, data offset 5,
+flags ACK and PSH, window and TCP checksum. Each slot holds 379 words
+(1514 bytes), and the two slots share one ``coa_ram_1r1w`` with the slot
+as the low address bit.
+
+Discard rule
+~~~~~~~~~~~~
+
+From the cycle of the table read until the segment's last ring word has
+been read, an ``seg_una_en`` of the session with ``seg_una`` above S
+discards the segment. The planner then starts again at the new SND.UNA,
+and a discarded fast retransmit is planned again. A segment whose ring
+reads are complete is always sent. The check takes two cycles after
+``seg_valid``. That is safe because the launch path cannot write a freed
+ring word earlier than 15 cycles after the ACK that freed it.
+
+Stream
+~~~~~~
+
+``m_rtx_tvalid`` rises only for a complete frame in a slot and stays high
+to the frame's last beat. Only the last beat has ``tkeep`` other than
+``1111``, with its lanes contiguous from lane 0. A frame is at most
+``BG_CAP - 4`` bytes. A frame counts as on the line from the cycle the
+sender starts reading its slot, two cycles before ``tvalid`` rises, and a
+session reset drops a frame of the session that has not reached that
+point. Reset (``rst``) drops both slots and cuts a frame in progress
+without ``tlast``.
 
 Timer wheel
 -----------
 
 ``coa_timer_wheel`` owns the microsecond tick, the per-session deadlines
 and wheel slots, RTT and RTO state, backoff and retry counts, the
-keepalive count and the delayed ACK state.
+keepalive count and the delayed ACK state. The RTT estimator is its
+submodule ``coa_timer_rtt``.
 
 .. list-table::
    :header-rows: 1
@@ -278,12 +471,13 @@ keepalive count and the delayed ACK state.
      - timer configuration registers from control, as in the register map
    * - ``time_now``
      - ``TIME_NOW``, registered
-   * - ``st_*``
+   * - ``st_rd_session``, ``st_*``
      - session table read port ``tmr_rd_*`` (state, SND.UNA, SND.NXT,
-       credit, effective MSS, FIN_SENT)
+       credit, effective MSS, FIN_SENT, and ``wnd_zero``, set while the
+       peer's window SND.WND is zero); ``st_rd_session`` is registered
    * - ``init_valid``, ``init_session``
      - snoop of control's open: clears the session's timers, RTO =
-       ``RTO_INITIAL``, arms the RTO for the SYN
+       ``RTO_INITIAL``, arms the RTO for the SYN and times the SYN
    * - ``state_wr_valid``, ``state_wr_session``, ``state_wr_state``
      - snoop of control's state writes: TIME_WAIT arms the TIME_WAIT
        timer, CLOSED stops both timers
@@ -291,22 +485,154 @@ keepalive count and the delayed ACK state.
      - snoop of launch's SND.NXT writes: arms the RTO if nothing was
        outstanding, starts an RTT sample if none is running
    * - ``seg_*``
-     - from the parser (see Receive parser)
+     - from the parser (see Receive parser), at least 16 cycles apart
    * - ``rtx_sent_valid``, ``rtx_sent_session``
      - retransmission sent: drops the session's RTT sample
    * - ``launch_ack_*``, ``arb_ack_*``, ``rtx_ack_*``
      - ``valid``, ``session``, ``value``: a frame carrying that
-       acknowledgment left; cancels a pending ACK at or below it
+       acknowledgment left; cancels a pending ACK whose target is at or
+       below it
    * - ``result_valid``, ``result_code``, ``result_session``
      - snoop of launch's results: ``REFUSED_CREDIT`` starts the probe
    * - ``rto_valid``, ``rto_session``
-     - pulse at an RTO expiry that does not give up
+     - pulse at an RTO expiry that neither gives up nor finds the peer's
+       window zero (then the wheel requests a probe itself)
    * - ``req_valid``, ``req_session``, ``req_type``
      - ``REQUEST_ACK``, ``REQUEST_PROBE`` or ``REQUEST_KEEPALIVE`` to the
        arbiter, one-cycle pulse
    * - ``expire_valid``, ``expire_session``, ``expire_code``
      - ``EXPIRE_TIME_WAIT``, ``EXPIRE_RTX_GIVE_UP`` or
        ``EXPIRE_KEEPALIVE_GIVE_UP`` to control, one-cycle pulse
+
+At most one of ``rto_valid``, ``req_valid`` and ``expire_valid`` is high
+in a cycle, and none is ever raised for a session whose last state write
+was CLOSED.
+
+Tick and wheel
+~~~~~~~~~~~~~~
+
+The phase accumulator adds ``TICK_INCREMENT`` and subtracts
+``TICK_MODULUS`` in two parallel adders, so ``TIME_NOW`` advances by at
+most 1 per cycle and by exactly increment / modulus on average.
+Configuration changes take effect within 3 cycles.
+
+Each session has a transmit timer and an ACK timer, each a 32-bit
+deadline in flops with an armed flag. The wheel has 32 slots, each a
+bitmap of both timers of every session. Arming writes the deadline and
+sets the timer's bit in slot ``deadline mod 32`` in one cycle, and any
+number of sources can arm different timers in the same cycle. When
+several sources write the transmit timer of one session in one cycle,
+the first of these wins: open, CLOSED, TIME_WAIT, an SND.NXT advance, a
+re-evaluation, the expiry pipeline. A delay of 0 is taken as 1 us, and
+delays above 2^31 - 1 us are cut to that value, because deadlines are
+compared modulo 2^32.
+
+In the cycle after ``TIME_NOW`` advances, the wheel copies the slot of
+the new microsecond and then visits its set bits one per cycle, the
+transmit timers first and each kind in session order. Each visit clears
+the bit in the slot, and an arm of the same bit in that cycle wins. A
+visited timer goes through a three-stage pipeline (read the timer state
+and the session table, decide, act). A timer that is not due is put
+back in its slot. A due timer fires and is re-armed by the same
+pipeline, so a slot with many due timers is handled at one timer per
+cycle.
+
+A visit takes at most 2 x SESSIONS + 1 cycles, plus one cycle for each
+segment handled meanwhile. At the reset tick there are 322 cycles per
+microsecond, so every visit ends within its microsecond and a timer
+fires at most 1 us after its deadline. With a faster tick the visits fall
+behind ``TIME_NOW`` and catch up later. Timers then fire late, but none
+is lost or fires early.
+
+When another write reaches a timer of the same session while the
+pipeline handles it, the pipeline drops its action and visits that timer
+again 1 us later.
+
+Transmit timer
+~~~~~~~~~~~~~~
+
+The transmit timer records the use it was armed for (RTO, probe,
+keepalive, TIME_WAIT or re-evaluation). At expiry the pipeline chooses
+the use from the session table by the precedence of the interface
+specification. When it matches, the expiry acts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - At expiry
+   * - RTO
+     - If the retry count equals ``RETRY_LIMIT`` or more, expire with
+       ``EXPIRE_RTX_GIVE_UP``. Otherwise pulse ``rto_valid``, increment
+       the retry count, double the RTO up to ``RTO_MAX``, re-arm with the
+       new RTO and drop the RTT sample. ``RETRY_LIMIT`` go-backs
+       therefore come before the give-up.
+   * - Probe
+     - Request a probe, double the probe interval up to ``RTO_MAX`` and
+       re-arm. The first interval is the RTO of the session.
+   * - Keepalive
+     - If ``KEEPALIVE_COUNT`` keepalives (0 taken as 1) were sent since the
+       last segment, expire with ``EXPIRE_KEEPALIVE_GIVE_UP``. Otherwise
+       request a keepalive and re-arm after ``KEEPALIVE_INTERVAL``.
+   * - TIME_WAIT
+     - Expire with ``EXPIRE_TIME_WAIT``.
+
+When the use has changed since the arm, the timer is started in the new
+use without an expiry: RTO after the RTO, probe after the RTO, keepalive
+after ``KEEPALIVE_IDLE``, or stopped. A state write other than CLOSED or
+TIME_WAIT to a session with no transmit timer, and a ``REFUSED_CREDIT``
+result with no timer or a keepalive running, arm a re-evaluation 1 us
+later. The refusal flag is cleared by a segment that finds the credit at
+or above the effective MSS.
+
+A segment is acted on in the twelfth cycle after ``seg_valid``, once its
+RTT sample is taken. It clears the keepalive count. If SND.UNA advanced, or nothing
+is outstanding any more, the RTO returns to the estimate and the retry
+count to 0. Then, outside TIME_WAIT:
+
+- with data outstanding, an SND.UNA advance restarts the RTO;
+- with nothing outstanding in ESTABLISHED or CLOSE_WAIT and the credit
+  below the effective MSS, a running probe is kept and otherwise started;
+- otherwise a keepalive is restarted if keepalives are enabled, and the
+  timer is stopped if not.
+
+An SND.NXT write of the session between the segment's table read and its
+action makes the action an RTO restart.
+
+RTT and RTO
+~~~~~~~~~~~
+
+``coa_timer_rtt`` keeps the running sample of each session in flops
+(sequence number, start time, and a SYN flag set at open, which any
+SND.UNA advance ends) and SRTT and RTTVAR in a ``coa_ram_sp`` of
+SESSIONS x 46 bits. Both estimates are held in eighths of a microsecond
+and updated with arithmetic right shifts, which round down. With R the
+sample in microseconds, limited to 2^20 - 1:
+
+- first sample: ``SRTT8 = 8R``, ``RTTVAR8 = 4R``;
+- later samples, with ``E = 8R - SRTT8``:
+  ``RTTVAR8 += (|E| - RTTVAR8) >> 2`` and ``SRTT8 += E >> 3``;
+- ``RTO = (SRTT8 >> 3) + max(1, RTTVAR8 >> 1)``, clamped to
+  ``RTO_MIN`` and ``RTO_MAX`` (``RTO_MAX`` wins), and never below 1.
+
+``RTO_INITIAL`` is clamped the same way. The update takes eight cycles
+of one shift or add each. A sample is dropped by ``rtx_sent``, by an RTO
+expiry of the session (which covers SYN and FIN retransmissions), by
+CLOSED and by open.
+
+Delayed ACK
+~~~~~~~~~~~
+
+``seg_ack_delay`` is handled in its own cycle. The ACK is requested at
+once (with the segment's action) when ``DELACK_TIME`` is 0, or when
+``seg_ack_full`` is set and a full-size segment has already been held
+since the last ACK. Otherwise the ACK timer is armed at ``DELACK_TIME``
+if it is not running, and its target becomes ``seg_rcv_nxt``. A running
+ACK timer keeps its deadline. An ACK report at or above the target
+cancels the timer and clears the full-size flag. A report in the same
+cycle as a delayed-ACK arm of the session, or in the cycle after it,
+does not cancel, so in such a race an ACK can be sent twice but never
+goes missing.
 
 Transmit arbiter
 ----------------
@@ -332,16 +658,16 @@ start with a same-cycle ``nxt_wr_*`` forwarded.
        (RST without ACK at that sequence number)
    * - ``tmr_req_*``
      - timer wheel: ``REQUEST_ACK``, ``REQUEST_PROBE``,
-       ``REQUEST_KEEPALIVE``; a probe and a keepalive are one frame kind
-       (ACK at SND.NXT - 1) in the ACK class
+       ``REQUEST_KEEPALIVE``
    * - ``rtx_req_*``
      - retransmit builder: ``REQUEST_SYN``, ``REQUEST_FIN``
    * - ``s_rtx_*``
      - retransmitted frames, started only at a frame boundary with no
        order waiting and no control frame ready
    * - ``ack_sent_*``
-     - pulse when a control frame with the ACK flag starts on the line,
-       with its acknowledgment number
+     - one-cycle pulse in the cycle after the first beat of a control
+       frame with the ACK flag is transferred, with its session and
+       acknowledgment number
    * - ``reset_*``
      - clears every pending request of the session
    * - ``pending``
@@ -352,6 +678,36 @@ start with a same-cycle ``nxt_wr_*`` forwarded.
    * - ``cfg_bg_cap``
      - background frame cap
 
+The four request ports can all be valid in one cycle, for the same or
+different sessions. Each request sets a pending bit of its session and
+kind, so a request that is already pending merges with it. Requests are
+served in three classes, highest first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Kinds, in the order one session's bits are served
+   * - Reset
+     - RST without ACK (parser, with sequence number), RST with ACK
+   * - Open and close
+     - SYN, FIN
+   * - Acknowledgment
+     - probe (``REQUEST_PROBE`` and ``REQUEST_KEEPALIVE`` from any
+       source), ACK
+
+A probe is an ACK segment at SND.NXT - 1 with RCV.NXT and the
+advertised window, 54 bytes long like the other control frames. When a
+session has both a probe and an ACK pending, one probe is sent and
+clears both bits, because it carries the same acknowledgment. An ACK
+that is picked alone never clears a probe, so a probe that arrives while
+an ACK of its session is built or sent still goes out afterwards.
+
+Within each class the sessions are served round-robin. The pointer of
+a class moves to the session after the one last picked in that class.
+A retransmitted frame waits while any control frame is ready, and every
+background frame waits while ``order_wait`` is high.
+
 Receive parser
 --------------
 
@@ -359,35 +715,216 @@ Receive parser
 session lookup (``coa_rx_cam``: ``cam_wr_*`` loads or disables a
 session's key of remote IP, remote port and local port), the segment
 rules (``coa_rx_segment``) and the receive FIFO (``coa_rx_fifo``). The
-effects of a segment (``rx_wr_*`` table writes, ``ev_*`` events to
-control, ``req_*`` frame requests to the arbiter and ``drop_*`` drop
-reports) come 11 cycles after its last beat. Each ``rx_wr_*_en`` field
-enable is asserted only in a cycle with ``rx_wr_valid``.
-``drop_session_valid`` is set
-when a session matched and the reason is ``DROP_TCP_CHECKSUM`` or later.
-The parser also reports every segment that passed the checks up to the
-session lookup on ``seg_*``, in the cycle of its ``rx_wr_*`` write:
-``seg_session``, ``seg_una_en`` and ``seg_una`` (SND.UNA advanced, new
-value), ``seg_dup`` (counted as a duplicate ACK), ``seg_dup_third`` (the
-duplicate count reached 3 with this segment), ``seg_ack_delay`` (new
-in-order payload without FIN was accepted and wants a delayed ACK instead
-of a ``req_*`` ACK), ``seg_ack_full`` (that payload was at least LOC_MSS
-bytes), ``seg_rcv_nxt`` (RCV.NXT after the segment) and
-``seg_delivered`` (payload bytes written to the receive FIFO). The parser
-forwards launch's ``nxt_wr_*`` writes into its acceptability check for
-the session it holds, so an ACK of bytes whose frame ended while the
-segment was in the parser is taken.
+segment rules read the session entry 5 cycles after the segment's last
+beat, and every effect of the segment comes 11 cycles after that beat, in
+one cycle.
 
-``EVENT_FIN_ACKED`` is sent when FIN_SENT is set and SEG.ACK = SND.NXT; a
-segment that acknowledges our FIN and carries the peer's FIN sends
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``nxt_wr_*``
+     - launch's SND.NXT writes (``valid``, ``session``, ``value``,
+       ``fin``), the same port the session table takes
+   * - ``rx_wr_*``
+     - session table write; each field enable is asserted only with
+       ``rx_wr_valid``
+   * - ``ev_*``
+     - events to control
+   * - ``req_*``
+     - frame requests to the arbiter
+   * - ``drop_*``
+     - drop reports; ``drop_session_valid`` is set when a session matched
+       and the reason is ``DROP_TCP_CHECKSUM`` or later
+   * - ``seg_*``
+     - the segment report below, in the cycle of the ``rx_wr_*`` write
+
+You get ``seg_valid`` for every segment that passed the checks up to the
+session lookup, also for one that is then dropped for its sequence
+number, FIFO space or state. The other fields are valid with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``seg_session``
+     - the session
+   * - ``seg_una_en``, ``seg_una``
+     - SND.UNA advanced, and its new value
+   * - ``seg_dup``
+     - the segment counted as a duplicate ACK, also when the count stays
+       at 3
+   * - ``seg_dup_third``
+     - the duplicate count went from 2 to 3 with this segment
+   * - ``seg_ack_delay``
+     - new in-order payload without FIN was accepted, and it wants a
+       delayed ACK instead of a ``req_*`` ACK
+   * - ``seg_ack_full``
+     - with ``seg_ack_delay``, the new bytes were at least LOC_MSS
+   * - ``seg_rcv_nxt``
+     - RCV.NXT after the segment
+   * - ``seg_delivered``
+     - payload bytes written to the receive FIFO, zero when none
+
+A FIN, an out-of-order or old segment, an ACK above SND.NXT, a challenge
+ACK and a SYN-ACK still send a ``req_*`` ACK at once.
+
+The parser takes the ``nxt_wr_*`` writes of the session it holds into its
+SND.NXT and FIN_SENT, so every test against SND.NXT (acceptable ACK,
+window update, data outstanding for a duplicate ACK, FIN acknowledged and
+the SYN_SENT ACK check) sees every write up to the cycle before
+``rx_wr_valid``. A write in the same cycle as ``rx_wr_valid`` counts as
+later than the segment. This lets an ACK be taken for bytes whose frame
+ended while the segment was in the parser.
+
+``EVENT_FIN_ACKED`` is sent when FIN_SENT is set and SEG.ACK = SND.NXT. A
+segment that acknowledges the engine's FIN and carries the peer's FIN sends
 ``EVENT_FIN_ACKED`` and then ``EVENT_FIN`` in the next cycle.
+
+The receive FIFO counts a packet from its commit until the host takes its
+last beat. It holds at most 32 packets, so a segment whose new bytes
+would need a 33rd is treated like one that does not fit in the 4 KiB.
 
 Control
 -------
 
-``coa_ctrl`` decodes AXI4-Lite, holds the configuration and the open
-registers, runs open, and is the only writer of the session state. It
-applies one state change per cycle, parser events first. It issues
-``reset_*`` when a session is reset and ``req_*`` to the arbiter, writes
-header templates through ``hdr_wr_*``, and forwards host accesses to the
-template store (``tpl_*``) and the rings (``ring_*``).
+``coa_ctrl`` is the unit that the top instantiates. It only wires four
+modules together:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``coa_ctrl_regs``
+     - AXI4-Lite, the configuration and open registers, the global read mux,
+       and the forwarding of host accesses to the template store
+       (``tpl_*``), the rings (``ring_*``), the session table, the counters
+       and the command sequencer
+   * - ``coa_ctrl_cmd``
+     - open, close and abort, the connection state machine, the pending
+       FINs, and the ``state_wr_*``, ``reset_*``, ``cam_wr_*``, ``req_*``
+       and ``hdr_wr_*`` writes; it contains ``coa_ctrl_open`` (header words,
+       constant sums and window clamps of an open)
+   * - ``coa_ctrl_counters``
+     - per-session counters, global drop counters, ``ERROR_STATUS``,
+       ``SESSION_EVENTS``, ``SESSION_LAST_ERROR`` and ``irq``
+
+Ports besides those of the other units' contracts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``cfg_tick_increment``, ``cfg_tick_modulus``, ``cfg_rto_min``,
+       ``cfg_rto_max``, ``cfg_rto_initial``, ``cfg_retry_limit``,
+       ``cfg_delack_time``, ``cfg_keepalive_idle``,
+       ``cfg_keepalive_interval``, ``cfg_keepalive_count``,
+       ``cfg_time_wait``
+     - the timer registers straight from their flops, as written (the RTO
+       registers already clamped); the timer wheel applies the rules "0
+       taken as 1" and "``RTO_MAX`` below ``RTO_MIN`` wins"
+   * - ``time_now``
+     - read back as ``TIME_NOW``
+   * - ``expire_valid``, ``expire_session``, ``expire_code``
+     - timer expiries, at most one per session until control has applied
+       it (one cycle later at the earliest)
+   * - ``rto_valid``, ``rto_session``
+     - counted in ``RTO_TIMEOUTS``, at most one per session until counted
+   * - ``rtx_sent_*``, ``rtx_fast_*``
+     - counted in ``SEGMENTS_RETRANSMITTED`` and ``FAST_RETRANSMITS``
+   * - ``seg_valid``, ``seg_session``, ``seg_dup``, ``seg_delivered``
+     - counted in ``SEGMENTS_RECEIVED``, ``DUP_ACKS`` and
+       ``BYTES_DELIVERED``
+   * - ``result_length``
+     - with ``result_*``, counted in ``BYTES_COMMITTED``
+   * - ``fin_req_*``
+     - one FIN request at a time, held until ``fin_req_ready`` unless the
+       session is reset; it then falls in the cycle of the ``reset_valid``
+       pulse
+
+State changes
+~~~~~~~~~~~~~
+
+The table read port is given to one owner per cycle, in this order: a
+parser event, a timer expiry, a finished FIN, the command sequencer, a
+host status read. Timer expiries wait as one pending bit per session
+(lowest session first), because the wheel can fire every session in
+consecutive cycles. Finished FINs wait in a two-entry queue. If the owner
+is picked in cycle n, the state is read in cycle n + 1 with the state
+write of cycle n forwarded, ``state_wr_*``, ``reset_*`` and ``cam_wr_*``
+come in cycle n + 2, and a SYN, FIN or RST request in cycle n + 3. So a
+session reset always precedes its RST request by one cycle.
+
+Close sets the closing flag with a state write and the session's pending
+FIN bit. The lowest pending session is offered on ``fin_req_*``. Its
+``fin_done`` moves ESTABLISHED to FIN_WAIT_1 and CLOSE_WAIT to LAST_ACK,
+and ``REQUEST_FIN`` follows. A session that has become CLOSED in the
+meantime ignores its ``fin_done``. Every change to CLOSED clears the
+pending bit and the closing flag and disables the lookup key.
+
+Counters
+~~~~~~~~
+
+The session counters sit in one ``coa_ram_1r1w`` of ``16 x 2^SESSION_WIDTH``
+words of 32 bits, addressed ``{session, counter}`` with the counter
+numbers of ``COUNT_*`` in ``coa_defs.vh`` (words 13 to 15 are not stored
+and read zero). The large build maps it to ``fakeregfile_128x64`` macros,
+the small one to flops. One operation enters per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - issue
+     - pick the operation and read the RAM
+   * - 1
+     - RAM data out
+   * - 2
+     - take the newest of the three writes that the read could not see
+       (write stage and the two writes before it), else the RAM data, and
+       add the amount (zero for a clear, none for a read)
+   * - write
+     - write the RAM; a host read is answered here
+
+Each source has its own queue, served in this order: results (up to three
+counters per entry), segments (up to three), session drops, retransmitted
+segments, fast retransmits. Each is a ``coa_fifo`` of 4 entries plus its
+output register. RTO expiries and retransmission give-ups are pending
+bits per session, served after the queues. A host read or clear takes a
+cycle in which no increment waits and none arrives, so a clear follows
+every event that came before it.
+
+The queues cannot overflow while each source keeps the spacing that the
+line gives it. Increments arriving faster trip the bound checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Minimum spacing
+   * - ``result_*``
+     - none (at most two results per order, and a refusal every 3 cycles)
+   * - ``seg_*``, ``drop_*``, ``rtx_fast_*``
+     - 15 cycles (one 60-byte frame)
+   * - ``rtx_sent_*``
+     - 14 cycles (one 54-byte frame)
+   * - ``rto_*``, ``expire_*``
+     - none across sessions, one per session until counted
+
+``ORDERS_ABORTED`` leaves out final ``ABORTED`` results of orders that had
+a forced abort. Control keeps a count per session of forced aborts whose
+order has not yet had its final result, and an ``ABORTED`` result
+decrements it instead of counting. While two orders of one session are in
+flight, the older aborted without a forced abort and the younger forced,
+the counter is one low until the younger order's final result.
+
+The global drop counters, ``FIELD_DROPS`` and ``DECISION_DROPS`` are
+flops that count in the cycle of their pulse. The error and event bits
+are flops too. ``irq`` is registered two cycles after a status or enable
+change, through the per-session enabled-event bits that
+``EVENT_SESSIONS_LO`` and ``EVENT_SESSIONS_HI`` show.

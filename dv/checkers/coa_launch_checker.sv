@@ -1,21 +1,37 @@
 // Coari-TOE launch checker
 
-module coa_launch_checker (
-    input wire        clk,
-    input wire        rst,
-    input wire [31:0] m_order_tdata,
-    input wire [ 3:0] m_order_tkeep,
-    input wire        m_order_tvalid,
-    input wire        m_order_tready,
-    input wire        m_order_tlast,
-    input wire        m_order_tuser,
-    input wire [ 1:0] slot_valid_reg,
-    input wire [ 1:0] slot_decided_reg,
-    input wire        nxt_wr_valid,
-    input wire        nxt_wr_fin,
-    input wire        fifo_overflow,
-    input wire        result_overflow
+module coa_launch_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire                     clk,
+    input wire                     rst,
+    input wire [             31:0] m_order_tdata,
+    input wire [              3:0] m_order_tkeep,
+    input wire                     m_order_tvalid,
+    input wire                     m_order_tready,
+    input wire                     m_order_tlast,
+    input wire                     m_order_tuser,
+    input wire [              1:0] slot_valid_reg,
+    input wire [              1:0] slot_decided_reg,
+    input wire [              1:0] slot_loaded_reg,
+    input wire                     head_reg,
+    input wire                     out_slot_reg,
+    input wire [              3:0] push_valid,
+    input wire [             15:0] push_code,
+    input wire                     nxt_wr_valid,
+    input wire                     nxt_wr_fin,
+    input wire [SESSION_WIDTH-1:0] nxt_wr_session,
+    input wire                     ack_sent_valid,
+    input wire [SESSION_WIDTH-1:0] ack_sent_session,
+    input wire                     stage1_valid,
+    input wire                     stage1_held,
+    input wire                     check_refuse,
+    input wire [              3:0] refuse_code,
+    input wire                     fifo_overflow,
+    input wire                     result_overflow
 );
+
+    `include "coa_defs.vh"
 
     // Hold a stalled beat
     property p_stable;
@@ -84,9 +100,70 @@ module coa_launch_checker (
     a_no_advance_on_error :
     assert property (p_no_advance_on_error);
 
+    // Report the acknowledgment with every order end, and only then
+    property p_ack_with_order_end;
+        @(posedge clk) disable iff (rst) ack_sent_valid == (nxt_wr_valid && !nxt_wr_fin);
+    endproperty
+    a_ack_with_order_end :
+    assert property (p_ack_with_order_end);
+
+    property p_ack_session;
+        @(posedge clk) disable iff (rst) ack_sent_valid |-> ack_sent_session == nxt_wr_session;
+    endproperty
+    a_ack_session :
+    assert property (p_ack_session);
+
+    // Note how each slot's last frame left
+    reg [1:0] clean_end_reg;
+    always @(posedge clk) begin
+        if (rst) begin
+            clean_end_reg <= 2'b00;
+        end else if (m_order_tvalid && m_order_tready && m_order_tlast) begin
+            clean_end_reg[out_slot_reg] <= !m_order_tuser;
+        end
+    end
+
+    // Spare an order whose last beat was loaded before the reset
+    wire older = head_reg;
+    wire newer = ~head_reg;
+    wire older_forced_reset = push_valid[0] && push_code[3:0] == RESULT_FORCED_RESET;
+    wire newer_forced_reset = push_valid[2] && push_code[11:8] == RESULT_FORCED_RESET;
+
+    property p_reset_spares_loaded;
+        @(posedge clk) disable iff (rst)
+        !(older_forced_reset && slot_loaded_reg[older]) &&
+            !(newer_forced_reset && slot_loaded_reg[newer]);
+    endproperty
+    a_reset_spares_loaded :
+    assert property (p_reset_spares_loaded);
+
+    // Report ABORTED exactly for a frame that left with tuser
+    wire older_end = push_valid[1] && (push_code[7:4] == RESULT_COMMITTED ||
+        push_code[7:4] == RESULT_ABORTED);
+    wire newer_end = push_valid[3] && (push_code[15:12] == RESULT_COMMITTED ||
+        push_code[15:12] == RESULT_ABORTED);
+
+    property p_end_matches_frame;
+        @(posedge clk) disable iff (rst)
+        (!older_end || (push_code[7:4] == RESULT_COMMITTED) == clean_end_reg[older]) &&
+            (!newer_end || (push_code[15:12] == RESULT_COMMITTED) == clean_end_reg[newer]);
+    endproperty
+    a_end_matches_frame :
+    assert property (p_end_matches_frame);
+
+    // Refuse a trigger that saw a held template in cycle 1
+    property p_held_refused;
+        @(posedge clk) disable iff (rst)
+        stage1_valid && stage1_held |=> check_refuse && refuse_code <= RESULT_REFUSED_TEMPLATE;
+    endproperty
+    a_held_refused :
+    assert property (p_held_refused);
+
 endmodule
 
-bind coa_launch coa_launch_checker u_launch_checker (
+bind coa_launch coa_launch_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_launch_checker (
     .clk             (clk),
     .rst             (rst),
     .m_order_tdata   (m_order_tdata),
@@ -97,8 +174,20 @@ bind coa_launch coa_launch_checker u_launch_checker (
     .m_order_tuser   (m_order_tuser),
     .slot_valid_reg  (slot_valid_reg),
     .slot_decided_reg(slot_decided_reg),
+    .slot_loaded_reg (slot_loaded_reg),
+    .head_reg        (head_reg),
+    .out_slot_reg    (out_slot_reg),
+    .push_valid      (push_valid),
+    .push_code       (push_code),
     .nxt_wr_valid    (nxt_wr_valid),
     .nxt_wr_fin      (nxt_wr_fin),
+    .nxt_wr_session  (nxt_wr_session),
+    .ack_sent_valid  (ack_sent_valid),
+    .ack_sent_session(ack_sent_session),
+    .stage1_valid    (stage1_valid_reg),
+    .stage1_held     (stage1_held),
+    .check_refuse    (check_refuse),
+    .refuse_code     (refuse_code),
     .fifo_overflow   (fifo_overflow),
     .result_overflow (result_overflow)
 );
