@@ -198,10 +198,10 @@ RW_MASKS = {
     REG_RTO_INITIAL: 0x000FFFFF,
     REG_RETRY_LIMIT: 0x000000FF,
     REG_DELACK_TIME: 0x0000FFFF,
-    REG_KEEPALIVE_IDLE: 0xFFFFFFFF,
-    REG_KEEPALIVE_INTERVAL: 0xFFFFFFFF,
+    REG_KEEPALIVE_IDLE: 0x7FFFFFFF,
+    REG_KEEPALIVE_INTERVAL: 0x7FFFFFFF,
     REG_KEEPALIVE_COUNT: 0x000000FF,
-    REG_TIME_WAIT_TIME: 0xFFFFFFFF,
+    REG_TIME_WAIT_TIME: 0x7FFFFFFF,
     REG_ERROR_ENABLE: ERROR_MASK,
     REG_EVENT_ENABLE: EVENT_MASK,
     REG_OPEN_REMOTE_MAC_LO: 0xFFFFFFFF,
@@ -1016,7 +1016,7 @@ class EngineModel:
         if s.state != CLOSED:
             return CMD_NOT_CLOSED
         isn = o["isn"]
-        self.recover[session] = isn
+        self.recover[session] = None
         self.sessions[session] = Session(
             index=session, state=SYN_SENT, snd_una=isn, snd_nxt=seq_add(isn, 1), isn=isn,
             loc_mss=o["mss"], eff_mss=o["mss"], rcv_scale=o["scale"],
@@ -1461,8 +1461,8 @@ class EngineModel:
         # Duplicate ACKs and fast retransmit
         if self.is_duplicate_ack(before, seg):
             self.count(session, DUP_ACKS)
-            recover = self.recover.get(session, before.isn)
-            if before.dup_count == 2 and seq_lt(recover, before.snd_una):
+            recover = self.recover.get(session)
+            if before.dup_count == 2 and (recover is None or seq_le(recover, before.snd_una)):
                 self.recover[session] = before.snd_nxt
                 out.notes.append("fast retransmit")
                 self.count(session, FAST_RETRANSMITS)
