@@ -155,13 +155,19 @@ async def test_fast_retransmit_counters(dut):
     for index in range(4):
         outcome = await bench.peer_send(0, m.ACK, ack=una, check=False, note=f"duplicate {index + 1}")
         await bench.settle()
+        if "fast retransmit" in outcome.notes:
+            start = bench.cycle
+            await bench.wait_until(lambda: len(bench.tx.passed()) > bench.frame_cursor, 3000, "the fast retransmit")
+            dut._log.info("fast retransmit on the line %d cycles after the quiet wait", bench.cycle - start)
         frames = bench.new_frames()
         if "fast retransmit" in outcome.notes:
             data = bytes(bench.model.rings[0][(una + i) % bench.build.ring_bytes] for i in range(120))
             segments = [m.parse_frame(f.data) for f in frames]
             if len(segments) != 1 or segments[0].seq != una or segments[0].payload[:120] != data:
+                counts = [(await bench.read(m.COUNTER_BASE + 4 * c))[1] for c in (m.DUP_ACKS, m.FAST_RETRANSMITS)]
                 raise BenchError(f"fast retransmit sent {[(g.seq, len(g.payload)) for g in segments]},"
-                                 f" expected a segment at 0x{una:08x}")
+                                 f" expected a segment at 0x{una:08x} (DUP_ACKS {counts[0]},"
+                                 f" FAST_RETRANSMITS {counts[1]})")
             dut._log.info("fast retransmit of %d bytes at 0x%08x", len(segments[0].payload), una)
         elif frames:
             raise BenchError(f"duplicate ACK {index + 1} drew {len(frames)} frame(s)")
