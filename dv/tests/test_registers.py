@@ -440,7 +440,8 @@ async def test_time_now(dut):
     """TIME_NOW counts microseconds at TICK_INCREMENT / TICK_MODULUS per cycle."""
     bench = await started(dut, 44)
     faults = []
-    for increment, modulus in ((64, 20625), (1031, 20625), (1, 2)):
+    # Keep the modulus from shrinking, because the phase may then sit above it for a while
+    for increment, modulus in ((64, 20625), (1031, 20625), (20000, 20625), (128, 41250)):
         await bench.write_checked(m.REG_TICK_MODULUS, modulus)
         await bench.write_checked(m.REG_TICK_INCREMENT, increment)
         await bench.cycles(10)
