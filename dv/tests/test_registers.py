@@ -60,12 +60,18 @@ async def test_register_read_write(dut):
     bench = await started(dut, 32)
     patterns = (0xFFFFFFFF, 0x00000000, 0xA5A55A5A, 0x12345678)
     registers = [addr for addr in m.RW_MASKS if addr not in TICK_REGISTERS]
+    faults = []
     for pattern in patterns:
         for addr in registers:
             await bench.write_checked(addr, pattern)
         for addr in registers:
-            await bench.expect_read(addr, f"after writing 0x{pattern:08x}")
-        dut._log.info("RW registers hold pattern 0x%08x", pattern)
+            _, expected, _ = bench.model.read(addr)
+            value = (await bench.read(addr))[1]
+            if value != expected:
+                faults.append(f"0x{addr:06x} reads 0x{value:08x} after 0x{pattern:08x}, expected 0x{expected:08x}")
+        dut._log.info("RW registers checked with pattern 0x%08x", pattern)
+    if faults:
+        raise BenchError(f"{len(faults)} register faults: " + "; ".join(faults))
     for increment, modulus in ((1, 2), (1000, 0xFFFF), (64, 20625)):
         await bench.write_checked(m.REG_TICK_MODULUS, modulus)
         await bench.write_checked(m.REG_TICK_INCREMENT, increment)
