@@ -605,10 +605,10 @@ module coa_ctrl_regs #(
                 ADDR_RTO_INITIAL: rto_initial_reg <= rto_written;
                 ADDR_RETRY_LIMIT: retry_limit_reg <= axi_wdata_reg[7:0];
                 ADDR_DELACK_TIME: delack_time_reg <= axi_wdata_reg[15:0];
-                ADDR_KEEPALIVE_IDLE: keepalive_idle_reg <= axi_wdata_reg;
-                ADDR_KEEPALIVE_INTERVAL: keepalive_interval_reg <= axi_wdata_reg;
+                ADDR_KEEPALIVE_IDLE: keepalive_idle_reg <= {1'b0, axi_wdata_reg[30:0]};
+                ADDR_KEEPALIVE_INTERVAL: keepalive_interval_reg <= {1'b0, axi_wdata_reg[30:0]};
                 ADDR_KEEPALIVE_COUNT: keepalive_count_reg <= axi_wdata_reg[7:0];
-                ADDR_TIME_WAIT_TIME: time_wait_reg <= axi_wdata_reg;
+                ADDR_TIME_WAIT_TIME: time_wait_reg <= {1'b0, axi_wdata_reg[30:0]};
                 ADDR_ERROR_ENABLE: error_enable_reg <= axi_wdata_reg[5:0];
                 ADDR_EVENT_ENABLE: event_enable_reg <= axi_wdata_reg[4:0];
                 ADDR_OPEN_REMOTE_MAC_LO: open_remote_mac_reg[31:0] <= axi_wdata_reg;
