@@ -80,10 +80,10 @@ TIMER_REGISTERS = {
     RTO_INITIAL: (0xFFFFF, 1000000, "cfg_rto_initial"),
     RETRY_LIMIT: (0xFF, 8, "cfg_retry_limit"),
     DELACK_TIME: (0xFFFF, 200, "cfg_delack_time"),
-    KEEPALIVE_IDLE: (0xFFFFFFFF, 0, "cfg_keepalive_idle"),
-    KEEPALIVE_INTERVAL: (0xFFFFFFFF, 1000000, "cfg_keepalive_interval"),
+    KEEPALIVE_IDLE: (0x7FFFFFFF, 0, "cfg_keepalive_idle"),
+    KEEPALIVE_INTERVAL: (0x7FFFFFFF, 1000000, "cfg_keepalive_interval"),
     KEEPALIVE_COUNT: (0xFF, 5, "cfg_keepalive_count"),
-    TIME_WAIT_TIME: (0xFFFFFFFF, 1000000, "cfg_time_wait"),
+    TIME_WAIT_TIME: (0x7FFFFFFF, 1000000, "cfg_time_wait"),
 }
 RTO_REGISTERS = [RTO_MIN, RTO_MAX, RTO_INITIAL]
 
