@@ -36,11 +36,12 @@ combinational.
 Session table
 -------------
 
-``coa_session_table`` keeps one entry of ``ENTRY_WIDTH`` bits per session
-in flops. Each client has a read port: the client drives
-``*_rd_session`` from one of its own registers, and ``*_rd_entry`` is a
-combinational mux of that entry. A read sees every write up to the
-previous clock edge, with no bypass.
+``coa_session_table`` keeps the fields of every session in flops. Each
+reader has its own read port that carries only the fields it uses. The
+reader drives ``<reader>_rd_session`` from one of its own registers, and
+every ``<reader>_rd_<field>`` output is a combinational mux of that
+session's field. A read sees every write up to the previous clock edge,
+with no bypass. On the reader the same fields arrive as ``st_<field>``.
 
 Writes:
 
@@ -63,58 +64,102 @@ Writes:
      - control
      - at open: SND.UNA = ISN, SND.NXT = ISN + 1, RE = ISN + 1,
        credit 0, SND.WND, WL1, WL2, RCV.NXT, duplicate count, peer scale,
-       WS_OK and FIN_SENT zero, RTX_PTR = RECOVER = ISN, effective MSS =
-       LOC_MSS = ``init_loc_mss``, and the window and sum fields as given;
-       state and closing are not touched
+       WS_OK and FIN_SENT zero, effective MSS = LOC_MSS =
+       ``init_loc_mss``, and the window and sum fields as given; state and
+       closing are not touched
    * - ``state_wr_*``
      - control
      - state and closing flag
-   * - ``rtx_wr_*``
-     - retransmission
-     - retransmit pointer and recovery point
 
-The retransmit builder and the timer wheel have narrow read ports that
-carry only the fields they use. Each is a mux addressed by the reader's
-registered index, with the same timing as the entry ports. The
-retransmit port shares ``rtx_rd_session`` with the retransmit entry
-port, and the timer port has its own ``tmr_rd_session``.
+The retransmit builder keeps its go-back pointer and recovery point
+itself, so the table holds neither.
+
+Read ports, with the fields each one carries:
 
 .. list-table::
    :header-rows: 1
 
-   * - Port
+   * - Reader
+     - Prefix
+     - Fields
+   * - launch
+     - ``launch_rd_``
+     - ``state``, ``closing``, ``credit``, ``eff_mss``, ``snd_nxt``,
+       ``rcv_nxt``, ``ws_ok``, ``rcv_wnd``, ``syn_wnd``, ``ip_sum``,
+       ``tcp_sum``
+   * - transmit arbiter
+     - ``arb_rd_``
+     - ``snd_una``, ``snd_nxt``, ``rcv_nxt``, ``loc_mss``, ``rcv_scale``,
+       ``ws_ok``, ``rcv_wnd``, ``syn_wnd``, ``ip_sum``, ``tcp_sum``
+   * - receive parser
+     - ``rx_rd_``
+     - ``state``, ``snd_una``, ``snd_nxt``, ``snd_wnd``, ``wl1``, ``wl2``,
+       ``rcv_nxt``, ``dup_count``, ``loc_mss``, ``ws_ok``, ``peer_scale``,
+       ``rcv_scale``, ``rcv_wnd``, ``syn_wnd``, ``fin_sent``
+   * - control
+     - ``ctrl_rd_``
+     - ``state``, ``closing``, ``snd_una``, ``snd_nxt``, ``re``,
+       ``rcv_nxt``, ``ws_ok``, ``peer_scale``, ``eff_mss``, ``credit``
+   * - retransmit builder
+     - ``rtx_rd_``
+     - ``state``, ``snd_una``, ``snd_nxt``, ``snd_wnd``, ``fin_sent``,
+       ``eff_mss``, ``rcv_nxt``, ``rcv_wnd``, ``syn_wnd``, ``ws_ok``,
+       ``ip_sum``, ``tcp_sum``
+   * - timer wheel
+     - ``tmr_rd_``
+     - ``state``, ``snd_una``, ``snd_nxt``, ``credit``, ``eff_mss``,
+       ``fin_sent``, ``wnd_zero``
+
+The field widths are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
      - Width
-     - Field
-   * - ``rtx_rd_state``, ``tmr_rd_state``
+     - Contents
+   * - ``state``
      - 4
      - connection state
-   * - ``rtx_rd_snd_una``, ``tmr_rd_snd_una``
-     - 32
-     - SND.UNA
-   * - ``rtx_rd_snd_nxt``, ``tmr_rd_snd_nxt``
-     - 32
-     - SND.NXT
-   * - ``rtx_rd_fin_sent``, ``tmr_rd_fin_sent``
+   * - ``closing``
      - 1
-     - FIN_SENT
-   * - ``rtx_rd_eff_mss``, ``tmr_rd_eff_mss``
-     - 11
-     - effective MSS
-   * - ``tmr_rd_credit``
-     - 14
-     - credit
-   * - ``rtx_rd_rcv_nxt``
+     - closing flag
+   * - ``snd_una``, ``snd_nxt``, ``snd_wnd``, ``rcv_nxt``
      - 32
-     - RCV.NXT
-   * - ``rtx_rd_rcv_wnd``, ``rtx_rd_syn_wnd``
+     - SND.UNA, SND.NXT, SND.WND, RCV.NXT
+   * - ``re``
+     - 32
+     - right edge RE
+   * - ``wl1``, ``wl2``
+     - 32
+     - SND.WL1, SND.WL2
+   * - ``credit``
+     - 14
+     - RE - SND.NXT
+   * - ``dup_count``
+     - 2
+     - duplicate ACK count
+   * - ``eff_mss``, ``loc_mss``
+     - 11
+     - effective MSS and local MSS
+   * - ``peer_scale``, ``rcv_scale``
+     - 4
+     - peer's and own window scale
+   * - ``ws_ok``, ``fin_sent``
+     - 1
+     - WS_OK, FIN_SENT
+   * - ``rcv_wnd``, ``syn_wnd``
      - 16
      - advertised windows
-   * - ``rtx_rd_ws_ok``
-     - 1
-     - WS_OK
-   * - ``rtx_rd_ip_sum``, ``rtx_rd_tcp_sum``
+   * - ``ip_sum``, ``tcp_sum``
      - 16
      - header template sums
+   * - ``wnd_zero``
+     - 1
+     - set while SND.WND is zero
+
+Note that ``rtx_rd_snd_wnd`` and ``tmr_rd_wnd_zero`` are driven, but the
+retransmit builder and the timer wheel do not take them yet.
 
 RE and credit are recomputed in the cycle that ``rx_wr_re_en`` or
 ``nxt_wr_valid`` writes the session (or ``init_valid``), from the values
@@ -225,8 +270,10 @@ block's trigger, field, decision and result ports.
      - high from a trigger handshake (combinational in that cycle) until
        the first beat of that order has been transferred or the order is
        refused, and while a staged order waits
-   * - ``st_rd_*``
-     - session table read port
+   * - ``st_rd_session``, ``st_*``
+     - session table read port ``launch_rd_*`` (state, closing, credit,
+       effective MSS, SND.NXT, RCV.NXT, WS_OK, advertised windows and
+       header sums); ``st_rd_session`` is registered
    * - ``hold_valid``, ``hold_addr``
      - from the template store. A trigger whose cycle 1 sees
        ``hold_valid`` with ``hold_addr`` equal to its ``{session,

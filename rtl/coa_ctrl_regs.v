@@ -1,7 +1,5 @@
 // Coari-TOE control registers
 
-`include "coa_widths.vh"
-
 module coa_ctrl_regs #(
     parameter SESSION_WIDTH  = 6,
     parameter TEMPLATE_WIDTH = 5,
@@ -66,12 +64,19 @@ module coa_ctrl_regs #(
     input  wire [3:0] command_result,
 
     // Session status through the table port
-    output wire                        status_request,
-    output wire [   SESSION_WIDTH-1:0] status_session,
-    input  wire                        status_take,
-    input  wire [                 3:0] present_state,
-    input  wire                        present_closing,
-    input  wire [`COA_ENTRY_WIDTH-1:0] st_rd_entry,
+    output wire                     status_request,
+    output wire [SESSION_WIDTH-1:0] status_session,
+    input  wire                     status_take,
+    input  wire [              3:0] present_state,
+    input  wire                     present_closing,
+    input  wire [             31:0] st_snd_una,
+    input  wire [             31:0] st_snd_nxt,
+    input  wire [             31:0] st_re,
+    input  wire [             31:0] st_rcv_nxt,
+    input  wire                     st_ws_ok,
+    input  wire [              3:0] st_peer_scale,
+    input  wire [             10:0] st_eff_mss,
+    input  wire [             13:0] st_credit,
 
     // Counters, error status and session events
     output wire        counter_valid,
@@ -509,20 +514,14 @@ module coa_ctrl_regs #(
     always @* begin
         case (status_offset)
             STATUS_STATE: status_field = {27'd0, present_closing, present_state};
-            STATUS_SND_UNA: status_field = st_rd_entry[ENTRY_SND_UNA+:32];
-            STATUS_SND_NXT: status_field = st_rd_entry[ENTRY_SND_NXT+:32];
-            STATUS_SND_WND: status_field = st_rd_entry[ENTRY_RE+:32];
-            STATUS_RCV_NXT: status_field = st_rd_entry[ENTRY_RCV_NXT+:32];
+            STATUS_SND_UNA: status_field = st_snd_una;
+            STATUS_SND_NXT: status_field = st_snd_nxt;
+            STATUS_SND_WND: status_field = st_re;
+            STATUS_RCV_NXT: status_field = st_rcv_nxt;
             STATUS_PEER: begin
-                status_field = {
-                    11'd0,
-                    st_rd_entry[ENTRY_WS_OK],
-                    st_rd_entry[ENTRY_PEER_SCALE+:ENTRY_SCALE_W],
-                    5'd0,
-                    st_rd_entry[ENTRY_EFF_MSS+:ENTRY_MSS_W]
-                };
+                status_field = {11'd0, st_ws_ok, st_peer_scale, 5'd0, st_eff_mss};
             end
-            STATUS_CREDIT: status_field = {18'd0, st_rd_entry[ENTRY_CREDIT+:ENTRY_CREDIT_W]};
+            STATUS_CREDIT: status_field = {18'd0, st_credit};
             default: status_field = 32'd0;
         endcase
     end
@@ -565,7 +564,7 @@ module coa_ctrl_regs #(
         // Capture the status fields
         if (axi_state_reg == AXI_STATUS_FIELD) begin
             status_field_reg <= status_field;
-            status_una_reg   <= st_rd_entry[ENTRY_SND_UNA+:32];
+            status_una_reg   <= st_snd_una;
         end
 
         // Reset the registers behind control outputs, so they leave reset known

@@ -130,35 +130,11 @@ localparam DESC_SUM_LSB    = 19;
 localparam DESC_SUM_W      = 16;
 localparam DESC_WIDTH      = `COA_DESC_WIDTH;
 
-// Session table entry fields
-localparam ENTRY_SND_UNA     = 0;
-localparam ENTRY_SND_NXT     = 32;
-localparam ENTRY_RE          = 64;
-localparam ENTRY_SND_WND     = 96;
-localparam ENTRY_WL1         = 128;
-localparam ENTRY_WL2         = 160;
-localparam ENTRY_RCV_NXT     = 192;
-localparam ENTRY_RTX_PTR     = 224;
-localparam ENTRY_RECOVER     = 256;
-localparam ENTRY_CREDIT      = 288;
+// Session table field widths
 localparam ENTRY_CREDIT_W    = 14;
-localparam ENTRY_DUP_COUNT   = 302;
 localparam ENTRY_DUP_COUNT_W = 2;
-localparam ENTRY_EFF_MSS     = 304;
-localparam ENTRY_LOC_MSS     = 315;
 localparam ENTRY_MSS_W       = 11;
-localparam ENTRY_PEER_SCALE  = 326;
-localparam ENTRY_RCV_SCALE   = 330;
 localparam ENTRY_SCALE_W     = 4;
-localparam ENTRY_WS_OK       = 334;
-localparam ENTRY_FIN_SENT    = 335;
-localparam ENTRY_RCV_WND     = 336;
-localparam ENTRY_SYN_WND     = 352;
-localparam ENTRY_IP_SUM      = 368;
-localparam ENTRY_TCP_SUM     = 384;
-localparam ENTRY_STATE       = 400;
 localparam ENTRY_STATE_W     = 4;
-localparam ENTRY_CLOSING     = 404;
-localparam ENTRY_WIDTH       = `COA_ENTRY_WIDTH;
 
 /* verilator lint_on UNUSEDPARAM */

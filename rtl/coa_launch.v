@@ -48,10 +48,17 @@ module coa_launch #(
     input  wire                                        hold_valid,
     input  wire [    SESSION_WIDTH+TEMPLATE_WIDTH-1:0] hold_addr,
     output wire [                   SESSION_WIDTH-1:0] st_rd_session,
-    // Launch reads only the fields it checks and sends
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                `COA_ENTRY_WIDTH-1:0] st_rd_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                                 3:0] st_state,
+    input  wire                                        st_closing,
+    input  wire [                                13:0] st_credit,
+    input  wire [                                10:0] st_eff_mss,
+    input  wire [                                31:0] st_snd_nxt,
+    input  wire [                                31:0] st_rcv_nxt,
+    input  wire                                        st_ws_ok,
+    input  wire [                                15:0] st_rcv_wnd,
+    input  wire [                                15:0] st_syn_wnd,
+    input  wire [                                15:0] st_ip_sum,
+    input  wire [                                15:0] st_tcp_sum,
     output reg                                         nxt_wr_valid,
     output reg  [                   SESSION_WIDTH-1:0] nxt_wr_session,
     output reg  [                                31:0] nxt_wr_value,
@@ -92,19 +99,6 @@ module coa_launch #(
     localparam [BEAT_W-1:0] BEAT_IN_ORDER_LIMIT = 8'd9;
     localparam [7:0] DATA_OFFSET = 8'h50;
     localparam [7:0] ORDER_FLAGS = TCP_ACK | TCP_PSH;
-
-    // Session entry fields
-    wire [3:0] st_state = st_rd_entry[ENTRY_STATE+:ENTRY_STATE_W];
-    wire st_closing = st_rd_entry[ENTRY_CLOSING];
-    wire [13:0] st_credit = st_rd_entry[ENTRY_CREDIT+:ENTRY_CREDIT_W];
-    wire [10:0] st_eff_mss = st_rd_entry[ENTRY_EFF_MSS+:ENTRY_MSS_W];
-    wire [31:0] st_snd_nxt = st_rd_entry[ENTRY_SND_NXT+:32];
-    wire [31:0] st_rcv_nxt = st_rd_entry[ENTRY_RCV_NXT+:32];
-    wire st_ws_ok = st_rd_entry[ENTRY_WS_OK];
-    wire [15:0] st_rcv_wnd = st_rd_entry[ENTRY_RCV_WND+:16];
-    wire [15:0] st_syn_wnd = st_rd_entry[ENTRY_SYN_WND+:16];
-    wire [15:0] st_ip_sum = st_rd_entry[ENTRY_IP_SUM+:16];
-    wire [15:0] st_tcp_sum = st_rd_entry[ENTRY_TCP_SUM+:16];
 
     // Descriptor fields from the memory
     wire [LENGTH_W-1:0] desc_length = desc_rd_data[DESC_LENGTH_LSB+:DESC_LENGTH_W];

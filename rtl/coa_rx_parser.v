@@ -1,7 +1,5 @@
 // Receive parser
 
-`include "coa_widths.vh"
-
 module coa_rx_parser #(
     parameter SESSION_WIDTH = 6,
     parameter RING_WIDTH    = 13
@@ -39,7 +37,21 @@ module coa_rx_parser #(
 
     // Session table
     output wire [SESSION_WIDTH-1:0] st_rd_session,
-    input  wire [`COA_ENTRY_WIDTH-1:0] st_rd_entry,
+    input  wire [              3:0] st_state,
+    input  wire [             31:0] st_snd_una,
+    input  wire [             31:0] st_snd_nxt,
+    input  wire [             31:0] st_snd_wnd,
+    input  wire [             31:0] st_wl1,
+    input  wire [             31:0] st_wl2,
+    input  wire [             31:0] st_rcv_nxt,
+    input  wire [              1:0] st_dup_count,
+    input  wire [             10:0] st_loc_mss,
+    input  wire                     st_ws_ok,
+    input  wire [              3:0] st_peer_scale,
+    input  wire [              3:0] st_rcv_scale,
+    input  wire [             15:0] st_rcv_wnd,
+    input  wire [             15:0] st_syn_wnd,
+    input  wire                     st_fin_sent,
     output wire                     rx_wr_valid,
     output wire [SESSION_WIDTH-1:0] rx_wr_session,
     output wire                     rx_wr_una_en,
@@ -242,7 +254,7 @@ module coa_rx_parser #(
             payload_len_reg   <= total_len - 11'd20 - {5'd0, data_offset, 2'b00};
         end
         if (front_read_reg) begin
-            rcv_nxt_reg <= st_rd_entry[ENTRY_RCV_NXT+:32];
+            rcv_nxt_reg <= st_rcv_nxt;
         end
         if (front_skip_reg) begin
             skip_reg <= rcv_nxt_reg - seg_seq;
@@ -280,7 +292,21 @@ module coa_rx_parser #(
         .frame_reason      (frame_reason),
         .lookup_hit        (session_hit_reg),
         .lookup_session    (session_reg),
-        .st_rd_entry       (st_rd_entry),
+        .st_state          (st_state),
+        .st_snd_una        (st_snd_una),
+        .st_snd_nxt        (st_snd_nxt),
+        .st_snd_wnd        (st_snd_wnd),
+        .st_wl1            (st_wl1),
+        .st_wl2            (st_wl2),
+        .st_rcv_nxt        (st_rcv_nxt),
+        .st_dup_count      (st_dup_count),
+        .st_loc_mss        (st_loc_mss),
+        .st_ws_ok          (st_ws_ok),
+        .st_peer_scale     (st_peer_scale),
+        .st_rcv_scale      (st_rcv_scale),
+        .st_rcv_wnd        (st_rcv_wnd),
+        .st_syn_wnd        (st_syn_wnd),
+        .st_fin_sent       (st_fin_sent),
         .seg_seq           (seg_seq),
         .seg_ack           (seg_ack),
         .seg_wnd           (seg_wnd),

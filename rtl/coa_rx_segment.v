@@ -1,7 +1,5 @@
 // Receive segment processing
 
-`include "coa_widths.vh"
-
 module coa_rx_segment #(
     parameter SESSION_WIDTH = 6,
     parameter RING_WIDTH    = 13
@@ -14,7 +12,21 @@ module coa_rx_segment #(
     input wire [              3:0] frame_reason,
     input wire                     lookup_hit,
     input wire [SESSION_WIDTH-1:0] lookup_session,
-    input wire [`COA_ENTRY_WIDTH-1:0] st_rd_entry,
+    input wire [              3:0] st_state,
+    input wire [             31:0] st_snd_una,
+    input wire [             31:0] st_snd_nxt,
+    input wire [             31:0] st_snd_wnd,
+    input wire [             31:0] st_wl1,
+    input wire [             31:0] st_wl2,
+    input wire [             31:0] st_rcv_nxt,
+    input wire [              1:0] st_dup_count,
+    input wire [             10:0] st_loc_mss,
+    input wire                     st_ws_ok,
+    input wire [              3:0] st_peer_scale,
+    input wire [              3:0] st_rcv_scale,
+    input wire [             15:0] st_rcv_wnd,
+    input wire [             15:0] st_syn_wnd,
+    input wire                     st_fin_sent,
     input wire [             31:0] seg_seq,
     input wire [             31:0] seg_ack,
     input wire [             15:0] seg_wnd,
@@ -130,8 +142,7 @@ module coa_rx_segment #(
     reg  [  10:0] snap_delivered_reg;
     reg           snap_fit_reg;
 
-    wire [   3:0] entry_state = st_rd_entry[ENTRY_STATE+:ENTRY_STATE_W];
-    wire          session_closed = !lookup_hit || entry_state == STATE_CLOSED;
+    wire          session_closed = !lookup_hit || st_state == STATE_CLOSED;
 
     // Take the entry and the segment fields
     always @(posedge clk) begin
@@ -148,19 +159,19 @@ module coa_rx_segment #(
                 session_closed ? DROP_NO_SESSION : REASON_NONE;
             snap_hit_reg <= lookup_hit;
             snap_session_reg <= lookup_session;
-            snap_state_reg <= entry_state;
-            snap_una_reg <= st_rd_entry[ENTRY_SND_UNA+:32];
-            snap_wnd_reg <= st_rd_entry[ENTRY_SND_WND+:32];
-            snap_wl1_reg <= st_rd_entry[ENTRY_WL1+:32];
-            snap_wl2_reg <= st_rd_entry[ENTRY_WL2+:32];
-            snap_rcv_reg <= st_rd_entry[ENTRY_RCV_NXT+:32];
-            snap_dup_reg <= st_rd_entry[ENTRY_DUP_COUNT+:ENTRY_DUP_COUNT_W];
-            snap_loc_mss_reg <= st_rd_entry[ENTRY_LOC_MSS+:ENTRY_MSS_W];
-            snap_ws_ok_reg <= st_rd_entry[ENTRY_WS_OK];
-            snap_peer_scale_reg <= st_rd_entry[ENTRY_PEER_SCALE+:ENTRY_SCALE_W];
-            snap_rcv_scale_reg <= st_rd_entry[ENTRY_RCV_SCALE+:ENTRY_SCALE_W];
-            snap_rcv_wnd_reg <= st_rd_entry[ENTRY_RCV_WND+:16];
-            snap_syn_wnd_reg <= st_rd_entry[ENTRY_SYN_WND+:16];
+            snap_state_reg <= st_state;
+            snap_una_reg <= st_snd_una;
+            snap_wnd_reg <= st_snd_wnd;
+            snap_wl1_reg <= st_wl1;
+            snap_wl2_reg <= st_wl2;
+            snap_rcv_reg <= st_rcv_nxt;
+            snap_dup_reg <= st_dup_count;
+            snap_loc_mss_reg <= st_loc_mss;
+            snap_ws_ok_reg <= st_ws_ok;
+            snap_peer_scale_reg <= st_peer_scale;
+            snap_rcv_scale_reg <= st_rcv_scale;
+            snap_rcv_wnd_reg <= st_rcv_wnd;
+            snap_syn_wnd_reg <= st_syn_wnd;
             snap_seq_reg <= seg_seq;
             snap_ack_reg <= seg_ack;
             snap_seg_wnd_reg <= seg_wnd;
@@ -184,8 +195,8 @@ module coa_rx_segment #(
 
     always @(posedge clk) begin
         if (start) begin
-            snap_nxt_reg      <= start_nxt_hit ? nxt_wr_value : st_rd_entry[ENTRY_SND_NXT+:32];
-            snap_fin_sent_reg <= st_rd_entry[ENTRY_FIN_SENT] || (start_nxt_hit && nxt_wr_fin);
+            snap_nxt_reg      <= start_nxt_hit ? nxt_wr_value : st_snd_nxt;
+            snap_fin_sent_reg <= st_fin_sent || (start_nxt_hit && nxt_wr_fin);
         end else if (live_nxt_hit) begin
             snap_nxt_reg      <= nxt_wr_value;
             snap_fin_sent_reg <= snap_fin_sent_reg || nxt_wr_fin;

@@ -1,7 +1,5 @@
 // Session table
 
-`include "coa_widths.vh"
-
 module coa_session_table #(
     parameter SESSION_WIDTH = 6,
     /* verilator lint_off UNUSEDPARAM */
@@ -12,30 +10,78 @@ module coa_session_table #(
     input wire clk,
     input wire rst,
 
-    // Entry read ports
-    input  wire [   SESSION_WIDTH-1:0] launch_rd_session,
-    output wire [`COA_ENTRY_WIDTH-1:0] launch_rd_entry,
-    input  wire [   SESSION_WIDTH-1:0] arb_rd_session,
-    output wire [`COA_ENTRY_WIDTH-1:0] arb_rd_entry,
-    input  wire [   SESSION_WIDTH-1:0] rx_rd_session,
-    output wire [`COA_ENTRY_WIDTH-1:0] rx_rd_entry,
-    input  wire [   SESSION_WIDTH-1:0] ctrl_rd_session,
-    output wire [`COA_ENTRY_WIDTH-1:0] ctrl_rd_entry,
-    input  wire [   SESSION_WIDTH-1:0] rtx_rd_session,
-    output wire [`COA_ENTRY_WIDTH-1:0] rtx_rd_entry,
+    // Launch fields
+    input  wire [SESSION_WIDTH-1:0] launch_rd_session,
+    output wire [              3:0] launch_rd_state,
+    output wire                     launch_rd_closing,
+    output wire [             13:0] launch_rd_credit,
+    output wire [             10:0] launch_rd_eff_mss,
+    output wire [             31:0] launch_rd_snd_nxt,
+    output wire [             31:0] launch_rd_rcv_nxt,
+    output wire                     launch_rd_ws_ok,
+    output wire [             15:0] launch_rd_rcv_wnd,
+    output wire [             15:0] launch_rd_syn_wnd,
+    output wire [             15:0] launch_rd_ip_sum,
+    output wire [             15:0] launch_rd_tcp_sum,
+
+    // Arbiter fields
+    input  wire [SESSION_WIDTH-1:0] arb_rd_session,
+    output wire [             31:0] arb_rd_snd_una,
+    output wire [             31:0] arb_rd_snd_nxt,
+    output wire [             31:0] arb_rd_rcv_nxt,
+    output wire [             10:0] arb_rd_loc_mss,
+    output wire [              3:0] arb_rd_rcv_scale,
+    output wire                     arb_rd_ws_ok,
+    output wire [             15:0] arb_rd_rcv_wnd,
+    output wire [             15:0] arb_rd_syn_wnd,
+    output wire [             15:0] arb_rd_ip_sum,
+    output wire [             15:0] arb_rd_tcp_sum,
+
+    // Parser fields
+    input  wire [SESSION_WIDTH-1:0] rx_rd_session,
+    output wire [              3:0] rx_rd_state,
+    output wire [             31:0] rx_rd_snd_una,
+    output wire [             31:0] rx_rd_snd_nxt,
+    output wire [             31:0] rx_rd_snd_wnd,
+    output wire [             31:0] rx_rd_wl1,
+    output wire [             31:0] rx_rd_wl2,
+    output wire [             31:0] rx_rd_rcv_nxt,
+    output wire [              1:0] rx_rd_dup_count,
+    output wire [             10:0] rx_rd_loc_mss,
+    output wire                     rx_rd_ws_ok,
+    output wire [              3:0] rx_rd_peer_scale,
+    output wire [              3:0] rx_rd_rcv_scale,
+    output wire [             15:0] rx_rd_rcv_wnd,
+    output wire [             15:0] rx_rd_syn_wnd,
+    output wire                     rx_rd_fin_sent,
+
+    // Control fields
+    input  wire [SESSION_WIDTH-1:0] ctrl_rd_session,
+    output wire [              3:0] ctrl_rd_state,
+    output wire                     ctrl_rd_closing,
+    output wire [             31:0] ctrl_rd_snd_una,
+    output wire [             31:0] ctrl_rd_snd_nxt,
+    output wire [             31:0] ctrl_rd_re,
+    output wire [             31:0] ctrl_rd_rcv_nxt,
+    output wire                     ctrl_rd_ws_ok,
+    output wire [              3:0] ctrl_rd_peer_scale,
+    output wire [             10:0] ctrl_rd_eff_mss,
+    output wire [             13:0] ctrl_rd_credit,
 
     // Retransmit builder fields
-    output wire [ 3:0] rtx_rd_state,
-    output wire [31:0] rtx_rd_snd_una,
-    output wire [31:0] rtx_rd_snd_nxt,
-    output wire        rtx_rd_fin_sent,
-    output wire [10:0] rtx_rd_eff_mss,
-    output wire [31:0] rtx_rd_rcv_nxt,
-    output wire [15:0] rtx_rd_rcv_wnd,
-    output wire [15:0] rtx_rd_syn_wnd,
-    output wire        rtx_rd_ws_ok,
-    output wire [15:0] rtx_rd_ip_sum,
-    output wire [15:0] rtx_rd_tcp_sum,
+    input  wire [SESSION_WIDTH-1:0] rtx_rd_session,
+    output wire [              3:0] rtx_rd_state,
+    output wire [             31:0] rtx_rd_snd_una,
+    output wire [             31:0] rtx_rd_snd_nxt,
+    output wire [             31:0] rtx_rd_snd_wnd,
+    output wire                     rtx_rd_fin_sent,
+    output wire [             10:0] rtx_rd_eff_mss,
+    output wire [             31:0] rtx_rd_rcv_nxt,
+    output wire [             15:0] rtx_rd_rcv_wnd,
+    output wire [             15:0] rtx_rd_syn_wnd,
+    output wire                     rtx_rd_ws_ok,
+    output wire [             15:0] rtx_rd_ip_sum,
+    output wire [             15:0] rtx_rd_tcp_sum,
 
     // Timer wheel fields
     input  wire [SESSION_WIDTH-1:0] tmr_rd_session,
@@ -45,6 +91,7 @@ module coa_session_table #(
     output wire [             13:0] tmr_rd_credit,
     output wire [             10:0] tmr_rd_eff_mss,
     output wire                     tmr_rd_fin_sent,
+    output wire                     tmr_rd_wnd_zero,
 
     // SND.NXT writes
     input wire                     nxt_wr_valid,
@@ -85,13 +132,7 @@ module coa_session_table #(
     input wire                     state_wr_valid,
     input wire [SESSION_WIDTH-1:0] state_wr_session,
     input wire [              3:0] state_wr_state,
-    input wire                     state_wr_closing,
-
-    // Retransmit pointer writes
-    input wire                     rtx_wr_valid,
-    input wire [SESSION_WIDTH-1:0] rtx_wr_session,
-    input wire [             31:0] rtx_wr_ptr,
-    input wire [             31:0] rtx_wr_recover
+    input wire                     state_wr_closing
 );
 
     `include "coa_defs.vh"
@@ -99,7 +140,29 @@ module coa_session_table #(
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam CREDIT_W = ENTRY_CREDIT_W;
 
-    wire [ENTRY_WIDTH-1:0] entries[0:SESSIONS-1];
+    // Fields of every session
+    wire [31:0] snd_una_table[0:SESSIONS-1];
+    wire [31:0] snd_nxt_table[0:SESSIONS-1];
+    wire [31:0] re_table[0:SESSIONS-1];
+    wire [31:0] snd_wnd_table[0:SESSIONS-1];
+    wire [31:0] wl1_table[0:SESSIONS-1];
+    wire [31:0] wl2_table[0:SESSIONS-1];
+    wire [31:0] rcv_nxt_table[0:SESSIONS-1];
+    wire [CREDIT_W-1:0] credit_table[0:SESSIONS-1];
+    wire [ENTRY_DUP_COUNT_W-1:0] dup_count_table[0:SESSIONS-1];
+    wire [ENTRY_MSS_W-1:0] eff_mss_table[0:SESSIONS-1];
+    wire [ENTRY_MSS_W-1:0] loc_mss_table[0:SESSIONS-1];
+    wire [ENTRY_SCALE_W-1:0] peer_scale_table[0:SESSIONS-1];
+    wire [ENTRY_SCALE_W-1:0] rcv_scale_table[0:SESSIONS-1];
+    wire [SESSIONS-1:0] ws_ok_table;
+    wire [SESSIONS-1:0] fin_sent_table;
+    wire [15:0] rcv_wnd_table[0:SESSIONS-1];
+    wire [15:0] syn_wnd_table[0:SESSIONS-1];
+    wire [15:0] ip_sum_table[0:SESSIONS-1];
+    wire [15:0] tcp_sum_table[0:SESSIONS-1];
+    wire [ENTRY_STATE_W-1:0] state_table[0:SESSIONS-1];
+    wire [SESSIONS-1:0] closing_table;
+    wire [SESSIONS-1:0] wnd_zero_table;
 
     // Share the open-time increment
     wire [31:0] init_next = init_isn + 32'd1;
@@ -116,8 +179,6 @@ module coa_session_table #(
             reg [31:0] wl1_reg;
             reg [31:0] wl2_reg;
             reg [31:0] rcv_nxt_reg;
-            reg [31:0] rtx_ptr_reg;
-            reg [31:0] recover_reg;
             reg [CREDIT_W-1:0] credit_reg;
             reg [ENTRY_DUP_COUNT_W-1:0] dup_count_reg;
             reg [ENTRY_MSS_W-1:0] eff_mss_reg;
@@ -139,7 +200,6 @@ module coa_session_table #(
             wire re_hit = rx_hit && rx_wr_re_en;
             wire init_hit = init_valid && (init_session == INDEX);
             wire state_hit = state_wr_valid && (state_wr_session == INDEX);
-            wire rtx_hit = rtx_wr_valid && (rtx_wr_session == INDEX);
 
             // Combine same-cycle RE and SND.NXT writes
             wire [31:0] nxt_new = nxt_hit ? nxt_wr_value : snd_nxt_reg;
@@ -176,8 +236,6 @@ module coa_session_table #(
                     peer_scale_reg <= {ENTRY_SCALE_W{1'b0}};
                     ws_ok_reg      <= 1'b0;
                     fin_sent_reg   <= 1'b0;
-                    rtx_ptr_reg    <= init_isn;
-                    recover_reg    <= init_isn;
                     eff_mss_reg    <= init_loc_mss;
                     loc_mss_reg    <= init_loc_mss;
                     rcv_scale_reg  <= init_rcv_scale;
@@ -218,73 +276,112 @@ module coa_session_table #(
                         peer_scale_reg <= rx_wr_peer_scale;
                         ws_ok_reg      <= rx_wr_ws_ok;
                     end
-
-                    if (rtx_hit) begin
-                        rtx_ptr_reg <= rtx_wr_ptr;
-                        recover_reg <= rtx_wr_recover;
-                    end
                 end
             end
 
-            // Pack the entry
-            wire [ENTRY_WIDTH-1:0] entry;
+            // Publish the fields
+            assign snd_una_table[s]    = snd_una_reg;
+            assign snd_nxt_table[s]    = snd_nxt_reg;
+            assign re_table[s]         = re_reg;
+            assign snd_wnd_table[s]    = snd_wnd_reg;
+            assign wl1_table[s]        = wl1_reg;
+            assign wl2_table[s]        = wl2_reg;
+            assign rcv_nxt_table[s]    = rcv_nxt_reg;
+            assign credit_table[s]     = credit_reg;
+            assign dup_count_table[s]  = dup_count_reg;
+            assign eff_mss_table[s]    = eff_mss_reg;
+            assign loc_mss_table[s]    = loc_mss_reg;
+            assign peer_scale_table[s] = peer_scale_reg;
+            assign rcv_scale_table[s]  = rcv_scale_reg;
+            assign ws_ok_table[s]      = ws_ok_reg;
+            assign fin_sent_table[s]   = fin_sent_reg;
+            assign rcv_wnd_table[s]    = rcv_wnd_reg;
+            assign syn_wnd_table[s]    = syn_wnd_reg;
+            assign ip_sum_table[s]     = ip_sum_reg;
+            assign tcp_sum_table[s]    = tcp_sum_reg;
+            assign state_table[s]      = state_reg;
+            assign closing_table[s]    = closing_reg;
 
-            assign entry[ENTRY_SND_UNA+:32]                  = snd_una_reg;
-            assign entry[ENTRY_SND_NXT+:32]                  = snd_nxt_reg;
-            assign entry[ENTRY_RE+:32]                       = re_reg;
-            assign entry[ENTRY_SND_WND+:32]                  = snd_wnd_reg;
-            assign entry[ENTRY_WL1+:32]                      = wl1_reg;
-            assign entry[ENTRY_WL2+:32]                      = wl2_reg;
-            assign entry[ENTRY_RCV_NXT+:32]                  = rcv_nxt_reg;
-            assign entry[ENTRY_RTX_PTR+:32]                  = rtx_ptr_reg;
-            assign entry[ENTRY_RECOVER+:32]                  = recover_reg;
-            assign entry[ENTRY_CREDIT+:CREDIT_W]             = credit_reg;
-            assign entry[ENTRY_DUP_COUNT+:ENTRY_DUP_COUNT_W] = dup_count_reg;
-            assign entry[ENTRY_EFF_MSS+:ENTRY_MSS_W]         = eff_mss_reg;
-            assign entry[ENTRY_LOC_MSS+:ENTRY_MSS_W]         = loc_mss_reg;
-            assign entry[ENTRY_PEER_SCALE+:ENTRY_SCALE_W]    = peer_scale_reg;
-            assign entry[ENTRY_RCV_SCALE+:ENTRY_SCALE_W]     = rcv_scale_reg;
-            assign entry[ENTRY_WS_OK]                        = ws_ok_reg;
-            assign entry[ENTRY_FIN_SENT]                     = fin_sent_reg;
-            assign entry[ENTRY_RCV_WND+:16]                  = rcv_wnd_reg;
-            assign entry[ENTRY_SYN_WND+:16]                  = syn_wnd_reg;
-            assign entry[ENTRY_IP_SUM+:16]                   = ip_sum_reg;
-            assign entry[ENTRY_TCP_SUM+:16]                  = tcp_sum_reg;
-            assign entry[ENTRY_STATE+:ENTRY_STATE_W]         = state_reg;
-            assign entry[ENTRY_CLOSING]                      = closing_reg;
-
-            assign entries[s]                                = entry;
+            // Test the window before the mux to keep the timer port one bit wide
+            assign wnd_zero_table[s]   = snd_wnd_reg == 32'd0;
         end
     endgenerate
 
-    // Read ports
-    assign launch_rd_entry = entries[launch_rd_session];
-    assign arb_rd_entry    = entries[arb_rd_session];
-    assign rx_rd_entry     = entries[rx_rd_session];
-    assign ctrl_rd_entry   = entries[ctrl_rd_session];
-    assign rtx_rd_entry    = entries[rtx_rd_session];
+    // Launch port
+    assign launch_rd_state    = state_table[launch_rd_session];
+    assign launch_rd_closing  = closing_table[launch_rd_session];
+    assign launch_rd_credit   = credit_table[launch_rd_session];
+    assign launch_rd_eff_mss  = eff_mss_table[launch_rd_session];
+    assign launch_rd_snd_nxt  = snd_nxt_table[launch_rd_session];
+    assign launch_rd_rcv_nxt  = rcv_nxt_table[launch_rd_session];
+    assign launch_rd_ws_ok    = ws_ok_table[launch_rd_session];
+    assign launch_rd_rcv_wnd  = rcv_wnd_table[launch_rd_session];
+    assign launch_rd_syn_wnd  = syn_wnd_table[launch_rd_session];
+    assign launch_rd_ip_sum   = ip_sum_table[launch_rd_session];
+    assign launch_rd_tcp_sum  = tcp_sum_table[launch_rd_session];
 
-    // Narrow read ports
-    wire [ENTRY_WIDTH-1:0] rtx_entry = entries[rtx_rd_session];
-    wire [ENTRY_WIDTH-1:0] tmr_entry = entries[tmr_rd_session];
+    // Arbiter port
+    assign arb_rd_snd_una     = snd_una_table[arb_rd_session];
+    assign arb_rd_snd_nxt     = snd_nxt_table[arb_rd_session];
+    assign arb_rd_rcv_nxt     = rcv_nxt_table[arb_rd_session];
+    assign arb_rd_loc_mss     = loc_mss_table[arb_rd_session];
+    assign arb_rd_rcv_scale   = rcv_scale_table[arb_rd_session];
+    assign arb_rd_ws_ok       = ws_ok_table[arb_rd_session];
+    assign arb_rd_rcv_wnd     = rcv_wnd_table[arb_rd_session];
+    assign arb_rd_syn_wnd     = syn_wnd_table[arb_rd_session];
+    assign arb_rd_ip_sum      = ip_sum_table[arb_rd_session];
+    assign arb_rd_tcp_sum     = tcp_sum_table[arb_rd_session];
 
-    assign rtx_rd_state    = rtx_entry[ENTRY_STATE+:ENTRY_STATE_W];
-    assign rtx_rd_snd_una  = rtx_entry[ENTRY_SND_UNA+:32];
-    assign rtx_rd_snd_nxt  = rtx_entry[ENTRY_SND_NXT+:32];
-    assign rtx_rd_fin_sent = rtx_entry[ENTRY_FIN_SENT];
-    assign rtx_rd_eff_mss  = rtx_entry[ENTRY_EFF_MSS+:ENTRY_MSS_W];
-    assign rtx_rd_rcv_nxt  = rtx_entry[ENTRY_RCV_NXT+:32];
-    assign rtx_rd_rcv_wnd  = rtx_entry[ENTRY_RCV_WND+:16];
-    assign rtx_rd_syn_wnd  = rtx_entry[ENTRY_SYN_WND+:16];
-    assign rtx_rd_ws_ok    = rtx_entry[ENTRY_WS_OK];
-    assign rtx_rd_ip_sum   = rtx_entry[ENTRY_IP_SUM+:16];
-    assign rtx_rd_tcp_sum  = rtx_entry[ENTRY_TCP_SUM+:16];
+    // Parser port
+    assign rx_rd_state        = state_table[rx_rd_session];
+    assign rx_rd_snd_una      = snd_una_table[rx_rd_session];
+    assign rx_rd_snd_nxt      = snd_nxt_table[rx_rd_session];
+    assign rx_rd_snd_wnd      = snd_wnd_table[rx_rd_session];
+    assign rx_rd_wl1          = wl1_table[rx_rd_session];
+    assign rx_rd_wl2          = wl2_table[rx_rd_session];
+    assign rx_rd_rcv_nxt      = rcv_nxt_table[rx_rd_session];
+    assign rx_rd_dup_count    = dup_count_table[rx_rd_session];
+    assign rx_rd_loc_mss      = loc_mss_table[rx_rd_session];
+    assign rx_rd_ws_ok        = ws_ok_table[rx_rd_session];
+    assign rx_rd_peer_scale   = peer_scale_table[rx_rd_session];
+    assign rx_rd_rcv_scale    = rcv_scale_table[rx_rd_session];
+    assign rx_rd_rcv_wnd      = rcv_wnd_table[rx_rd_session];
+    assign rx_rd_syn_wnd      = syn_wnd_table[rx_rd_session];
+    assign rx_rd_fin_sent     = fin_sent_table[rx_rd_session];
 
-    assign tmr_rd_state    = tmr_entry[ENTRY_STATE+:ENTRY_STATE_W];
-    assign tmr_rd_snd_una  = tmr_entry[ENTRY_SND_UNA+:32];
-    assign tmr_rd_snd_nxt  = tmr_entry[ENTRY_SND_NXT+:32];
-    assign tmr_rd_credit   = tmr_entry[ENTRY_CREDIT+:ENTRY_CREDIT_W];
-    assign tmr_rd_eff_mss  = tmr_entry[ENTRY_EFF_MSS+:ENTRY_MSS_W];
-    assign tmr_rd_fin_sent = tmr_entry[ENTRY_FIN_SENT];
+    // Control port
+    assign ctrl_rd_state      = state_table[ctrl_rd_session];
+    assign ctrl_rd_closing    = closing_table[ctrl_rd_session];
+    assign ctrl_rd_snd_una    = snd_una_table[ctrl_rd_session];
+    assign ctrl_rd_snd_nxt    = snd_nxt_table[ctrl_rd_session];
+    assign ctrl_rd_re         = re_table[ctrl_rd_session];
+    assign ctrl_rd_rcv_nxt    = rcv_nxt_table[ctrl_rd_session];
+    assign ctrl_rd_ws_ok      = ws_ok_table[ctrl_rd_session];
+    assign ctrl_rd_peer_scale = peer_scale_table[ctrl_rd_session];
+    assign ctrl_rd_eff_mss    = eff_mss_table[ctrl_rd_session];
+    assign ctrl_rd_credit     = credit_table[ctrl_rd_session];
+
+    // Retransmit builder port
+    assign rtx_rd_state       = state_table[rtx_rd_session];
+    assign rtx_rd_snd_una     = snd_una_table[rtx_rd_session];
+    assign rtx_rd_snd_nxt     = snd_nxt_table[rtx_rd_session];
+    assign rtx_rd_snd_wnd     = snd_wnd_table[rtx_rd_session];
+    assign rtx_rd_fin_sent    = fin_sent_table[rtx_rd_session];
+    assign rtx_rd_eff_mss     = eff_mss_table[rtx_rd_session];
+    assign rtx_rd_rcv_nxt     = rcv_nxt_table[rtx_rd_session];
+    assign rtx_rd_rcv_wnd     = rcv_wnd_table[rtx_rd_session];
+    assign rtx_rd_syn_wnd     = syn_wnd_table[rtx_rd_session];
+    assign rtx_rd_ws_ok       = ws_ok_table[rtx_rd_session];
+    assign rtx_rd_ip_sum      = ip_sum_table[rtx_rd_session];
+    assign rtx_rd_tcp_sum     = tcp_sum_table[rtx_rd_session];
+
+    // Timer wheel port
+    assign tmr_rd_state       = state_table[tmr_rd_session];
+    assign tmr_rd_snd_una     = snd_una_table[tmr_rd_session];
+    assign tmr_rd_snd_nxt     = snd_nxt_table[tmr_rd_session];
+    assign tmr_rd_credit      = credit_table[tmr_rd_session];
+    assign tmr_rd_eff_mss     = eff_mss_table[tmr_rd_session];
+    assign tmr_rd_fin_sent    = fin_sent_table[tmr_rd_session];
+    assign tmr_rd_wnd_zero    = wnd_zero_table[tmr_rd_session];
 
 endmodule

@@ -87,18 +87,56 @@ module coa_toe #(
 
     // Session table read ports
     wire [SW-1:0]          launch_st_session;
-    wire [ENTRY_WIDTH-1:0] launch_st_entry;
+    wire [3:0]             launch_st_state;
+    wire                   launch_st_closing;
+    wire [13:0]            launch_st_credit;
+    wire [10:0]            launch_st_eff_mss;
+    wire [31:0]            launch_st_snd_nxt;
+    wire [31:0]            launch_st_rcv_nxt;
+    wire                   launch_st_ws_ok;
+    wire [15:0]            launch_st_rcv_wnd;
+    wire [15:0]            launch_st_syn_wnd;
+    wire [15:0]            launch_st_ip_sum;
+    wire [15:0]            launch_st_tcp_sum;
     wire [SW-1:0]          arb_st_session;
-    wire [ENTRY_WIDTH-1:0] arb_st_entry;
+    wire [31:0]            arb_st_snd_una;
+    wire [31:0]            arb_st_snd_nxt;
+    wire [31:0]            arb_st_rcv_nxt;
+    wire [10:0]            arb_st_loc_mss;
+    wire [3:0]             arb_st_rcv_scale;
+    wire                   arb_st_ws_ok;
+    wire [15:0]            arb_st_rcv_wnd;
+    wire [15:0]            arb_st_syn_wnd;
+    wire [15:0]            arb_st_ip_sum;
+    wire [15:0]            arb_st_tcp_sum;
     wire [SW-1:0]          rx_st_session;
-    wire [ENTRY_WIDTH-1:0] rx_st_entry;
+    wire [3:0]             rx_st_state;
+    wire [31:0]            rx_st_snd_una;
+    wire [31:0]            rx_st_snd_nxt;
+    wire [31:0]            rx_st_snd_wnd;
+    wire [31:0]            rx_st_wl1;
+    wire [31:0]            rx_st_wl2;
+    wire [31:0]            rx_st_rcv_nxt;
+    wire [1:0]             rx_st_dup_count;
+    wire [10:0]            rx_st_loc_mss;
+    wire                   rx_st_ws_ok;
+    wire [3:0]             rx_st_peer_scale;
+    wire [3:0]             rx_st_rcv_scale;
+    wire [15:0]            rx_st_rcv_wnd;
+    wire [15:0]            rx_st_syn_wnd;
+    wire                   rx_st_fin_sent;
     wire [SW-1:0]          ctrl_st_session;
-    wire [ENTRY_WIDTH-1:0] ctrl_st_entry;
+    wire [3:0]             ctrl_st_state;
+    wire                   ctrl_st_closing;
+    wire [31:0]            ctrl_st_snd_una;
+    wire [31:0]            ctrl_st_snd_nxt;
+    wire [31:0]            ctrl_st_re;
+    wire [31:0]            ctrl_st_rcv_nxt;
+    wire                   ctrl_st_ws_ok;
+    wire [3:0]             ctrl_st_peer_scale;
+    wire [10:0]            ctrl_st_eff_mss;
+    wire [13:0]            ctrl_st_credit;
     wire [SW-1:0]          rtx_st_session;
-    // The wide entry port of the retransmit reader is left over from the wide read ports
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [ENTRY_WIDTH-1:0] rtx_st_entry;
-    /* verilator lint_on UNUSEDSIGNAL */
     wire [3:0]             rtx_st_state;
     wire [31:0]            rtx_st_snd_una;
     wire [31:0]            rtx_st_snd_nxt;
@@ -117,6 +155,12 @@ module coa_toe #(
     wire [13:0]            tmr_st_credit;
     wire [10:0]            tmr_st_eff_mss;
     wire                   tmr_st_fin_sent;
+
+    // Read by the retransmit builder and the timer wheel once they take them
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [31:0]            rtx_st_snd_wnd;
+    wire                   tmr_st_wnd_zero;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // SND.NXT writes from launch
     wire          nxt_wr_valid;
@@ -355,73 +399,112 @@ module coa_toe #(
     ) u_session_table (
         .clk              (clk),
         .rst              (rst),
-        .launch_rd_session(launch_st_session),
-        .launch_rd_entry  (launch_st_entry),
-        .arb_rd_session   (arb_st_session),
-        .arb_rd_entry     (arb_st_entry),
-        .rx_rd_session    (rx_st_session),
-        .rx_rd_entry      (rx_st_entry),
-        .ctrl_rd_session  (ctrl_st_session),
-        .ctrl_rd_entry    (ctrl_st_entry),
-        .rtx_rd_session   (rtx_st_session),
-        .rtx_rd_entry     (rtx_st_entry),
-        .rtx_rd_state     (rtx_st_state),
-        .rtx_rd_snd_una   (rtx_st_snd_una),
-        .rtx_rd_snd_nxt   (rtx_st_snd_nxt),
-        .rtx_rd_fin_sent  (rtx_st_fin_sent),
-        .rtx_rd_eff_mss   (rtx_st_eff_mss),
-        .rtx_rd_rcv_nxt   (rtx_st_rcv_nxt),
-        .rtx_rd_rcv_wnd   (rtx_st_rcv_wnd),
-        .rtx_rd_syn_wnd   (rtx_st_syn_wnd),
-        .rtx_rd_ws_ok     (rtx_st_ws_ok),
-        .rtx_rd_ip_sum    (rtx_st_ip_sum),
-        .rtx_rd_tcp_sum   (rtx_st_tcp_sum),
-        .tmr_rd_session   (tmr_st_session),
-        .tmr_rd_state     (tmr_st_state),
-        .tmr_rd_snd_una   (tmr_st_snd_una),
-        .tmr_rd_snd_nxt   (tmr_st_snd_nxt),
-        .tmr_rd_credit    (tmr_st_credit),
-        .tmr_rd_eff_mss   (tmr_st_eff_mss),
-        .tmr_rd_fin_sent  (tmr_st_fin_sent),
-        .nxt_wr_valid     (nxt_wr_valid),
-        .nxt_wr_session   (nxt_wr_session),
-        .nxt_wr_value     (nxt_wr_value),
-        .nxt_wr_fin       (nxt_wr_fin),
-        .rx_wr_valid      (rx_wr_valid),
-        .rx_wr_session    (rx_wr_session),
-        .rx_wr_una_en     (rx_wr_una_en),
-        .rx_wr_una        (rx_wr_una),
-        .rx_wr_wnd_en     (rx_wr_wnd_en),
-        .rx_wr_wnd        (rx_wr_wnd),
-        .rx_wr_wl1        (rx_wr_wl1),
-        .rx_wr_wl2        (rx_wr_wl2),
-        .rx_wr_re_en      (rx_wr_re_en),
-        .rx_wr_re         (rx_wr_re),
-        .rx_wr_rcv_nxt_en (rx_wr_rcv_nxt_en),
-        .rx_wr_rcv_nxt    (rx_wr_rcv_nxt),
-        .rx_wr_dup_en     (rx_wr_dup_en),
-        .rx_wr_dup        (rx_wr_dup),
-        .rx_wr_opt_en     (rx_wr_opt_en),
-        .rx_wr_eff_mss    (rx_wr_eff_mss),
-        .rx_wr_peer_scale (rx_wr_peer_scale),
-        .rx_wr_ws_ok      (rx_wr_ws_ok),
-        .init_valid       (init_valid),
-        .init_session     (init_session),
-        .init_isn         (init_isn),
-        .init_loc_mss     (init_loc_mss),
-        .init_rcv_scale   (init_rcv_scale),
-        .init_rcv_wnd     (init_rcv_wnd),
-        .init_syn_wnd     (init_syn_wnd),
-        .init_ip_sum      (init_ip_sum),
-        .init_tcp_sum     (init_tcp_sum),
-        .state_wr_valid   (state_wr_valid),
-        .state_wr_session (state_wr_session),
-        .state_wr_state   (state_wr_state),
-        .state_wr_closing (state_wr_closing),
-        .rtx_wr_valid     (1'b0),
-        .rtx_wr_session   ({SW{1'b0}}),
-        .rtx_wr_ptr       (32'd0),
-        .rtx_wr_recover   (32'd0)
+        .launch_rd_session (launch_st_session),
+        .launch_rd_state   (launch_st_state),
+        .launch_rd_closing (launch_st_closing),
+        .launch_rd_credit  (launch_st_credit),
+        .launch_rd_eff_mss (launch_st_eff_mss),
+        .launch_rd_snd_nxt (launch_st_snd_nxt),
+        .launch_rd_rcv_nxt (launch_st_rcv_nxt),
+        .launch_rd_ws_ok   (launch_st_ws_ok),
+        .launch_rd_rcv_wnd (launch_st_rcv_wnd),
+        .launch_rd_syn_wnd (launch_st_syn_wnd),
+        .launch_rd_ip_sum  (launch_st_ip_sum),
+        .launch_rd_tcp_sum (launch_st_tcp_sum),
+        .arb_rd_session    (arb_st_session),
+        .arb_rd_snd_una    (arb_st_snd_una),
+        .arb_rd_snd_nxt    (arb_st_snd_nxt),
+        .arb_rd_rcv_nxt    (arb_st_rcv_nxt),
+        .arb_rd_loc_mss    (arb_st_loc_mss),
+        .arb_rd_rcv_scale  (arb_st_rcv_scale),
+        .arb_rd_ws_ok      (arb_st_ws_ok),
+        .arb_rd_rcv_wnd    (arb_st_rcv_wnd),
+        .arb_rd_syn_wnd    (arb_st_syn_wnd),
+        .arb_rd_ip_sum     (arb_st_ip_sum),
+        .arb_rd_tcp_sum    (arb_st_tcp_sum),
+        .rx_rd_session     (rx_st_session),
+        .rx_rd_state       (rx_st_state),
+        .rx_rd_snd_una     (rx_st_snd_una),
+        .rx_rd_snd_nxt     (rx_st_snd_nxt),
+        .rx_rd_snd_wnd     (rx_st_snd_wnd),
+        .rx_rd_wl1         (rx_st_wl1),
+        .rx_rd_wl2         (rx_st_wl2),
+        .rx_rd_rcv_nxt     (rx_st_rcv_nxt),
+        .rx_rd_dup_count   (rx_st_dup_count),
+        .rx_rd_loc_mss     (rx_st_loc_mss),
+        .rx_rd_ws_ok       (rx_st_ws_ok),
+        .rx_rd_peer_scale  (rx_st_peer_scale),
+        .rx_rd_rcv_scale   (rx_st_rcv_scale),
+        .rx_rd_rcv_wnd     (rx_st_rcv_wnd),
+        .rx_rd_syn_wnd     (rx_st_syn_wnd),
+        .rx_rd_fin_sent    (rx_st_fin_sent),
+        .ctrl_rd_session   (ctrl_st_session),
+        .ctrl_rd_state     (ctrl_st_state),
+        .ctrl_rd_closing   (ctrl_st_closing),
+        .ctrl_rd_snd_una   (ctrl_st_snd_una),
+        .ctrl_rd_snd_nxt   (ctrl_st_snd_nxt),
+        .ctrl_rd_re        (ctrl_st_re),
+        .ctrl_rd_rcv_nxt   (ctrl_st_rcv_nxt),
+        .ctrl_rd_ws_ok     (ctrl_st_ws_ok),
+        .ctrl_rd_peer_scale(ctrl_st_peer_scale),
+        .ctrl_rd_eff_mss   (ctrl_st_eff_mss),
+        .ctrl_rd_credit    (ctrl_st_credit),
+        .rtx_rd_session    (rtx_st_session),
+        .rtx_rd_state      (rtx_st_state),
+        .rtx_rd_snd_una    (rtx_st_snd_una),
+        .rtx_rd_snd_nxt    (rtx_st_snd_nxt),
+        .rtx_rd_snd_wnd    (rtx_st_snd_wnd),
+        .rtx_rd_fin_sent   (rtx_st_fin_sent),
+        .rtx_rd_eff_mss    (rtx_st_eff_mss),
+        .rtx_rd_rcv_nxt    (rtx_st_rcv_nxt),
+        .rtx_rd_rcv_wnd    (rtx_st_rcv_wnd),
+        .rtx_rd_syn_wnd    (rtx_st_syn_wnd),
+        .rtx_rd_ws_ok      (rtx_st_ws_ok),
+        .rtx_rd_ip_sum     (rtx_st_ip_sum),
+        .rtx_rd_tcp_sum    (rtx_st_tcp_sum),
+        .tmr_rd_session    (tmr_st_session),
+        .tmr_rd_state      (tmr_st_state),
+        .tmr_rd_snd_una    (tmr_st_snd_una),
+        .tmr_rd_snd_nxt    (tmr_st_snd_nxt),
+        .tmr_rd_credit     (tmr_st_credit),
+        .tmr_rd_eff_mss    (tmr_st_eff_mss),
+        .tmr_rd_fin_sent   (tmr_st_fin_sent),
+        .tmr_rd_wnd_zero   (tmr_st_wnd_zero),
+        .nxt_wr_valid      (nxt_wr_valid),
+        .nxt_wr_session    (nxt_wr_session),
+        .nxt_wr_value      (nxt_wr_value),
+        .nxt_wr_fin        (nxt_wr_fin),
+        .rx_wr_valid       (rx_wr_valid),
+        .rx_wr_session     (rx_wr_session),
+        .rx_wr_una_en      (rx_wr_una_en),
+        .rx_wr_una         (rx_wr_una),
+        .rx_wr_wnd_en      (rx_wr_wnd_en),
+        .rx_wr_wnd         (rx_wr_wnd),
+        .rx_wr_wl1         (rx_wr_wl1),
+        .rx_wr_wl2         (rx_wr_wl2),
+        .rx_wr_re_en       (rx_wr_re_en),
+        .rx_wr_re          (rx_wr_re),
+        .rx_wr_rcv_nxt_en  (rx_wr_rcv_nxt_en),
+        .rx_wr_rcv_nxt     (rx_wr_rcv_nxt),
+        .rx_wr_dup_en      (rx_wr_dup_en),
+        .rx_wr_dup         (rx_wr_dup),
+        .rx_wr_opt_en      (rx_wr_opt_en),
+        .rx_wr_eff_mss     (rx_wr_eff_mss),
+        .rx_wr_peer_scale  (rx_wr_peer_scale),
+        .rx_wr_ws_ok       (rx_wr_ws_ok),
+        .init_valid        (init_valid),
+        .init_session      (init_session),
+        .init_isn          (init_isn),
+        .init_loc_mss      (init_loc_mss),
+        .init_rcv_scale    (init_rcv_scale),
+        .init_rcv_wnd      (init_rcv_wnd),
+        .init_syn_wnd      (init_syn_wnd),
+        .init_ip_sum       (init_ip_sum),
+        .init_tcp_sum      (init_tcp_sum),
+        .state_wr_valid    (state_wr_valid),
+        .state_wr_session  (state_wr_session),
+        .state_wr_state    (state_wr_state),
+        .state_wr_closing  (state_wr_closing)
     );
 
     coa_template_store #(
@@ -513,7 +596,17 @@ module coa_toe #(
         .ack_sent_session (launch_ack_session),
         .ack_sent_value   (launch_ack_value),
         .st_rd_session    (launch_st_session),
-        .st_rd_entry      (launch_st_entry),
+        .st_state         (launch_st_state),
+        .st_closing       (launch_st_closing),
+        .st_credit        (launch_st_credit),
+        .st_eff_mss       (launch_st_eff_mss),
+        .st_snd_nxt       (launch_st_snd_nxt),
+        .st_rcv_nxt       (launch_st_rcv_nxt),
+        .st_ws_ok         (launch_st_ws_ok),
+        .st_rcv_wnd       (launch_st_rcv_wnd),
+        .st_syn_wnd       (launch_st_syn_wnd),
+        .st_ip_sum        (launch_st_ip_sum),
+        .st_tcp_sum       (launch_st_tcp_sum),
         .nxt_wr_valid     (nxt_wr_valid),
         .nxt_wr_session   (nxt_wr_session),
         .nxt_wr_value     (nxt_wr_value),
@@ -711,7 +804,16 @@ module coa_toe #(
         .ack_sent_session (arb_ack_session),
         .ack_sent_value   (arb_ack_value),
         .st_rd_session    (arb_st_session),
-        .st_rd_entry      (arb_st_entry),
+        .st_snd_una       (arb_st_snd_una),
+        .st_snd_nxt       (arb_st_snd_nxt),
+        .st_rcv_nxt       (arb_st_rcv_nxt),
+        .st_loc_mss       (arb_st_loc_mss),
+        .st_rcv_scale     (arb_st_rcv_scale),
+        .st_ws_ok         (arb_st_ws_ok),
+        .st_rcv_wnd       (arb_st_rcv_wnd),
+        .st_syn_wnd       (arb_st_syn_wnd),
+        .st_ip_sum        (arb_st_ip_sum),
+        .st_tcp_sum       (arb_st_tcp_sum),
         .nxt_wr_valid     (nxt_wr_valid),
         .nxt_wr_session   (nxt_wr_session),
         .nxt_wr_value     (nxt_wr_value),
@@ -749,7 +851,21 @@ module coa_toe #(
         .cam_wr_remote_port (cam_wr_remote_port),
         .cam_wr_local_port  (cam_wr_local_port),
         .st_rd_session      (rx_st_session),
-        .st_rd_entry        (rx_st_entry),
+        .st_state           (rx_st_state),
+        .st_snd_una         (rx_st_snd_una),
+        .st_snd_nxt         (rx_st_snd_nxt),
+        .st_snd_wnd         (rx_st_snd_wnd),
+        .st_wl1             (rx_st_wl1),
+        .st_wl2             (rx_st_wl2),
+        .st_rcv_nxt         (rx_st_rcv_nxt),
+        .st_dup_count       (rx_st_dup_count),
+        .st_loc_mss         (rx_st_loc_mss),
+        .st_ws_ok           (rx_st_ws_ok),
+        .st_peer_scale      (rx_st_peer_scale),
+        .st_rcv_scale       (rx_st_rcv_scale),
+        .st_rcv_wnd         (rx_st_rcv_wnd),
+        .st_syn_wnd         (rx_st_syn_wnd),
+        .st_fin_sent        (rx_st_fin_sent),
         .rx_wr_valid        (rx_wr_valid),
         .rx_wr_session      (rx_wr_session),
         .rx_wr_una_en       (rx_wr_una_en),
@@ -851,7 +967,16 @@ module coa_toe #(
         .seg_delivered      (seg_delivered),
         .result_length      (result_length),
         .st_rd_session      (ctrl_st_session),
-        .st_rd_entry        (ctrl_st_entry),
+        .st_state           (ctrl_st_state),
+        .st_closing         (ctrl_st_closing),
+        .st_snd_una         (ctrl_st_snd_una),
+        .st_snd_nxt         (ctrl_st_snd_nxt),
+        .st_re              (ctrl_st_re),
+        .st_rcv_nxt         (ctrl_st_rcv_nxt),
+        .st_ws_ok           (ctrl_st_ws_ok),
+        .st_peer_scale      (ctrl_st_peer_scale),
+        .st_eff_mss         (ctrl_st_eff_mss),
+        .st_credit          (ctrl_st_credit),
         .init_valid         (init_valid),
         .init_session       (init_session),
         .init_isn           (init_isn),

@@ -1,7 +1,5 @@
 // Transmit arbiter
 
-`include "coa_widths.vh"
-
 module coa_tx_arbiter #(
     parameter SESSION_WIDTH = 6
 ) (
@@ -57,11 +55,20 @@ module coa_tx_arbiter #(
     output wire [             31:0] ack_sent_value,
 
     // Session table
-    output wire [   SESSION_WIDTH-1:0] st_rd_session,
-    input  wire [`COA_ENTRY_WIDTH-1:0] st_rd_entry,
-    input  wire                        nxt_wr_valid,
-    input  wire [   SESSION_WIDTH-1:0] nxt_wr_session,
-    input  wire [                31:0] nxt_wr_value,
+    output wire [SESSION_WIDTH-1:0] st_rd_session,
+    input  wire [             31:0] st_snd_una,
+    input  wire [             31:0] st_snd_nxt,
+    input  wire [             31:0] st_rcv_nxt,
+    input  wire [             10:0] st_loc_mss,
+    input  wire [              3:0] st_rcv_scale,
+    input  wire                     st_ws_ok,
+    input  wire [             15:0] st_rcv_wnd,
+    input  wire [             15:0] st_syn_wnd,
+    input  wire [             15:0] st_ip_sum,
+    input  wire [             15:0] st_tcp_sum,
+    input  wire                     nxt_wr_valid,
+    input  wire [SESSION_WIDTH-1:0] nxt_wr_session,
+    input  wire [             31:0] nxt_wr_value,
 
     // Header template
     output wire                     hdr_rd_en,
@@ -359,7 +366,16 @@ module coa_tx_arbiter #(
         .ack_sent_session (ack_sent_session),
         .ack_sent_value   (ack_sent_value),
         .st_rd_session    (st_rd_session),
-        .st_rd_entry      (st_rd_entry),
+        .st_snd_una       (st_snd_una),
+        .st_snd_nxt       (st_snd_nxt),
+        .st_rcv_nxt       (st_rcv_nxt),
+        .st_loc_mss       (st_loc_mss),
+        .st_rcv_scale     (st_rcv_scale),
+        .st_ws_ok         (st_ws_ok),
+        .st_rcv_wnd       (st_rcv_wnd),
+        .st_syn_wnd       (st_syn_wnd),
+        .st_ip_sum        (st_ip_sum),
+        .st_tcp_sum       (st_tcp_sum),
         .nxt_wr_valid     (nxt_wr_valid),
         .nxt_wr_session   (nxt_wr_session),
         .nxt_wr_value     (nxt_wr_value),

@@ -1,7 +1,5 @@
 // Control frame builder
 
-`include "coa_widths.vh"
-
 module coa_tx_ctrl_frame #(
     parameter SESSION_WIDTH = 6
 ) (
@@ -41,14 +39,21 @@ module coa_tx_ctrl_frame #(
     output reg [SESSION_WIDTH-1:0] ack_sent_session,
     output reg [             31:0] ack_sent_value,
 
-    // Session table, of which the builder reads a few fields
-    output wire [   SESSION_WIDTH-1:0] st_rd_session,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`COA_ENTRY_WIDTH-1:0] st_rd_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                        nxt_wr_valid,
-    input  wire [   SESSION_WIDTH-1:0] nxt_wr_session,
-    input  wire [                31:0] nxt_wr_value,
+    // Session table
+    output wire [SESSION_WIDTH-1:0] st_rd_session,
+    input  wire [             31:0] st_snd_una,
+    input  wire [             31:0] st_snd_nxt,
+    input  wire [             31:0] st_rcv_nxt,
+    input  wire [             10:0] st_loc_mss,
+    input  wire [              3:0] st_rcv_scale,
+    input  wire                     st_ws_ok,
+    input  wire [             15:0] st_rcv_wnd,
+    input  wire [             15:0] st_syn_wnd,
+    input  wire [             15:0] st_ip_sum,
+    input  wire [             15:0] st_tcp_sum,
+    input  wire                     nxt_wr_valid,
+    input  wire [SESSION_WIDTH-1:0] nxt_wr_session,
+    input  wire [             31:0] nxt_wr_value,
 
     // Header template
     output wire                     hdr_rd_en,
@@ -123,18 +128,6 @@ module coa_tx_ctrl_frame #(
     localparam [3:0] STEP_CARRY = 4'd14;
     localparam [3:0] STEP_DONE = 4'd15;
     localparam SUM_W = 20;
-
-    // Session table fields
-    wire [31:0] entry_snd_una = st_rd_entry[ENTRY_SND_UNA+:32];
-    wire [31:0] entry_snd_nxt = st_rd_entry[ENTRY_SND_NXT+:32];
-    wire [31:0] entry_rcv_nxt = st_rd_entry[ENTRY_RCV_NXT+:32];
-    wire [ENTRY_MSS_W-1:0] entry_loc_mss = st_rd_entry[ENTRY_LOC_MSS+:ENTRY_MSS_W];
-    wire [ENTRY_SCALE_W-1:0] entry_rcv_scale = st_rd_entry[ENTRY_RCV_SCALE+:ENTRY_SCALE_W];
-    wire entry_ws_ok = st_rd_entry[ENTRY_WS_OK];
-    wire [15:0] entry_rcv_wnd = st_rd_entry[ENTRY_RCV_WND+:16];
-    wire [15:0] entry_syn_wnd = st_rd_entry[ENTRY_SYN_WND+:16];
-    wire [15:0] entry_ip_sum = st_rd_entry[ENTRY_IP_SUM+:16];
-    wire [15:0] entry_tcp_sum = st_rd_entry[ENTRY_TCP_SUM+:16];
 
     // TCP flags of a frame kind
     function [7:0] kind_flags;
@@ -317,7 +310,7 @@ module coa_tx_ctrl_frame #(
     reg [15:0] build_term;
     always @(*) begin
         case (build_step_reg)
-            STEP_TCP_SUM: build_term = entry_tcp_sum;
+            STEP_TCP_SUM: build_term = st_tcp_sum;
             STEP_TCP_LENGTH: build_term = build_syn ? SYN_TCP_LENGTH : TCP_LENGTH;
             STEP_FLAGS: build_term = {build_offset, kind_flags(build_kind_reg)};
             STEP_OPTION_0: build_term = build_syn ? OPTION_MSS : 16'h0000;
@@ -420,9 +413,9 @@ module coa_tx_ctrl_frame #(
         // Take the constant fields and add the constant terms
         if (build_stepping) begin
             if (build_step_reg == STEP_TCP_SUM) begin
-                build_mss_next = entry_loc_mss;
-                build_scale_next = entry_rcv_scale;
-                build_ip_csum_next = entry_ip_sum;
+                build_mss_next = st_loc_mss;
+                build_scale_next = st_rcv_scale;
+                build_ip_csum_next = st_ip_sum;
                 build_sum_next = {{(SUM_W - 16) {1'b0}}, build_term};
             end else begin
                 build_sum_next = build_sum_reg + {{(SUM_W - 16) {1'b0}}, build_term};
@@ -455,25 +448,25 @@ module coa_tx_ctrl_frame #(
             syn_mss_next = build_mss_reg;
             syn_scale_next = build_scale_reg;
             case (build_kind_reg)
-                KIND_SYN: seq_raw_next = entry_snd_una;
+                KIND_SYN: seq_raw_next = st_snd_una;
                 KIND_RST_SEQ: seq_raw_next = build_rst_seq_reg;
                 default: begin
                     if (nxt_wr_valid && nxt_wr_session == build_session_reg) begin
                         seq_raw_next = nxt_wr_value;
                     end else begin
-                        seq_raw_next = entry_snd_nxt;
+                        seq_raw_next = st_snd_nxt;
                     end
                 end
             endcase
             if (build_kind_reg == KIND_SYN || build_kind_reg == KIND_RST_SEQ) begin
                 ack_next = 32'd0;
             end else begin
-                ack_next = entry_rcv_nxt;
+                ack_next = st_rcv_nxt;
             end
-            if (build_kind_reg != KIND_SYN && entry_ws_ok) begin
-                window_next = entry_rcv_wnd;
+            if (build_kind_reg != KIND_SYN && st_ws_ok) begin
+                window_next = st_rcv_wnd;
             end else begin
-                window_next = entry_syn_wnd;
+                window_next = st_syn_wnd;
             end
         end
 

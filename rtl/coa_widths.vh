@@ -2,6 +2,5 @@
 
 `ifndef COA_WIDTHS_VH
 `define COA_WIDTHS_VH
-`define COA_ENTRY_WIDTH 405
 `define COA_DESC_WIDTH 35
 `endif

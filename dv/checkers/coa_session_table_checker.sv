@@ -14,25 +14,17 @@ module coa_session_table_checker #(
     init_valid,
     init_session,
     rtx_rd_session,
-    rtx_rd_state,
-    rtx_rd_snd_una,
-    rtx_rd_snd_nxt,
-    rtx_rd_fin_sent,
-    rtx_rd_eff_mss,
-    rtx_rd_rcv_nxt,
-    rtx_rd_rcv_wnd,
-    rtx_rd_syn_wnd,
-    rtx_rd_ws_ok,
-    rtx_rd_ip_sum,
-    rtx_rd_tcp_sum,
     tmr_rd_session,
-    tmr_rd_state,
     tmr_rd_snd_una,
     tmr_rd_snd_nxt,
     tmr_rd_credit,
-    tmr_rd_eff_mss,
-    tmr_rd_fin_sent,
-    entries
+    tmr_rd_wnd_zero,
+    rtx_rd_snd_wnd,
+    snd_una_table,
+    snd_nxt_table,
+    re_table,
+    snd_wnd_table,
+    credit_table
 );
 
     `include "coa_defs.vh"
@@ -50,28 +42,17 @@ module coa_session_table_checker #(
     input wire init_valid;
     input wire [SESSION_WIDTH-1:0] init_session;
     input wire [SESSION_WIDTH-1:0] rtx_rd_session;
-    input wire [3:0] rtx_rd_state;
-    input wire [31:0] rtx_rd_snd_una;
-    input wire [31:0] rtx_rd_snd_nxt;
-    input wire rtx_rd_fin_sent;
-    input wire [10:0] rtx_rd_eff_mss;
-    input wire [31:0] rtx_rd_rcv_nxt;
-    input wire [15:0] rtx_rd_rcv_wnd;
-    input wire [15:0] rtx_rd_syn_wnd;
-    input wire rtx_rd_ws_ok;
-    input wire [15:0] rtx_rd_ip_sum;
-    input wire [15:0] rtx_rd_tcp_sum;
     input wire [SESSION_WIDTH-1:0] tmr_rd_session;
-    input wire [3:0] tmr_rd_state;
     input wire [31:0] tmr_rd_snd_una;
     input wire [31:0] tmr_rd_snd_nxt;
     input wire [13:0] tmr_rd_credit;
-    input wire [10:0] tmr_rd_eff_mss;
-    input wire tmr_rd_fin_sent;
-    input wire [ENTRY_WIDTH-1:0] entries[0:SESSIONS-1];
-
-    wire [ENTRY_WIDTH-1:0] rtx_entry = entries[rtx_rd_session];
-    wire [ENTRY_WIDTH-1:0] tmr_entry = entries[tmr_rd_session];
+    input wire tmr_rd_wnd_zero;
+    input wire [31:0] rtx_rd_snd_wnd;
+    input wire [31:0] snd_una_table[0:SESSIONS-1];
+    input wire [31:0] snd_nxt_table[0:SESSIONS-1];
+    input wire [31:0] re_table[0:SESSIONS-1];
+    input wire [31:0] snd_wnd_table[0:SESSIONS-1];
+    input wire [ENTRY_CREDIT_W-1:0] credit_table[0:SESSIONS-1];
 
     reg [SESSIONS-1:0] written_reg;
     reg [SESSIONS-1:0] opened_reg;
@@ -103,30 +84,26 @@ module coa_session_table_checker #(
     assert property (@(posedge clk) disable iff (rst)
         init_valid && rx_wr_valid |-> init_session != rx_wr_session);
 
-    // Show the addressed entry's fields on the narrow ports
-    rtx_fields_match :
+    // Show the addressed session on the window ports
+    rtx_window_match :
     assert property (@(posedge clk) disable iff (rst)
-        {rtx_rd_state, rtx_rd_snd_una, rtx_rd_snd_nxt, rtx_rd_fin_sent, rtx_rd_eff_mss,
-         rtx_rd_rcv_nxt, rtx_rd_rcv_wnd, rtx_rd_syn_wnd, rtx_rd_ws_ok, rtx_rd_ip_sum,
-         rtx_rd_tcp_sum} == {rtx_entry[ENTRY_STATE+:ENTRY_STATE_W], rtx_entry[ENTRY_SND_UNA+:32],
-         rtx_entry[ENTRY_SND_NXT+:32], rtx_entry[ENTRY_FIN_SENT], rtx_entry[ENTRY_EFF_MSS+:ENTRY_MSS_W],
-         rtx_entry[ENTRY_RCV_NXT+:32], rtx_entry[ENTRY_RCV_WND+:16], rtx_entry[ENTRY_SYN_WND+:16],
-         rtx_entry[ENTRY_WS_OK], rtx_entry[ENTRY_IP_SUM+:16], rtx_entry[ENTRY_TCP_SUM+:16]});
-    tmr_fields_match :
+        rtx_rd_snd_wnd == snd_wnd_table[rtx_rd_session]);
+    tmr_window_zero :
     assert property (@(posedge clk) disable iff (rst)
-        {tmr_rd_state, tmr_rd_snd_una, tmr_rd_snd_nxt, tmr_rd_credit, tmr_rd_eff_mss,
-         tmr_rd_fin_sent} == {tmr_entry[ENTRY_STATE+:ENTRY_STATE_W], tmr_entry[ENTRY_SND_UNA+:32],
-         tmr_entry[ENTRY_SND_NXT+:32], tmr_entry[ENTRY_CREDIT+:ENTRY_CREDIT_W],
-         tmr_entry[ENTRY_EFF_MSS+:ENTRY_MSS_W], tmr_entry[ENTRY_FIN_SENT]});
+        tmr_rd_wnd_zero == (snd_wnd_table[tmr_rd_session] == 32'd0));
+    tmr_sequence_match :
+    assert property (@(posedge clk) disable iff (rst)
+        {tmr_rd_snd_una, tmr_rd_snd_nxt, tmr_rd_credit} == {snd_una_table[tmr_rd_session],
+         snd_nxt_table[tmr_rd_session], credit_table[tmr_rd_session]});
 
     genvar s;
     generate
         for (s = 0; s < SESSIONS; s = s + 1) begin : g_session
-            wire [31:0] re = entries[s][ENTRY_RE+:32];
-            wire [31:0] snd_nxt = entries[s][ENTRY_SND_NXT+:32];
-            wire [ENTRY_CREDIT_W-1:0] credit = entries[s][ENTRY_CREDIT+:ENTRY_CREDIT_W];
+            wire [31:0] re = re_table[s];
+            wire [31:0] snd_nxt = snd_nxt_table[s];
+            wire [ENTRY_CREDIT_W-1:0] credit = credit_table[s];
             wire [31:0] gap = re - snd_nxt;
-            wire [31:0] snd_una = entries[s][ENTRY_SND_UNA+:32];
+            wire [31:0] snd_una = snd_una_table[s];
             wire [31:0] sent = snd_nxt - snd_una;
             wire [31:0] window = re - snd_una;
 
@@ -162,23 +139,15 @@ bind coa_session_table coa_session_table_checker #(
     .init_valid     (init_valid),
     .init_session   (init_session),
     .rtx_rd_session (rtx_rd_session),
-    .rtx_rd_state   (rtx_rd_state),
-    .rtx_rd_snd_una (rtx_rd_snd_una),
-    .rtx_rd_snd_nxt (rtx_rd_snd_nxt),
-    .rtx_rd_fin_sent(rtx_rd_fin_sent),
-    .rtx_rd_eff_mss (rtx_rd_eff_mss),
-    .rtx_rd_rcv_nxt (rtx_rd_rcv_nxt),
-    .rtx_rd_rcv_wnd (rtx_rd_rcv_wnd),
-    .rtx_rd_syn_wnd (rtx_rd_syn_wnd),
-    .rtx_rd_ws_ok   (rtx_rd_ws_ok),
-    .rtx_rd_ip_sum  (rtx_rd_ip_sum),
-    .rtx_rd_tcp_sum (rtx_rd_tcp_sum),
     .tmr_rd_session (tmr_rd_session),
-    .tmr_rd_state   (tmr_rd_state),
     .tmr_rd_snd_una (tmr_rd_snd_una),
     .tmr_rd_snd_nxt (tmr_rd_snd_nxt),
     .tmr_rd_credit  (tmr_rd_credit),
-    .tmr_rd_eff_mss (tmr_rd_eff_mss),
-    .tmr_rd_fin_sent(tmr_rd_fin_sent),
-    .entries        (entries)
+    .tmr_rd_wnd_zero(tmr_rd_wnd_zero),
+    .rtx_rd_snd_wnd (rtx_rd_snd_wnd),
+    .snd_una_table  (snd_una_table),
+    .snd_nxt_table  (snd_nxt_table),
+    .re_table       (re_table),
+    .snd_wnd_table  (snd_wnd_table),
+    .credit_table   (credit_table)
 );

@@ -3,7 +3,6 @@
 import itertools
 import logging
 import random
-import re
 import struct
 import sys
 from pathlib import Path
@@ -112,54 +111,45 @@ RESULT_DONE, RESULT_NOT_CLOSED, RESULT_NOT_OPEN, RESULT_BAD_PARAMETER, RESULT_UN
 RESULT_WRONG_STATE = 5
 
 
-def read_entry_fields():
-    """Return the session table entry field positions named in coa_defs.vh."""
-    text = (ROOT / "rtl" / "coa_defs.vh").read_text()
-    fields = {}
-    for name, value in re.findall(r"localparam\s+(ENTRY_\w+)\s*=\s*(\d+)\s*;", text):
-        fields[name] = int(value)
-    return fields
-
-
-ENTRY = read_entry_fields()
-
 # Entry fields with their widths
 ENTRY_LAYOUT = [
-    ("snd_una", "ENTRY_SND_UNA", 32),
-    ("snd_nxt", "ENTRY_SND_NXT", 32),
-    ("re", "ENTRY_RE", 32),
-    ("snd_wnd", "ENTRY_SND_WND", 32),
-    ("wl1", "ENTRY_WL1", 32),
-    ("wl2", "ENTRY_WL2", 32),
-    ("rcv_nxt", "ENTRY_RCV_NXT", 32),
-    ("rtx_ptr", "ENTRY_RTX_PTR", 32),
-    ("recover", "ENTRY_RECOVER", 32),
-    ("credit", "ENTRY_CREDIT", 14),
-    ("dup", "ENTRY_DUP_COUNT", 2),
-    ("eff_mss", "ENTRY_EFF_MSS", 11),
-    ("loc_mss", "ENTRY_LOC_MSS", 11),
-    ("peer_scale", "ENTRY_PEER_SCALE", 4),
-    ("rcv_scale", "ENTRY_RCV_SCALE", 4),
-    ("ws_ok", "ENTRY_WS_OK", 1),
-    ("fin_sent", "ENTRY_FIN_SENT", 1),
-    ("rcv_wnd", "ENTRY_RCV_WND", 16),
-    ("syn_wnd", "ENTRY_SYN_WND", 16),
-    ("ip_sum", "ENTRY_IP_SUM", 16),
-    ("tcp_sum", "ENTRY_TCP_SUM", 16),
-    ("state", "ENTRY_STATE", 4),
-    ("closing", "ENTRY_CLOSING", 1),
+    ("snd_una", 32),
+    ("snd_nxt", 32),
+    ("re", 32),
+    ("snd_wnd", 32),
+    ("wl1", 32),
+    ("wl2", 32),
+    ("rcv_nxt", 32),
+    ("credit", 14),
+    ("dup", 2),
+    ("eff_mss", 11),
+    ("loc_mss", 11),
+    ("peer_scale", 4),
+    ("rcv_scale", 4),
+    ("ws_ok", 1),
+    ("fin_sent", 1),
+    ("rcv_wnd", 16),
+    ("syn_wnd", 16),
+    ("ip_sum", 16),
+    ("tcp_sum", 16),
+    ("state", 4),
+    ("closing", 1),
 ]
+WIDTH = dict(ENTRY_LAYOUT)
+
+# Fields that control reads from the session table, each on port st_<field>
+READ_FIELDS = ["state", "closing", "snd_una", "snd_nxt", "re", "rcv_nxt", "ws_ok", "peer_scale",
+               "eff_mss", "credit"]
 
 
 def empty_entry():
-    return {name: 0 for name, _, _ in ENTRY_LAYOUT}
+    return {name: 0 for name, _ in ENTRY_LAYOUT}
 
 
-def pack_entry(entry):
-    value = 0
-    for name, position, width in ENTRY_LAYOUT:
-        value |= (entry[name] & ((1 << width) - 1)) << ENTRY[position]
-    return value
+def show_entry(dut, entry):
+    """Drive the session table read port with the fields of one entry."""
+    for name in READ_FIELDS:
+        getattr(dut, f"st_{name}").value = entry[name] & ((1 << WIDTH[name]) - 1)
 
 
 def next_state(state, event):
@@ -303,8 +293,8 @@ class Harness:
                      "fin_done_session", "inflight_valid", "inflight_session", "field_drop",
                      "decision_drop", "result_valid", "result_code", "result_session",
                      "bg_pending", "hdr_wr_ready", "tpl_ready", "tpl_rsp_valid", "tpl_rsp_data",
-                     "tpl_rsp_error", "ring_ready", "ring_rsp_valid", "ring_rsp_data",
-                     "st_rd_entry"]:
+                     "tpl_rsp_error", "ring_ready", "ring_rsp_valid", "ring_rsp_data"] + [
+                         f"st_{name}" for name in READ_FIELDS]:
             getattr(dut, name).value = 0
         dut.s_axil_wstrb.value = 0xF
 
@@ -340,7 +330,7 @@ class Harness:
         isn = values["isn"]
         entry.update(snd_una=isn, snd_nxt=(isn + 1) & 0xFFFFFFFF, re=(isn + 1) & 0xFFFFFFFF,
                      credit=0, snd_wnd=0, wl1=0, wl2=0, rcv_nxt=0, dup=0, peer_scale=0, ws_ok=0,
-                     fin_sent=0, rtx_ptr=isn, recover=isn, eff_mss=values["loc_mss"],
+                     fin_sent=0, eff_mss=values["loc_mss"],
                      loc_mss=values["loc_mss"], rcv_scale=values["rcv_scale"],
                      rcv_wnd=values["rcv_wnd"], syn_wnd=values["syn_wnd"],
                      ip_sum=values["ip_sum"], tcp_sum=values["tcp_sum"])
@@ -357,7 +347,7 @@ class Harness:
                 self.ring_responses.clear()
                 dut.tpl_rsp_valid.value = 0
                 dut.ring_rsp_valid.value = 0
-                dut.st_rd_entry.value = pack_entry(self.table[0])
+                show_entry(dut, self.table[0])
                 for name in SOURCE_PORTS + ["ev_valid", "fin_done_valid", "field_drop", "decision_drop"]:
                     getattr(dut, name).value = 0
                 self.fin_held = None
@@ -365,7 +355,7 @@ class Harness:
 
             # Present the entry as written up to the previous edge
             session = int(dut.st_rd_session.value)
-            dut.st_rd_entry.value = pack_entry(self.table[session])
+            show_entry(dut, self.table[session])
 
             # Record the writes of this cycle
             if int(dut.init_valid.value):
@@ -1083,7 +1073,7 @@ async def test_status_window(dut):
     sessions = rng.sample(range(harness.sessions), min(harness.sessions, 6))
     for session in sessions:
         entry = harness.table[session]
-        for name, _, width in ENTRY_LAYOUT:
+        for name, width in ENTRY_LAYOUT:
             entry[name] = rng.getrandbits(width)
         entry["state"] = rng.choice(ALL_STATES)
         base = SESSION_BASE + 64 * session

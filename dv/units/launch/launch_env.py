@@ -107,7 +107,8 @@ class Env:
         dut.desc_rd_valid.value = 0
         dut.hdr_rd_data.value = 0
         dut.msg_rd_data.value = 0
-        dut.st_rd_entry.value = 0
+        for port in self.sessions[0].entry():
+            getattr(dut, port).value = 0
         dut.hold_valid.value = 0
         dut.hold_addr.value = 0
         dut.rst.value = 1
@@ -115,6 +116,11 @@ class Env:
             await RisingEdge(dut.clk)
         dut.rst.value = 0
         self.cycle = 0
+
+    # Show a session on the table read port
+    def show_entry(self, session):
+        for port, field in self.sessions[session].entry().items():
+            getattr(self.dut, port).value = field
 
     # Serve the memories and the session table
     def serve(self):
@@ -144,8 +150,7 @@ class Env:
             dut.msg_rd_data.value = template.word(word) if template else self.rng.getrandbits(32)
         else:
             dut.msg_rd_data.value = self.rng.getrandbits(32)
-        session = value(dut.st_rd_session)
-        dut.st_rd_entry.value = self.sessions[session].entry()
+        self.show_entry(value(dut.st_rd_session))
 
     # Drive the strategy, control and MAC inputs
     def drive(self):
@@ -166,7 +171,7 @@ class Env:
             if script.setup is not None:
                 script.setup(self.sessions[script.session])
                 script.setup = None
-                dut.st_rd_entry.value = self.sessions[value(dut.st_rd_session)].entry()
+                self.show_entry(value(dut.st_rd_session))
             dut.s_trig_valid.value = 1
             dut.s_trig_session.value = script.session
             dut.s_trig_template.value = script.template

@@ -109,26 +109,21 @@ class Session:
             self.fin_sent = 1
 
     def entry(self):
+        """Return the session table fields that launch reads, by port name."""
         fields = {
-            "ENTRY_SND_NXT": (self.snd_nxt, 32),
-            "ENTRY_RE": (self.re, 32),
-            "ENTRY_RCV_NXT": (self.rcv_nxt, 32),
-            "ENTRY_CREDIT": (self.credit, DEFS["ENTRY_CREDIT_W"]),
-            "ENTRY_EFF_MSS": (self.eff_mss, DEFS["ENTRY_MSS_W"]),
-            "ENTRY_LOC_MSS": (self.loc_mss, DEFS["ENTRY_MSS_W"]),
-            "ENTRY_WS_OK": (self.ws_ok, 1),
-            "ENTRY_FIN_SENT": (self.fin_sent, 1),
-            "ENTRY_RCV_WND": (self.rcv_wnd, 16),
-            "ENTRY_SYN_WND": (self.syn_wnd, 16),
-            "ENTRY_IP_SUM": (self.ip_sum, 16),
-            "ENTRY_TCP_SUM": (self.tcp_sum, 16),
-            "ENTRY_STATE": (self.state, DEFS["ENTRY_STATE_W"]),
-            "ENTRY_CLOSING": (self.closing, 1),
+            "st_state": (self.state, DEFS["ENTRY_STATE_W"]),
+            "st_closing": (self.closing, 1),
+            "st_credit": (self.credit, DEFS["ENTRY_CREDIT_W"]),
+            "st_eff_mss": (self.eff_mss, DEFS["ENTRY_MSS_W"]),
+            "st_snd_nxt": (self.snd_nxt, 32),
+            "st_rcv_nxt": (self.rcv_nxt, 32),
+            "st_ws_ok": (self.ws_ok, 1),
+            "st_rcv_wnd": (self.rcv_wnd, 16),
+            "st_syn_wnd": (self.syn_wnd, 16),
+            "st_ip_sum": (self.ip_sum, 16),
+            "st_tcp_sum": (self.tcp_sum, 16),
         }
-        value = 0
-        for name, (field, width) in fields.items():
-            value |= (field & ((1 << width) - 1)) << DEFS[name]
-        return value
+        return {port: field & ((1 << width) - 1) for port, (field, width) in fields.items()}
 
     def snapshot(self):
         return dict(state=self.state, closing=self.closing, eff_mss=self.eff_mss,

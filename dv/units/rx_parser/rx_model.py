@@ -1,8 +1,6 @@
 # Receive parser reference model
 
-import re
 from dataclasses import dataclass, field
-from pathlib import Path
 
 MASK32 = 0xFFFFFFFF
 
@@ -48,12 +46,6 @@ FIFO_WORDS = 1024
 FIFO_PACKETS = 32
 DEFAULT_MSS = 536
 MAX_SCALE = 14
-
-
-def entry_layout():
-    """Field positions of a session table entry, read from the shared definitions."""
-    text = (Path(__file__).resolve().parents[3] / "rtl" / "coa_defs.vh").read_text()
-    return {name: int(value) for name, value in re.findall(r"localparam\s+(ENTRY_\w+)\s*=\s*(\d+);", text)}
 
 
 def seq_add(a, b):
@@ -105,21 +97,17 @@ class Entry:
     rcv_wnd: int = 0
     syn_wnd: int = 0
 
-    def pack(self, layout):
+    def fields(self):
+        """Return the session table fields that the parser reads, by port name."""
         fields = {
-            "ENTRY_SND_UNA": (self.una, 32), "ENTRY_SND_NXT": (self.nxt, 32), "ENTRY_RE": (self.re, 32),
-            "ENTRY_SND_WND": (self.wnd, 32), "ENTRY_WL1": (self.wl1, 32), "ENTRY_WL2": (self.wl2, 32),
-            "ENTRY_RCV_NXT": (self.rcv_nxt, 32), "ENTRY_DUP_COUNT": (self.dup, 2),
-            "ENTRY_EFF_MSS": (self.eff_mss, 11), "ENTRY_LOC_MSS": (self.loc_mss, 11),
-            "ENTRY_PEER_SCALE": (self.peer_scale, 4), "ENTRY_RCV_SCALE": (self.rcv_scale, 4),
-            "ENTRY_WS_OK": (self.ws_ok, 1), "ENTRY_FIN_SENT": (self.fin_sent, 1),
-            "ENTRY_RCV_WND": (self.rcv_wnd, 16), "ENTRY_SYN_WND": (self.syn_wnd, 16),
-            "ENTRY_STATE": (self.state, 4), "ENTRY_CLOSING": (self.closing, 1),
+            "st_state": (self.state, 4), "st_snd_una": (self.una, 32), "st_snd_nxt": (self.nxt, 32),
+            "st_snd_wnd": (self.wnd, 32), "st_wl1": (self.wl1, 32), "st_wl2": (self.wl2, 32),
+            "st_rcv_nxt": (self.rcv_nxt, 32), "st_dup_count": (self.dup, 2), "st_loc_mss": (self.loc_mss, 11),
+            "st_ws_ok": (self.ws_ok, 1), "st_peer_scale": (self.peer_scale, 4),
+            "st_rcv_scale": (self.rcv_scale, 4), "st_rcv_wnd": (self.rcv_wnd, 16),
+            "st_syn_wnd": (self.syn_wnd, 16), "st_fin_sent": (self.fin_sent, 1),
         }
-        value = 0
-        for name, (field_value, width) in fields.items():
-            value |= (field_value & ((1 << width) - 1)) << layout[name]
-        return value
+        return {port: value & ((1 << width) - 1) for port, (value, width) in fields.items()}
 
     def apply(self, write):
         """Apply one parser write as the session table does."""

@@ -76,7 +76,6 @@ class Harness:
         self.session_width = int(os.environ["RX_SESSION_WIDTH"])
         self.ring_width = int(os.environ["RX_RING_WIDTH"])
         self.sessions = 1 << self.session_width
-        self.layout = m.entry_layout()
         self.table = {s: m.Entry() for s in range(self.sessions)}
         self.model = m.RxModel(LOCAL_MAC, LOCAL_IP, 1 << self.ring_width, self.sessions)
         self.got = m.Effects()
@@ -116,7 +115,8 @@ class Harness:
         dut.cam_wr_remote_ip.value = 0
         dut.cam_wr_remote_port.value = 0
         dut.cam_wr_local_port.value = 0
-        dut.st_rd_entry.value = 0
+        for port in m.Entry().fields():
+            getattr(dut, port).value = 0
         dut.nxt_wr_valid.value = 0
         dut.nxt_wr_session.value = 0
         dut.nxt_wr_value.value = 0
@@ -201,7 +201,8 @@ class Harness:
 
             # Serve the session table read
             session = to_int(dut.st_rd_session)
-            dut.st_rd_entry.value = self.table[session].pack(self.layout)
+            for port, value in self.table[session].fields().items():
+                getattr(dut, port).value = value
 
             # Collect the segment results of this cycle
             if to_int(dut.rx_wr_valid):

@@ -14,37 +14,47 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 MASK32 = 0xFFFFFFFF
-READERS = ["launch", "arb", "rx", "ctrl", "rtx", "tmr"]
-ENTRY_READERS = ["launch", "arb", "rx", "ctrl", "rtx"]
 STATE_CLOSED = 0
 
-# Narrow read ports: port suffix, entry field and port width
-NARROW = {
-    "rtx": [("state", "STATE", 4), ("snd_una", "SND_UNA", 32), ("snd_nxt", "SND_NXT", 32),
-            ("fin_sent", "FIN_SENT", 1), ("eff_mss", "EFF_MSS", 11), ("rcv_nxt", "RCV_NXT", 32),
-            ("rcv_wnd", "RCV_WND", 16), ("syn_wnd", "SYN_WND", 16), ("ws_ok", "WS_OK", 1),
-            ("ip_sum", "IP_SUM", 16), ("tcp_sum", "TCP_SUM", 16)],
-    "tmr": [("state", "STATE", 4), ("snd_una", "SND_UNA", 32), ("snd_nxt", "SND_NXT", 32),
-            ("credit", "CREDIT", 14), ("eff_mss", "EFF_MSS", 11), ("fin_sent", "FIN_SENT", 1)],
-}
 
-
-def entry_fields():
-    """Read the entry field positions and widths from the shared definitions."""
+def field_widths():
+    """Read the field widths from the shared definitions."""
     text = (Path(__file__).resolve().parents[3] / "rtl" / "coa_defs.vh").read_text()
-    values = {name: int(value) for name, value in re.findall(r"localparam\s+(ENTRY_\w+)\s*=\s*(\d+);", text)}
-    widths = {
+    values = {name: int(value) for name, value in re.findall(r"localparam\s+(ENTRY_\w+_W)\s*=\s*(\d+);", text)}
+    return {
         "SND_UNA": 32, "SND_NXT": 32, "RE": 32, "SND_WND": 32, "WL1": 32, "WL2": 32,
-        "RCV_NXT": 32, "RTX_PTR": 32, "RECOVER": 32, "CREDIT": values["ENTRY_CREDIT_W"],
-        "DUP_COUNT": values["ENTRY_DUP_COUNT_W"], "EFF_MSS": values["ENTRY_MSS_W"],
-        "LOC_MSS": values["ENTRY_MSS_W"], "PEER_SCALE": values["ENTRY_SCALE_W"],
-        "RCV_SCALE": values["ENTRY_SCALE_W"], "WS_OK": 1, "FIN_SENT": 1, "RCV_WND": 16,
-        "SYN_WND": 16, "IP_SUM": 16, "TCP_SUM": 16, "STATE": values["ENTRY_STATE_W"], "CLOSING": 1,
+        "RCV_NXT": 32, "CREDIT": values["ENTRY_CREDIT_W"], "DUP_COUNT": values["ENTRY_DUP_COUNT_W"],
+        "EFF_MSS": values["ENTRY_MSS_W"], "LOC_MSS": values["ENTRY_MSS_W"],
+        "PEER_SCALE": values["ENTRY_SCALE_W"], "RCV_SCALE": values["ENTRY_SCALE_W"], "WS_OK": 1,
+        "FIN_SENT": 1, "RCV_WND": 16, "SYN_WND": 16, "IP_SUM": 16, "TCP_SUM": 16,
+        "STATE": values["ENTRY_STATE_W"], "CLOSING": 1,
     }
-    return {name: (values[f"ENTRY_{name}"], width) for name, width in widths.items()}
 
 
-FIELDS = entry_fields()
+FIELDS = field_widths()
+
+# Fields of every read port, named as the port suffix and the model field
+PORT_FIELDS = {
+    "launch": ["STATE", "CLOSING", "CREDIT", "EFF_MSS", "SND_NXT", "RCV_NXT", "WS_OK", "RCV_WND",
+               "SYN_WND", "IP_SUM", "TCP_SUM"],
+    "arb": ["SND_UNA", "SND_NXT", "RCV_NXT", "LOC_MSS", "RCV_SCALE", "WS_OK", "RCV_WND", "SYN_WND",
+            "IP_SUM", "TCP_SUM"],
+    "rx": ["STATE", "SND_UNA", "SND_NXT", "SND_WND", "WL1", "WL2", "RCV_NXT", "DUP_COUNT", "LOC_MSS",
+           "WS_OK", "PEER_SCALE", "RCV_SCALE", "RCV_WND", "SYN_WND", "FIN_SENT"],
+    "ctrl": ["STATE", "CLOSING", "SND_UNA", "SND_NXT", "RE", "RCV_NXT", "WS_OK", "PEER_SCALE",
+             "EFF_MSS", "CREDIT"],
+    "rtx": ["STATE", "SND_UNA", "SND_NXT", "SND_WND", "FIN_SENT", "EFF_MSS", "RCV_NXT", "RCV_WND",
+            "SYN_WND", "WS_OK", "IP_SUM", "TCP_SUM"],
+    "tmr": ["STATE", "SND_UNA", "SND_NXT", "CREDIT", "EFF_MSS", "FIN_SENT", "WND_ZERO"],
+}
+READERS = list(PORT_FIELDS)
+
+
+def expected_field(entry, name):
+    """Return a field of a model entry, with the zero-window flag derived from SND.WND."""
+    if name == "WND_ZERO":
+        return None if entry["SND_WND"] is None else int(entry["SND_WND"] == 0)
+    return entry[name]
 
 
 class SessionTableModel:
@@ -74,7 +84,7 @@ class SessionTableModel:
                 isn = w["isn"]
                 entry.update(SND_UNA=isn, SND_NXT=(isn + 1) & MASK32, RE=(isn + 1) & MASK32, CREDIT=0,
                              SND_WND=0, WL1=0, WL2=0, RCV_NXT=0, DUP_COUNT=0, PEER_SCALE=0, WS_OK=0,
-                             FIN_SENT=0, RTX_PTR=isn, RECOVER=isn, EFF_MSS=w["loc_mss"],
+                             FIN_SENT=0, EFF_MSS=w["loc_mss"],
                              LOC_MSS=w["loc_mss"], RCV_SCALE=w["rcv_scale"], RCV_WND=w["rcv_wnd"],
                              SYN_WND=w["syn_wnd"], IP_SUM=w["ip_sum"], TCP_SUM=w["tcp_sum"])
             else:
@@ -104,8 +114,6 @@ class SessionTableModel:
                     entry["DUP_COUNT"] = w["dup"]
                 if rx_hit and w["opt_en"]:
                     entry.update(EFF_MSS=w["eff_mss"], PEER_SCALE=w["peer_scale"], WS_OK=w["ws_ok"])
-                if w["rtx_valid"] and w["rtx_session"] == s:
-                    entry.update(RTX_PTR=w["rtx_ptr"], RECOVER=w["rtx_recover"])
             if w["state_valid"] and w["state_session"] == s:
                 entry.update(STATE=w["state"], CLOSING=w["closing"])
 
@@ -120,7 +128,6 @@ def idle_writes():
         "init_valid": 0, "init_session": 0, "isn": 0, "loc_mss": 0, "rcv_scale": 0, "rcv_wnd": 0,
         "syn_wnd": 0, "ip_sum": 0, "tcp_sum": 0,
         "state_valid": 0, "state_session": 0, "state": 0, "closing": 0,
-        "rtx_valid": 0, "rtx_session": 0, "rtx_ptr": 0, "rtx_recover": 0,
     }
 
 
@@ -136,8 +143,6 @@ PORTS = {
     "rcv_scale": "init_rcv_scale", "rcv_wnd": "init_rcv_wnd", "syn_wnd": "init_syn_wnd",
     "ip_sum": "init_ip_sum", "tcp_sum": "init_tcp_sum", "state_valid": "state_wr_valid",
     "state_session": "state_wr_session", "state": "state_wr_state", "closing": "state_wr_closing",
-    "rtx_valid": "rtx_wr_valid", "rtx_session": "rtx_wr_session", "rtx_ptr": "rtx_wr_ptr",
-    "rtx_recover": "rtx_wr_recover",
 }
 
 
@@ -149,7 +154,6 @@ class Bench:
         self.sessions = 1 << int(os.environ["ST_SESSION_WIDTH"])
         self.model = SessionTableModel(self.sessions, int(os.environ["ST_RING_WIDTH"]))
         self.checked = 0
-        self.narrow_checked = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 3103, unit="ps", period_high=1552).start())
@@ -176,40 +180,27 @@ class Bench:
             getattr(self.dut, f"{name}_rd_session").value = session
         await ReadOnly()
         for name, session in zip(READERS, readers):
-            if name in ENTRY_READERS:
-                self.check(int(getattr(self.dut, f"{name}_rd_entry").value), session, name)
-            if name in NARROW:
-                self.check_narrow(name, session)
+            self.check(name, session)
         await RisingEdge(self.dut.clk)
         self.model.apply(writes)
         await FallingEdge(self.dut.clk)
 
-    def check(self, value, session, reader):
+    def check(self, reader, session):
         expected = self.model.entries[session]
-        for name, (lsb, width) in FIELDS.items():
-            if expected[name] is None:
-                continue
-            got = (value >> lsb) & ((1 << width) - 1)
-            assert got == expected[name], f"{reader} read of session {session}: {name} {got:#x}, expected {expected[name]:#x}"
-            self.checked += 1
-
-    def check_narrow(self, reader, session):
-        expected = self.model.entries[session]
-        for suffix, name, width in NARROW[reader]:
-            port = getattr(self.dut, f"{reader}_rd_{suffix}")
-            assert len(port) == width, f"{reader}_rd_{suffix} is {len(port)} bits, expected {width}"
-            if expected[name] is None:
+        for name in PORT_FIELDS[reader]:
+            port = getattr(self.dut, f"{reader}_rd_{name.lower()}")
+            width = 1 if name == "WND_ZERO" else FIELDS[name]
+            assert len(port) == width, f"{reader}_rd_{name.lower()} is {len(port)} bits, expected {width}"
+            value = expected_field(expected, name)
+            if value is None:
                 continue
             got = int(port.value)
-            assert got == expected[name], (f"{reader}_rd_{suffix} of session {session}: {got:#x}, "
-                                           f"expected {expected[name]:#x}")
-            self.narrow_checked += 1
+            assert got == value, f"{reader}_rd_{name.lower()} of session {session}: {got:#x}, expected {value:#x}"
+            self.checked += 1
 
     def field(self, session, name):
-        lsb, width = FIELDS[name]
-        value = int(self.dut.ctrl_rd_entry.value)
         assert int(self.dut.ctrl_rd_session.value) == session
-        return (value >> lsb) & ((1 << width) - 1)
+        return int(getattr(self.dut, f"ctrl_rd_{name.lower()}").value)
 
     def open_writes(self, session, isn, rng):
         writes = idle_writes()
@@ -279,8 +270,8 @@ async def right_edge_floor(dut):
 
 
 @cocotb.test(**WATCHDOG)
-async def narrow_ports_see_previous_edge(dut):
-    """The narrow ports show a write from the next cycle on, never in its own cycle."""
+async def read_ports_see_previous_edge(dut):
+    """The read ports show a write from the next cycle on, never in its own cycle."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(3)
@@ -292,6 +283,9 @@ async def narrow_ports_see_previous_edge(dut):
     await bench.cycle(idle_writes(), readers=on_session)
     assert int(dut.tmr_rd_snd_nxt.value) == 0xFFFFFFF1 and int(dut.rtx_rd_snd_una.value) == 0xFFFFFFF0
 
+    # Start with a zero window
+    assert int(dut.tmr_rd_wnd_zero.value) == 1 and int(dut.rtx_rd_snd_wnd.value) == 0
+
     # Raise RE, advance SND.NXT with a FIN and move RCV.NXT, each checked before and after its edge
     steps = [
         dict(rx_valid=1, rx_session=session, re_en=1, re=0x00000100, rcv_nxt_en=1, rcv_nxt=0x12345678),
@@ -299,6 +293,7 @@ async def narrow_ports_see_previous_edge(dut):
         dict(rx_valid=1, rx_session=session, una_en=1, una=0x00000040, opt_en=1, eff_mss=536, peer_scale=7,
              ws_ok=1),
         dict(state_valid=1, state_session=session, state=3, closing=1),
+        dict(rx_valid=1, rx_session=session, wnd_en=1, wnd=0x00000100, wl1=0x11, wl2=0x22),
     ]
     for step in steps:
         writes = idle_writes()
@@ -312,7 +307,8 @@ async def narrow_ports_see_previous_edge(dut):
     assert int(dut.tmr_rd_credit.value) == 0x100 - 0x40
     assert int(dut.tmr_rd_fin_sent.value) == 1 and int(dut.rtx_rd_fin_sent.value) == 1
     assert int(dut.rtx_rd_eff_mss.value) == 536 and int(dut.rtx_rd_ws_ok.value) == 1
-    assert bench.narrow_checked > 0
+    assert int(dut.tmr_rd_wnd_zero.value) == 0 and int(dut.rtx_rd_snd_wnd.value) == 0x100
+    assert bench.checked > 0
 
 
 def random_writes(bench, rng, opened):
@@ -371,16 +367,12 @@ def random_writes(bench, rng, opened):
             opened.add(session)
     if rng.random() < 0.2:
         writes.update(state_valid=1, state_session=pick(), state=rng.randrange(9), closing=rng.randrange(2))
-
-    # Retransmission moves its pointers
-    if rng.random() < 0.2:
-        writes.update(rtx_valid=1, rtx_session=pick(), rtx_ptr=rng.getrandbits(32), rtx_recover=rng.getrandbits(32))
     return writes
 
 
 @cocotb.test(**WATCHDOG)
 async def random_writes_all_ports(dut):
-    """Random same-cycle writes on every port, checked on all five read ports, with a reset mid-run."""
+    """Random same-cycle writes on every port, checked on all six read ports, with a reset mid-run."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(7)
@@ -415,11 +407,11 @@ async def random_writes_all_ports(dut):
                 await bench.cycle(bench.open_writes(session, rng.getrandbits(32), rng))
                 opened.add(session)
         if step % 1000 == 999:
-            dut._log.info("step %d: %d field checks, %d narrow port checks, %d floored, %d combined writes",
-                          step + 1, bench.checked, bench.narrow_checked, floors, combined)
+            dut._log.info("step %d: %d field checks, %d floored, %d combined writes",
+                          step + 1, bench.checked, floors, combined)
     assert floors > 20, "too few credit floors"
     assert combined > 20, "too few same-cycle RE and SND.NXT writes"
-    assert bench.narrow_checked > 10000, "too few narrow port checks"
+    assert bench.checked > 100000, "too few field checks"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

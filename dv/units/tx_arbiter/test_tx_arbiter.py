@@ -2,7 +2,6 @@
 
 import os
 import random
-import re
 import sys
 from pathlib import Path
 
@@ -12,8 +11,6 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
-
-DEFS = Path(__file__).resolve().parents[3] / "rtl" / "coa_defs.vh"
 
 # Request types and frame kinds
 REQUEST = {"ACK": 0, "SYN": 1, "FIN": 2, "RST": 3, "PROBE": 4, "KEEPALIVE": 5}
@@ -27,17 +24,8 @@ CLASS_OF = {kind: index for index, kinds in enumerate(CLASSES) for kind in kinds
 ORDER_MARK = 0xD0
 RTX_MARK = 0xE0
 MASK32 = 0xFFFFFFFF
-
-
-def entry_fields():
-    """Read the session table field positions from the shared definitions."""
-    fields = {}
-    for name, value in re.findall(r"localparam\s+(ENTRY_\w+)\s*=\s*(\d+);", DEFS.read_text()):
-        fields[name] = int(value)
-    return fields
-
-
-ENTRY = entry_fields()
+ST_PORTS = ["st_snd_una", "st_snd_nxt", "st_rcv_nxt", "st_loc_mss", "st_rcv_scale", "st_ws_ok",
+            "st_rcv_wnd", "st_syn_wnd", "st_ip_sum", "st_tcp_sum"]
 
 
 def ones_sum(data):
@@ -114,25 +102,19 @@ class Session:
         }
 
     def entry(self):
-        value = 0
-        parts = [
-            ("ENTRY_SND_UNA", self.snd_una),
-            ("ENTRY_SND_NXT", self.snd_nxt),
-            ("ENTRY_RCV_NXT", self.rcv_nxt),
-            ("ENTRY_RE", (self.snd_nxt + 100) & MASK32),
-            ("ENTRY_LOC_MSS", self.loc_mss),
-            ("ENTRY_EFF_MSS", self.loc_mss),
-            ("ENTRY_RCV_SCALE", self.rcv_scale),
-            ("ENTRY_WS_OK", self.ws_ok),
-            ("ENTRY_RCV_WND", self.rcv_wnd),
-            ("ENTRY_SYN_WND", self.syn_wnd),
-            ("ENTRY_IP_SUM", self.ip_sum()),
-            ("ENTRY_TCP_SUM", self.tcp_sum()),
-            ("ENTRY_STATE", 2),
-        ]
-        for name, field in parts:
-            value |= field << ENTRY[name]
-        return value
+        """Return the session table fields that the arbiter reads, by port name."""
+        return {
+            "st_snd_una": self.snd_una,
+            "st_snd_nxt": self.snd_nxt,
+            "st_rcv_nxt": self.rcv_nxt,
+            "st_loc_mss": self.loc_mss,
+            "st_rcv_scale": self.rcv_scale,
+            "st_ws_ok": self.ws_ok,
+            "st_rcv_wnd": self.rcv_wnd,
+            "st_syn_wnd": self.syn_wnd,
+            "st_ip_sum": self.ip_sum(),
+            "st_tcp_sum": self.tcp_sum(),
+        }
 
 
 def expected_frame(session, kind, state, rst_seq=None):
@@ -272,7 +254,8 @@ class Bench:
         d.rx_req_seq.value = 0
         d.nxt_wr_value.value = 0
         d.hdr_rd_data.value = 0
-        d.st_rd_entry.value = 0
+        for port in ST_PORTS:
+            getattr(d, port).value = 0
         d.m_axis_tx_tready.value = 0
         d.cfg_bg_cap.value = 1518
 
@@ -497,7 +480,8 @@ class Bench:
             self.grant_read = (hdr_addr >> 4, hdr_addr & 15)
 
         # Show the table entry of the session being read
-        d.st_rd_entry.value = self.sessions[int(d.st_rd_session.value)].entry()
+        for port, field in self.sessions[int(d.st_rd_session.value)].entry().items():
+            getattr(d, port).value = field
 
         # Write SND.NXT at an order's last beat as launch does, or at random
         nxt = None
