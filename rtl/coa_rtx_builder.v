@@ -71,8 +71,7 @@ module coa_rtx_builder #(
     localparam [2:0] BUILD_IDLE = 3'd0;
     localparam [2:0] BUILD_SETUP = 3'd1;
     localparam [2:0] BUILD_READ = 3'd2;
-    localparam [2:0] BUILD_SUM = 3'd3;
-    localparam [2:0] BUILD_HEADER = 3'd4;
+    localparam [2:0] BUILD_CLOSE = 3'd3;
 
     // Header terms of the TCP checksum, one per cycle
     localparam [3:0] TERM_TCP_SUM = 4'd0;
@@ -99,7 +98,7 @@ module coa_rtx_builder #(
     localparam [7:0] OFFSET_BYTE = 8'h50;
     localparam [7:0] DATA_FLAGS = TCP_ACK | TCP_PSH;
     localparam [15:0] FLAGS_WORD = {OFFSET_BYTE, DATA_FLAGS};
-    localparam [3:0] LAST_HEADER_WORD = BEAT_TCP_CSUM;
+    localparam [3:0] LAST_TEMPLATE_WORD = BEAT_ACK_LOW;
     localparam [BEAT_WIDTH-1:0] FIRST_PAYLOAD_BEAT = BEAT_PAYLOAD;
     localparam [BEAT_WIDTH-1:0] LAST_HEADER_BEAT = BEAT_TCP_CSUM;
     localparam [3:0] KEEP_ALL = 4'b1111;
@@ -110,7 +109,8 @@ module coa_rtx_builder #(
     reg [2:0] build_state_next;
     reg [SW-1:0] build_session_reg;
     reg build_slot_reg;
-    reg build_cancel_reg;
+    reg abort_pending_reg;
+    reg payload_done_reg;
 
     // Job fields
     reg [31:0] seq_reg;
@@ -160,6 +160,9 @@ module coa_rtx_builder #(
     reg [3:0] hdr_word_reg;
     reg capture_valid_reg;
     reg [3:0] capture_word_reg;
+    reg hold_valid_reg;
+    reg [3:0] hold_word_reg;
+    reg [31:0] hold_data_reg;
 
     // Staging slots
     reg [1:0] slot_full_reg;
@@ -203,15 +206,15 @@ module coa_rtx_builder #(
     assign slot_hit[1] = (init_valid && init_session == slot_session_reg[1]) ||
         (reset_valid && reset_session == slot_session_reg[1]);
 
-    // End a build early on a discard while reading, or on a session reset. A reset during
-    // the header reads lets them finish, because a request must be held until granted, and
-    // cancels the frame instead.
-    wire build_header = build_state_reg == BUILD_HEADER;
-    wire build_abort = build_busy && ((build_hit && !build_header) ||
-        (job_discard && build_state_reg == BUILD_READ));
-    wire build_done = build_state_reg == BUILD_HEADER && capture_valid_reg &&
-        capture_word_reg == LAST_HEADER_WORD && !build_abort;
+    // End a build early on a discard before it is built, or on a session reset. The abort
+    // waits while a header read is not yet granted, because the request must be held.
+    wire abort_request = build_busy &&
+        (build_hit || (job_discard && build_state_reg == BUILD_READ));
+    wire header_waiting = hdr_rd_en && !hdr_rd_grant;
+    wire build_abort = (abort_request || abort_pending_reg) && !header_waiting;
+    wire build_done = build_state_reg == BUILD_CLOSE && !build_abort;
     wire read_done = frame_valid_reg && frame_last_reg;
+    wire header_done = !hdr_active_reg && !capture_valid_reg && !hold_valid_reg;
 
     assign job_ready = build_state_reg == BUILD_IDLE && !slot_full_reg[build_slot_reg];
     assign job_end_valid = build_done || build_abort;
@@ -272,11 +275,6 @@ module coa_rtx_builder #(
             BEAT_SEQ_LOW:
             header_word = {ack_reg[23:16], ack_reg[31:24], seq_reg[7:0], seq_reg[15:8]};
             BEAT_ACK_LOW: header_word = {DATA_FLAGS, OFFSET_BYTE, ack_reg[7:0], ack_reg[15:8]};
-            BEAT_TCP_CSUM: begin
-                header_word = {
-                    tcp_csum_reg[7:0], tcp_csum_reg[15:8], window_reg[7:0], window_reg[15:8]
-                };
-            end
             default: header_word = hdr_rd_data;
         endcase
     end
@@ -292,20 +290,11 @@ module coa_rtx_builder #(
             end
             BUILD_SETUP: build_state_next = BUILD_READ;
             BUILD_READ: begin
-                if (read_done) begin
-                    build_state_next = BUILD_SUM;
+                if (header_done && sum_step_reg == SUM_DONE) begin
+                    build_state_next = BUILD_CLOSE;
                 end
             end
-            BUILD_SUM: begin
-                if (sum_step_reg == SUM_DONE) begin
-                    build_state_next = BUILD_HEADER;
-                end
-            end
-            default: begin
-                if (build_done) begin
-                    build_state_next = BUILD_IDLE;
-                end
-            end
+            default: build_state_next = BUILD_IDLE;
         endcase
         if (build_abort) begin
             build_state_next = BUILD_IDLE;
@@ -318,7 +307,8 @@ module coa_rtx_builder #(
             build_state_reg <= BUILD_IDLE;
             build_session_reg <= {SW{1'b0}};
             build_slot_reg <= 1'b0;
-            build_cancel_reg <= 1'b0;
+            abort_pending_reg <= 1'b0;
+            payload_done_reg <= 1'b0;
             reads_left_reg <= {BEAT_WIDTH{1'b0}};
             rd_pending_reg <= 1'b0;
             word_valid_reg <= 1'b0;
@@ -330,15 +320,19 @@ module coa_rtx_builder #(
             hdr_active_reg <= 1'b0;
             hdr_word_reg <= 4'd0;
             capture_valid_reg <= 1'b0;
+            hold_valid_reg <= 1'b0;
         end else begin
             build_state_reg <= build_state_next;
 
             // Take a job
             if (build_state_reg == BUILD_IDLE && job_valid) begin
                 build_session_reg <= job_session;
-                build_cancel_reg  <= 1'b0;
-            end else if (build_header && build_hit) begin
-                build_cancel_reg <= 1'b1;
+            end
+            abort_pending_reg <= (abort_request || abort_pending_reg) && !build_abort;
+            if (build_state_reg == BUILD_SETUP) begin
+                payload_done_reg <= 1'b0;
+            end else if (read_done) begin
+                payload_done_reg <= 1'b1;
             end
 
             // Count ring reads and their data
@@ -365,23 +359,23 @@ module coa_rtx_builder #(
             end
 
             // Close the checksum once the payload and header terms are in
-            if (build_state_reg != BUILD_SUM) begin
+            if (build_state_reg == BUILD_SETUP) begin
                 sum_step_reg <= SUM_WAIT;
             end else if (sum_step_reg == SUM_WAIT) begin
-                if (term_step_reg == TERM_DONE && !pair_valid_reg) begin
+                if (payload_done_reg && term_step_reg == TERM_DONE && !pair_valid_reg) begin
                     sum_step_reg <= SUM_FOLD;
                 end
             end else if (sum_step_reg != SUM_DONE) begin
                 sum_step_reg <= sum_step_reg + 1'b1;
             end
 
-            // Read header words, holding each request until granted
-            if (build_state_reg == BUILD_SUM && sum_step_reg == SUM_DONE) begin
+            // Read header words alongside the ring, holding each request until granted
+            if (build_state_reg == BUILD_SETUP) begin
                 hdr_active_reg <= 1'b1;
                 hdr_word_reg   <= 4'd0;
             end else if (hdr_rd_en && hdr_rd_grant) begin
                 hdr_word_reg <= hdr_word_reg + 1'b1;
-                if (hdr_word_reg == LAST_HEADER_WORD) begin
+                if (hdr_word_reg == LAST_TEMPLATE_WORD || abort_pending_reg || abort_request) begin
                     hdr_active_reg <= 1'b0;
                 end
             end
@@ -390,6 +384,15 @@ module coa_rtx_builder #(
             end
             capture_valid_reg <= hdr_rd_en && hdr_rd_grant && !build_abort;
 
+            // Park a header word that meets a payload write
+            if (build_abort) begin
+                hold_valid_reg <= 1'b0;
+            end else if (capture_valid_reg && frame_valid_reg) begin
+                hold_valid_reg <= 1'b1;
+            end else if (!frame_valid_reg) begin
+                hold_valid_reg <= 1'b0;
+            end
+
             // Hand the finished frame to the sender
             if (build_done) begin
                 build_slot_reg <= !build_slot_reg;
@@ -397,7 +400,8 @@ module coa_rtx_builder #(
         end
     end
 
-    assign hdr_rd_en   = hdr_active_reg && build_state_reg == BUILD_HEADER;
+    // Ask for the next header word only once the last one has a place in the slot
+    assign hdr_rd_en = hdr_active_reg && !hold_valid_reg && !(capture_valid_reg && frame_valid_reg);
     assign hdr_rd_addr = {build_session_reg, hdr_word_reg};
 
     // Lanes of the last beat, from (length + 5) mod 4
@@ -475,7 +479,7 @@ module coa_rtx_builder #(
         end
 
         // Fold the TCP checksum
-        if (build_state_reg == BUILD_SUM) begin
+        if (build_state_reg == BUILD_READ) begin
             case (sum_step_reg)
                 SUM_WAIT:  total_reg <= payload_sum_reg + {12'd0, header_sum_reg};
                 SUM_FOLD:  fold_reg <= {1'b0, total_reg[15:0]} + {1'b0, total_reg[31:16]};
@@ -487,13 +491,35 @@ module coa_rtx_builder #(
         if (hdr_rd_en && hdr_rd_grant) begin
             capture_word_reg <= hdr_word_reg;
         end
+        if (capture_valid_reg && frame_valid_reg) begin
+            hold_word_reg <= capture_word_reg;
+            hold_data_reg <= header_word;
+        end
     end
 
-    // Write payload beats, then header words, into the slot being built
-    wire stage_wr_en = frame_valid_reg || (capture_valid_reg && build_state_reg == BUILD_HEADER);
+    // Write payload beats first, then header words, then the checksum word last
+    wire [31:0] close_word = {
+        tcp_csum_reg[7:0], tcp_csum_reg[15:8], window_reg[7:0], window_reg[15:8]
+    };
+    reg [3:0] stage_wr_word;
+    reg [31:0] stage_wr_header;
+    always @(*) begin
+        if (capture_valid_reg) begin
+            stage_wr_word   = capture_word_reg;
+            stage_wr_header = header_word;
+        end else if (hold_valid_reg) begin
+            stage_wr_word   = hold_word_reg;
+            stage_wr_header = hold_data_reg;
+        end else begin
+            stage_wr_word   = BEAT_TCP_CSUM;
+            stage_wr_header = close_word;
+        end
+    end
+
+    wire stage_wr_en = frame_valid_reg || capture_valid_reg || hold_valid_reg || build_done;
     wire [BEAT_WIDTH-1:0] stage_wr_beat = frame_valid_reg ? frame_beat_reg :
-        {{(BEAT_WIDTH - 4) {1'b0}}, capture_word_reg};
-    wire [31:0] stage_wr_data = frame_valid_reg ? frame_data_reg : header_word;
+        {{(BEAT_WIDTH - 4) {1'b0}}, stage_wr_word};
+    wire [31:0] stage_wr_data = frame_valid_reg ? frame_data_reg : stage_wr_header;
 
     // Sender reads a full slot when the output queue has room
     wire [2:0] queued = {2'b00, out_valid_reg} + {1'b0, spare_count_reg} + {2'b00, fetch_pending_reg};
@@ -527,7 +553,7 @@ module coa_rtx_builder #(
             // Fill a slot
             if (build_done) begin
                 slot_full_reg[build_slot_reg]   <= 1'b1;
-                slot_cancel_reg[build_slot_reg] <= build_cancel_reg || build_hit;
+                slot_cancel_reg[build_slot_reg] <= 1'b0;
             end
 
             // Start or skip the next slot

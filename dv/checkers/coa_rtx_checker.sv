@@ -185,7 +185,9 @@ module coa_rtx_builder_checker (
     input wire       stage_wr_en,
     input wire       fetch,
     input wire       build_slot_reg,
-    input wire       send_active_reg
+    input wire       send_active_reg,
+    input wire       capture_valid_reg,
+    input wire       hold_valid_reg
 );
 
     // Take a job only when idle with a free slot
@@ -205,6 +207,10 @@ module coa_rtx_builder_checker (
     build_apart_from_send :
     assert property (@(posedge clk) disable iff (rst)
         stage_wr_en && send_active_reg |-> build_slot_reg != send_slot_reg);
+    // Park at most one header word
+    header_park_single :
+    assert property (@(posedge clk) disable iff (rst) capture_valid_reg |-> !hold_valid_reg);
+
     fetch_only_when_sending :
     assert property (@(posedge clk) disable iff (rst) fetch |-> send_active_reg);
 
@@ -271,5 +277,7 @@ bind coa_rtx_builder coa_rtx_builder_checker u_checker (
     .stage_wr_en      (stage_wr_en),
     .fetch            (fetch),
     .build_slot_reg   (build_slot_reg),
-    .send_active_reg  (send_active_reg)
+    .send_active_reg  (send_active_reg),
+    .capture_valid_reg(capture_valid_reg),
+    .hold_valid_reg   (hold_valid_reg)
 );
