@@ -365,21 +365,32 @@ the line.
 
 The builder reads ring words from the word holding ``S - 2``, so payload
 byte 0 lands in beat 13 lane 2, writes the payload beats into the slot
-and adds them into the TCP checksum as it goes. It then reads header words
-0 to 12 and writes them with the per-frame fields filled in: total length
-40 + L, ID 0, IPv4 checksum, sequence S, acknowledgment, data offset 5,
-flags ACK and PSH, window and TCP checksum. Each slot holds 379 words
-(1514 bytes), and the two slots share one ``coa_ram_1r1w`` with the slot
-as the low address bit.
+and adds them into the TCP checksum as it goes. At the same time it reads
+header words 0 to 11 and writes them with the per-frame fields filled in
+(total length 40 + L, ID 0, IPv4 checksum, sequence S, acknowledgment,
+data offset 5, flags ACK and PSH). A header word that meets a payload
+write waits in a one-word buffer, and the next header read is asked for
+only when that buffer is free. Beat 12 (window and TCP checksum) is
+written last from registers. Each slot holds 379 words (1514 bytes), and
+the two slots share one ``coa_ram_1r1w`` with the slot as the low address
+bit.
+
+With the line always ready and every header read granted at once, a
+segment of the 64-byte cap (6 payload bytes, 15 beats) leaves every 25
+cycles, and a 64-byte segment (30 beats) every 40 cycles. Planning and
+building a segment do not overlap, so short segments come out a little
+below line rate.
 
 Discard rule
 ~~~~~~~~~~~~
 
-From the cycle of the table read until the segment's last ring word has
-been read, an ``seg_una_en`` of the session with ``seg_una`` above S
-discards the segment. The planner then starts again at the new SND.UNA,
-and a discarded fast retransmit is planned again. A segment whose ring
-reads are complete is always sent. The check takes two cycles after
+From the cycle of the table read until the segment's ring words and
+header words are all in its slot, a ``seg_una_en`` of the session with
+``seg_una`` above S discards the segment. The planner then starts again
+at the new SND.UNA, and a discarded fast retransmit is planned again. A
+segment complete in its slot is always sent. A discard
+or session reset that meets a header read not yet granted waits for the
+grant, because the request must be held. The check takes two cycles after
 ``seg_valid``. That is safe because the launch path cannot write a freed
 ring word earlier than 15 cycles after the ACK that freed it.
 
