@@ -10,7 +10,7 @@ import cocotb
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
-from launch_env import Env, OrderScript, evaluate  # noqa: E402
+from launch_env import Env, HeldWrite, OrderScript, evaluate  # noqa: E402
 from launch_model import (  # noqa: E402
     ABORTED, COMMITTED, FORCED_COUNT, FORCED_DEADLINE, FORCED_OVERLAP, FORCED_PAD, FORCED_RANGE,
     FORCED_RESET, FORCED_UNDECIDED, REFUSED_CLOSING, REFUSED_CREDIT, REFUSED_MSS, REFUSED_STATE,
@@ -228,6 +228,81 @@ async def test_session_reset(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def test_reset_sweep(dut):
+    """Session reset in every cycle from the trigger to after the last transfer, last beat held."""
+    env = await setup(dut, 24)
+    session = 1
+    beats = frame_beats(64)
+    last_load = 2 + beats - 1
+    stalls = list(range(last_load + 1, last_load + 6))
+    last_transfer = stalls[-1] + 1
+    offsets = list(range(0, last_transfer + 3))
+    start = env.sessions[session].snd_nxt
+
+    def refill(entry):
+        entry.set_credit(4000)
+
+    variants = [("commit", (5, "commit")), ("commit_last", (last_load, "commit")),
+                ("abort_last", (last_load, "abort")), ("staged", (0, "commit"))]
+    plan = []
+    for name, decision in variants:
+        for offset in offsets:
+            first = env.add(OrderScript(session, 0, decision=decision, resets=[(offset, session)],
+                                        stalls=stalls, gap=60, setup=refill))
+            second = None
+            if name == "staged":
+                second = env.add(OrderScript(session, 0, decision=(0, "commit"), gap=0))
+            plan.append((name, offset, first, second))
+    dut._log.info("sweeping a session reset over %d cycles in %d variants", len(offsets), len(variants))
+    await env.run_until_idle(limit=30000)
+    orders = evaluate(env)
+    by_script = {id(order.script): order for order in orders}
+
+    # Check each order against the reset rule as the specification states it
+    advanced = 0
+    for name, offset, first, second in plan:
+        order = by_script[id(first)]
+        label = f"{name} reset at +{offset}"
+        forced = order.forced[0] if order.forced else None
+        if offset < 2:
+            assert order.refused == REFUSED_STATE, f"{label}: {order.refused}"
+        elif offset <= last_load:
+            assert forced == FORCED_RESET, f"{label}: forced {forced}"
+            assert order.frame[-1]["user"] == 1, f"{label}: no tuser"
+            assert len(order.frame) == min(offset - 1, beats), f"{label}: {len(order.frame)} beats"
+        else:
+            assert forced is None, f"{label}: forced {forced} after the last beat was loaded"
+            assert len(order.frame) == beats, f"{label}: {len(order.frame)} beats"
+            assert order.frame[-1]["transfer"] - order.handshake == last_transfer, f"{label}: last beat not held"
+            assert order.frame[-1]["user"] == int(name == "abort_last"), f"{label}: tuser"
+        spared_commit = offset > last_load and name != "abort_last"
+        committed = order.advance_cycle is not None
+        assert committed == spared_commit, f"{label}: SND.NXT advanced {committed}"
+        advanced += committed
+        if second is not None:
+            later = by_script[id(second)]
+            later_forced = later.forced[0] if later.forced else None
+            if offset == 0:
+                assert later.refused is None and later_forced is None, f"{label}: staged order hit"
+                assert later.seq == order.seq, f"{label}: staged order sequence"
+            elif offset < 3:
+                assert later.refused == REFUSED_STATE, f"{label}: staged {later.refused}"
+            else:
+                assert later_forced == FORCED_RESET, f"{label}: staged order forced {later_forced}"
+                assert later.frame[-1]["user"] == 1, f"{label}: staged order without tuser"
+                if offset > last_load:
+                    assert later.seq == (order.seq + 64) & 0xFFFFFFFF, f"{label}: staged sequence"
+            advanced += later.advance_cycle is not None
+    final = env.sessions[session].snd_nxt
+    assert final == (start + 64 * advanced) & 0xFFFFFFFF, f"SND.NXT {final:08x} after {advanced} orders"
+    codes = {}
+    for _, code in results_of(env):
+        codes[code] = codes.get(code, 0) + 1
+    dut._log.info("reset sweep: %d orders, %d advanced SND.NXT, result codes %s", len(orders), advanced,
+                  codes)
+
+
+@cocotb.test(**WATCHDOG)
 async def test_fin(dut):
     """FIN waits for the session's order, then writes SND.NXT + 1."""
     env = await setup(dut, 7)
@@ -369,6 +444,117 @@ async def test_reset_mid_traffic(dut):
     assert orders[0].handshake == start, "trigger not taken in the second cycle after reset"
     assert orders[0].frame[0]["first"] == start + 3
     dut._log.info("reset cut the frame, trigger taken at cycle %d after reset", start)
+
+
+def rewrite(env, kind, rng, revalidate_after=20):
+    """A template word or descriptor write as it lands, then the descriptor valid again later."""
+    def land(template):
+        message = bytearray(template.message)
+        length = template.length
+        if kind == "word":
+            message[rng.randrange(0, 8)] ^= 1 + rng.randrange(255)
+        else:
+            length = rng.choice([60, 63, 64])
+        key = next(k for k, v in env.templates.items() if v is template)
+
+        def revalidate():
+            env.templates[key] = Template(message, length, template.pad_mode, template.pad_offset, 1)
+            env.log.info("cycle %d: template %s valid again", env.cycle, key)
+
+        env.actions[env.cycle + revalidate_after] = revalidate
+        return Template(message, length, template.pad_mode, template.pad_offset, 0)
+    return land
+
+
+async def held_run(dut, seed, decision, arrivals, kinds):
+    """Triggers on one template every cycle the port allows, with host writes to it."""
+    env = await setup(dut, seed)
+    rng = random.Random(seed)
+    env.sessions[0].set_credit(8000)
+    beats = frame_beats(64)
+    for _ in range(len(arrivals) * 40):
+        env.add(OrderScript(0, 0, decision=(decision, "commit"), gap=0, cancel_if_refused=True,
+                            setup=lambda entry: entry.set_credit(8000)))
+    for arrive, kind in zip(arrivals, kinds):
+        env.writes.append(HeldWrite(arrive, 0, 0, kind, rewrite(env, kind, rng)))
+    await env.run_until_idle(limit=len(arrivals) * 40 * 40)
+    orders = evaluate(env)
+    assert not env.writes, f"{len(env.writes)} host writes never landed"
+
+    # Check each write against the orders in flight when it first waited
+    report = []
+    for write in env.write_log:
+        assert write.met is not None, f"write at {write.arrive} never met an order"
+        waited = [o for o in orders if o.accepted and o.handshake < write.met
+                  and o.frame[-1]["transfer"] >= write.met]
+        last = max(o.frame[-1]["transfer"] for o in waited) if waited else write.met
+        assert write.landed > last, f"write landed at {write.landed}, an order ended at {last}"
+        assert write.landed <= last + 3, f"write landed {write.landed - last} cycles after its orders"
+        during = [o for o in orders if write.met <= o.handshake <= write.landed]
+        assert during, f"write at {write.arrive}: no trigger while it waited"
+        codes = {o.refused for o in during}
+        assert codes == {REFUSED_TEMPLATE}, f"triggers during the wait ended {codes}"
+        wait = write.landed - write.arrive
+        report.append((write.kind, wait, len(waited), len(during)))
+        dut._log.info(
+            "%s write at %d: waited %d cycles (%.2f frame times) for %d orders, %d triggers "
+            "refused meanwhile, landed %d cycles after the last of them",
+            write.kind, write.arrive, wait, wait / beats, len(waited), len(during), write.landed - last
+        )
+        assert wait <= len(waited) * beats + 4, f"wait of {wait} cycles for {len(waited)} frames"
+    accepted_after = [o for o in orders if o.accepted and o.handshake > env.write_log[-1].landed]
+    assert accepted_after, "no order accepted after the last write"
+    return env, orders, report, beats
+
+
+@cocotb.test(**WATCHDOG)
+async def test_held_template_one_frame(dut):
+    """A write behind one order in flight lands within one frame time, refusing new triggers."""
+    beats = frame_beats(64)
+    env, orders, report, beats = await held_run(dut, 21, beats + 1, [40, 330, 620, 910],
+                                                ["word", "desc", "word", "desc"])
+    for kind, wait, frames, refused in report:
+        assert frames == 1, f"{frames} orders in flight at the meet"
+        assert wait <= beats + 4, f"{kind} write waited {wait} cycles, more than one frame time"
+    dut._log.info("one-frame waits %s cycles for %d-beat frames",
+                  [wait for _, wait, _, _ in report], beats)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_held_template_staged(dut):
+    """With a staged order behind the active one, the write waits for both and no more."""
+    env, orders, report, beats = await held_run(dut, 22, 0, [50, 345, 641, 930, 1222],
+                                                ["word", "desc", "word", "word", "desc"])
+    assert any(frames == 2 for _, _, frames, _ in report), "no write met a staged order"
+    dut._log.info("waits behind active and staged orders %s cycles for %d-beat frames",
+                  [(wait, frames) for _, wait, frames, _ in report], beats)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_ack_sent(dut):
+    """Every order end reports the acknowledgment number its frame carried."""
+    env = await setup(dut, 23, ready_percent=70)
+    rng = random.Random(23)
+
+    def move_rcv_nxt(entry):
+        entry.rcv_nxt = rng.getrandbits(32)
+
+    for index in range(40):
+        session = rng.randrange(min(4, env.session_count))
+        decision = rng.choice([(0, "commit"), (0, "commit"), (12, "commit"), (5, "abort")])
+        env.add(OrderScript(session, rng.choice([0, 1, 5]), decision=decision, gap=rng.choice([0, 0, 3]),
+                            setup=move_rcv_nxt))
+    env.fin_requests.append((300, 1))
+    await env.run_until_idle(limit=20000)
+    orders = evaluate(env)
+    sent = [r for r in env.records if r["ack_sent_valid"]]
+    fins = [r for r in env.records if r["nxt_wr_valid"] and r["nxt_wr_fin"]]
+    assert sent and len(sent) == sum(1 for r in env.records if r["nxt_wr_valid"] and not r["nxt_wr_fin"])
+    assert fins and not any(r["ack_sent_valid"] for r in fins), "ack_sent with a FIN write"
+    values = {r["ack_sent_value"] for r in sent}
+    assert len(values) > len(sent) // 2, "acknowledgment numbers did not vary"
+    dut._log.info("%d order ends reported with %d different acknowledgments, %d orders",
+                  len(sent), len(values), len(orders))
 
 
 def run_build(name, parameters):
