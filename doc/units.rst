@@ -275,8 +275,8 @@ cycles that are left.
 
 Behind the rings sit two submodules. ``coa_rtx_sched`` keeps the go-back
 state of every session in flops: the resend point P, the data end E, the
-recovery point R, and flags for go-back work, a pending fast retransmit, a
-FIN that follows the data, and pending SYN and FIN requests.
+recovery point R, and flags for go-back work, a pending fast retransmit,
+recovery, a FIN that follows the data, and pending SYN and FIN requests.
 ``coa_rtx_builder`` turns one segment at a time into a complete frame in one
 of two staging slots and sends the slots in turn on ``m_rtx``. The
 round-robin picks over sessions use ``coa_rtx_pick``, a tree of two-way
@@ -299,11 +299,11 @@ are for ``SESSION_WIDTH`` = SW.
      - out
      - SW
      - registered index of the session table read port ``rtx_rd_*``
-   * - ``st_state``, ``st_snd_una``, ``st_snd_nxt``, ``st_fin_sent``,
-       ``st_snd_wnd`` (to come), ``st_eff_mss``, ``st_rcv_nxt``, ``st_rcv_wnd``, ``st_syn_wnd``,
-       ``st_ws_ok``, ``st_ip_sum``, ``st_tcp_sum``
+   * - ``st_state``, ``st_snd_una``, ``st_snd_nxt``, ``st_snd_wnd``,
+       ``st_fin_sent``, ``st_eff_mss``, ``st_rcv_nxt``, ``st_rcv_wnd``,
+       ``st_syn_wnd``, ``st_ws_ok``, ``st_ip_sum``, ``st_tcp_sum``
      - in
-     - 4, 32, 32, 1, 11, 32, 16, 16, 1, 16, 16
+     - 4, 32, 32, 32, 1, 11, 32, 16, 16, 1, 16, 16
      - the entry addressed by ``st_rd_session``, as written up to the
        previous edge
    * - ``rto_valid``, ``rto_session``
@@ -326,7 +326,7 @@ are for ``SESSION_WIDTH`` = SW.
    * - ``state_wr_valid``, ``state_wr_session``, ``state_wr_state``
      - in
      - 1, SW, 4
-     - snoop of control's state writes (to come): CLOSED acts as a session reset
+     - snoop of control's state writes, where CLOSED acts as a session reset
    * - ``cfg_bg_cap``
      - in
      - 11
@@ -388,20 +388,31 @@ values read, not on those at the time of the event.
      - P := SND.UNA, E := SND.NXT (SND.NXT - 1 with FIN_SENT), go-back
        work set, FIN to follow when FIN_SENT
    * - third duplicate
-     - open, data outstanding, SND.UNA > R
-     - R := SND.NXT and ``fast_valid``. One segment at SND.UNA, or
-       ``REQUEST_FIN`` when only the FIN is outstanding
+     - open, data outstanding, not in recovery, go-back work set
+     - R := SND.NXT, recovery set and ``fast_valid``
+   * - third duplicate
+     - open, data outstanding, not in recovery, no go-back work
+     - R := SND.NXT, recovery set and ``fast_valid``. One segment at
+       SND.UNA, or ``REQUEST_FIN`` when only the FIN is outstanding
    * - ``init_valid``
      -
      - every flag cleared, P = E = R = ``init_isn``
-   * - ``reset_valid``
+   * - ``reset_valid``, or ``state_wr_valid`` with CLOSED
      -
      - every flag cleared, and a frame of the session not yet on the line
        dropped
 
 Open means any state but CLOSED and SYN_SENT. An RTO with nothing
-outstanding, or in CLOSED, does nothing. ``init`` and ``reset`` win over
-every event of the same session in the same cycle.
+outstanding, or in CLOSED, does nothing. ``init``, ``reset`` and a write
+to CLOSED win over every event of the same session in the same cycle. A
+state write to any other state is ignored.
+
+The recovery flag is read when the outcome is applied. Every ``seg_valid``
+with ``seg_una_en`` is staged with the R of its session, and in the next
+cycle clears the flag when ``seg_una`` is at or above that R. An R written
+in the staging cycle is the one compared, and a fast retransmit applied in
+the clearing cycle wins, so the flag stays set. No compare with R is made
+outside recovery, so R never goes stale however far SND.UNA moves.
 
 Segments
 ~~~~~~~~
@@ -412,13 +423,18 @@ reads its table entry. The segment is ``[S, S + L)`` with
 ``S = max(P, SND.UNA)``, or ``S = SND.UNA`` for a fast retransmit, and
 ``L = min(end - S, effective MSS, BG_CAP - 58)``. The end is E for a
 go-back and SND.NXT (SND.NXT - 1 with FIN_SENT) for a fast retransmit.
+The end is then cut to ``SND.UNA + SND.WND`` when that comes first, so no
+byte past the peer's window is sent. An effective MSS of 0 counts as 1.
 RCV.NXT, the window (``RCV_WND`` when WS_OK is set, else ``SYN_WND``) and
 both header sums come from the same read. P moves to ``S + L`` once the
 frame is complete, unless a new RTO restarted the go-back meanwhile.
 
 When ``end - S`` is zero or negative, or the session is CLOSED or in
-SYN_SENT, the go-back is over. If a FIN was to follow and SND.UNA differs
-from SND.NXT, the FIN is requested. A FIN request waits while a data frame
+SYN_SENT, the go-back is over. If a FIN was to follow, SND.UNA differs
+from SND.NXT and the window did not cut the end, the FIN is requested. A
+go-back that the window cuts short ends without its FIN, and the next
+expiry starts it again. A fast retransmit that finds the window closed
+sends nothing. A FIN request waits while a data frame
 of the session is still in a slot, so the FIN follows the resent data on
 the line.
 
@@ -459,10 +475,12 @@ Stream
 ``m_rtx_tvalid`` rises only for a complete frame in a slot and stays high
 to the frame's last beat. Only the last beat has ``tkeep`` other than
 ``1111``, with its lanes contiguous from lane 0. A frame is at most
-``BG_CAP - 4`` bytes. A frame counts as on the line from the cycle the
-sender starts reading its slot, two cycles before ``tvalid`` rises, and a
-session reset drops a frame of the session that has not reached that
-point. Reset (``rst``) drops both slots and cuts a frame in progress
+``BG_CAP - 4`` bytes. A frame counts as on the line from the cycle its
+first beat is offered (``tvalid`` high). A session reset or a write to
+CLOSED drops a frame of the session that has not reached that point, even
+while the sender is already reading its slot. A frame whose first beat is
+offered is always sent whole, because ``tvalid`` cannot fall before the
+transfer. Reset (``rst``) drops both slots and cuts a frame in progress
 without ``tlast``.
 
 Timer wheel

@@ -32,6 +32,7 @@ module coa_rtx #(
     input  wire [              3:0] st_state,
     input  wire [             31:0] st_snd_una,
     input  wire [             31:0] st_snd_nxt,
+    input  wire [             31:0] st_snd_wnd,
     input  wire                     st_fin_sent,
     input  wire [             10:0] st_eff_mss,
     input  wire [             31:0] st_rcv_nxt,
@@ -54,6 +55,9 @@ module coa_rtx #(
     input wire [             31:0] init_isn,
     input wire                     reset_valid,
     input wire [SESSION_WIDTH-1:0] reset_session,
+    input wire                     state_wr_valid,
+    input wire [SESSION_WIDTH-1:0] state_wr_session,
+    input wire [              3:0] state_wr_state,
     input wire [             10:0] cfg_bg_cap,
 
     // Header template
@@ -81,6 +85,8 @@ module coa_rtx #(
     output wire [SESSION_WIDTH-1:0] ack_sent_session,
     output wire [             31:0] ack_sent_value
 );
+
+    `include "coa_defs.vh"
 
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam WORD_WIDTH = RING_WIDTH - 2;
@@ -369,6 +375,9 @@ module coa_rtx #(
         .rdata(ram_rdata)
     );
 
+    // Treat a state write to CLOSED as a session reset
+    wire close_valid = state_wr_valid && state_wr_state == STATE_CLOSED;
+
     coa_rtx_sched #(
         .SESSION_WIDTH(SESSION_WIDTH)
     ) u_sched (
@@ -378,6 +387,7 @@ module coa_rtx #(
         .st_state      (st_state),
         .st_snd_una    (st_snd_una),
         .st_snd_nxt    (st_snd_nxt),
+        .st_snd_wnd    (st_snd_wnd),
         .st_fin_sent   (st_fin_sent),
         .st_eff_mss    (st_eff_mss),
         .st_rcv_nxt    (st_rcv_nxt),
@@ -398,6 +408,8 @@ module coa_rtx #(
         .init_isn      (init_isn),
         .reset_valid   (reset_valid),
         .reset_session (reset_session),
+        .close_valid   (close_valid),
+        .close_session (state_wr_session),
         .cfg_bg_cap    (cfg_bg_cap),
         .req_valid     (req_valid),
         .req_session   (req_session),
@@ -446,6 +458,8 @@ module coa_rtx #(
         .init_session    (init_session),
         .reset_valid     (reset_valid),
         .reset_session   (reset_session),
+        .close_valid     (close_valid),
+        .close_session   (state_wr_session),
         .ring_rd_en      (builder_rd_en),
         .ring_rd_addr    (builder_rd_addr),
         .ring_rd_grant   (builder_rd_grant),

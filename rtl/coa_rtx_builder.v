@@ -29,6 +29,8 @@ module coa_rtx_builder #(
     input wire [SESSION_WIDTH-1:0] init_session,
     input wire                     reset_valid,
     input wire [SESSION_WIDTH-1:0] reset_session,
+    input wire                     close_valid,
+    input wire [SESSION_WIDTH-1:0] close_session,
 
     // Ring reads
     output wire                                ring_rd_en,
@@ -199,12 +201,15 @@ module coa_rtx_builder #(
     // Session resets that hit the build or a slot
     wire build_busy = build_state_reg != BUILD_IDLE;
     wire build_hit = (init_valid && init_session == build_session_reg) ||
-        (reset_valid && reset_session == build_session_reg);
+        (reset_valid && reset_session == build_session_reg) ||
+        (close_valid && close_session == build_session_reg);
     wire [1:0] slot_hit;
     assign slot_hit[0] = (init_valid && init_session == slot_session_reg[0]) ||
-        (reset_valid && reset_session == slot_session_reg[0]);
+        (reset_valid && reset_session == slot_session_reg[0]) ||
+        (close_valid && close_session == slot_session_reg[0]);
     assign slot_hit[1] = (init_valid && init_session == slot_session_reg[1]) ||
-        (reset_valid && reset_session == slot_session_reg[1]);
+        (reset_valid && reset_session == slot_session_reg[1]) ||
+        (close_valid && close_session == slot_session_reg[1]);
 
     // End a build early on a discard before it is built, or on a session reset. The abort
     // waits while a header read is not yet granted, because the request must be held.
@@ -521,9 +526,13 @@ module coa_rtx_builder #(
         {{(BEAT_WIDTH - 4) {1'b0}}, stage_wr_word};
     wire [31:0] stage_wr_data = frame_valid_reg ? frame_data_reg : stage_wr_header;
 
+    // Drop a frame of a session that resets while its first beat is still unseen. Once
+    // tvalid is up the frame must go out whole, because tvalid cannot fall before a transfer.
+    wire send_drop = send_active_reg && !out_valid_reg && slot_hit[send_slot_reg];
+
     // Sender reads a full slot when the output queue has room
     wire [2:0] queued = {2'b00, out_valid_reg} + {1'b0, spare_count_reg} + {2'b00, fetch_pending_reg};
-    wire fetch = send_active_reg && !send_reads_done_reg && queued <= 3'd2;
+    wire fetch = send_active_reg && !send_reads_done_reg && queued <= 3'd2 && !send_drop;
     wire pop = out_valid_reg && m_rtx_tready;
     wire pop_last = pop && out_data_reg[36];
     wire pop_first = pop && out_data_reg[37];
@@ -571,8 +580,8 @@ module coa_rtx_builder #(
                 send_reads_done_reg <= 1'b1;
             end
 
-            // Free the slot with its last beat
-            if (pop_last) begin
+            // Free the slot with its last beat or when dropped
+            if (pop_last || send_drop) begin
                 slot_full_reg[send_slot_reg] <= 1'b0;
                 send_active_reg <= 1'b0;
                 send_slot_reg <= !send_slot_reg;
@@ -611,8 +620,8 @@ module coa_rtx_builder #(
     };
     wire load = !out_valid_reg || m_rtx_tready;
     wire from_spare = load && spare_count_reg != 2'd0;
-    wire bypass = load && spare_count_reg == 2'd0 && fetch_pending_reg;
-    wire to_spare = fetch_pending_reg && !bypass;
+    wire bypass = load && spare_count_reg == 2'd0 && fetch_pending_reg && !send_drop;
+    wire to_spare = fetch_pending_reg && !bypass && !send_drop;
 
     always @(posedge clk) begin
         if (rst) begin

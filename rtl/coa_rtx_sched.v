@@ -11,6 +11,7 @@ module coa_rtx_sched #(
     input  wire [              3:0] st_state,
     input  wire [             31:0] st_snd_una,
     input  wire [             31:0] st_snd_nxt,
+    input  wire [             31:0] st_snd_wnd,
     input  wire                     st_fin_sent,
     input  wire [             10:0] st_eff_mss,
     input  wire [             31:0] st_rcv_nxt,
@@ -33,6 +34,8 @@ module coa_rtx_sched #(
     input wire [             31:0] init_isn,
     input wire                     reset_valid,
     input wire [SESSION_WIDTH-1:0] reset_session,
+    input wire                     close_valid,
+    input wire [SESSION_WIDTH-1:0] close_session,
     input wire [             10:0] cfg_bg_cap,
 
     // Requests and reports
@@ -107,6 +110,8 @@ module coa_rtx_sched #(
     reg [SESSIONS-1:0] work_next;
     reg [SESSIONS-1:0] fast_reg;
     reg [SESSIONS-1:0] fast_next;
+    reg [SESSIONS-1:0] recovery_reg;
+    reg [SESSIONS-1:0] recovery_next;
     reg [SESSIONS-1:0] fin_after_reg;
     reg [SESSIONS-1:0] fin_after_next;
     reg [SESSIONS-1:0] rto_pending_reg;
@@ -136,6 +141,7 @@ module coa_rtx_sched #(
     reg [3:0] plan_st_state_reg;
     reg [31:0] plan_una_reg;
     reg [31:0] plan_nxt_reg;
+    reg [31:0] plan_wnd_reg;
     reg plan_fin_sent_reg;
     reg [10:0] plan_mss_reg;
     reg [31:0] plan_ack_reg;
@@ -146,9 +152,12 @@ module coa_rtx_sched #(
     reg [31:0] plan_end_reg;
     reg [31:0] start_reg;
     reg [31:0] data_end_reg;
+    reg [31:0] window_end_reg;
     reg [10:0] seg_max_reg;
     reg fin_open_reg;
     reg [31:0] avail_reg;
+    reg [31:0] room_reg;
+    reg window_first_reg;
     reg [10:0] length_reg;
     reg [31:0] resend_after_reg;
 
@@ -163,10 +172,14 @@ module coa_rtx_sched #(
     reg [31:0] res_una_reg;
     reg [31:0] res_nxt_reg;
     reg res_fin_reg;
-    reg [31:0] res_recover_reg;
     reg [31:0] res_outstanding_reg;
-    reg res_above_reg;
     reg [31:0] res_data_end_reg;
+
+    // Recovery exit, one ACK at a time
+    reg exit_valid_reg;
+    reg [SW-1:0] exit_session_reg;
+    reg [31:0] exit_una_reg;
+    reg [31:0] exit_point_reg;
 
     // Requests and reports
     reg [SW-1:0] req_pointer_reg;
@@ -179,7 +192,8 @@ module coa_rtx_sched #(
     // Event decode
     wire [SESSIONS-1:0] init_hit = init_valid ? ONE_HOT << init_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] reset_hit = reset_valid ? ONE_HOT << reset_session : {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] clear_hit = init_hit | reset_hit;
+    wire [SESSIONS-1:0] close_hit = close_valid ? ONE_HOT << close_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] clear_hit = init_hit | reset_hit | close_hit;
     wire [SESSIONS-1:0] rto_hit = rto_valid ? ONE_HOT << rto_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] dup_hit = seg_valid && seg_dup_third ? ONE_HOT << seg_session :
         {SESSIONS{1'b0}};
@@ -231,7 +245,7 @@ module coa_rtx_sched #(
     wire [31:0] snoop_past = snoop_una_reg - start_reg;
     wire plan_resend_behind = seq_less(plan_resend_reg, plan_una_reg);
     wire [31:0] plan_nxt_before_fin = plan_nxt_reg - 32'd1;
-    wire [31:0] res_una_past = res_una_reg - res_recover_reg;
+    wire exit_below = seq_less(exit_una_reg, exit_point_reg);
 
     // Resolve the outcome of an RTO or a third duplicate ACK
     wire res_drop = res_cancel_reg || clear_hit[res_session_reg];
@@ -242,9 +256,10 @@ module coa_rtx_sched #(
     wire rto_syn = res_rto_reg && res_st_state_reg == STATE_SYN_SENT;
     wire rto_fin = res_rto_reg && res_open && res_fin_only;
     wire rto_go_back = res_rto_reg && res_open && !res_nothing && !res_fin_only;
-    wire dup_take = res_dup_reg && res_open && !res_nothing && res_above_reg;
-    wire dup_fin = dup_take && res_fin_only;
-    wire dup_fast = dup_take && !res_fin_only;
+    wire dup_take = res_dup_reg && res_open && !res_nothing && !recovery_reg[res_session_reg];
+    wire dup_fin = dup_take && res_fin_only && !work_reg[res_session_reg];
+    wire dup_fast = dup_take && !res_fin_only && !work_reg[res_session_reg];
+    wire dup_set = res_apply && dup_take;
     wire res_restart = res_apply && (rto_go_back || rto_fin);
 
     // Abandon a plan whose session was reset, restarted or acknowledged past the start
@@ -262,8 +277,9 @@ module coa_rtx_sched #(
 
     // Decide the segment length, or find the go-back finished
     wire plan_dead = plan_st_state_reg == STATE_CLOSED || plan_st_state_reg == STATE_SYN_SENT;
-    wire plan_empty = avail_reg[31] || avail_reg == 32'd0;
-    wire plan_long = |avail_reg[31:11] || avail_reg[10:0] > seg_max_reg;
+    wire [31:0] usable = window_first_reg ? room_reg : avail_reg;
+    wire plan_empty = usable[31] || usable == 32'd0;
+    wire plan_long = |usable[31:11] || usable[10:0] > seg_max_reg;
     wire plan_finish = plan_state_reg == PLAN_LENGTH && !plan_abandon && (plan_dead || plan_empty);
     wire plan_end_built = plan_state_reg == PLAN_BUSY && job_end_valid && job_end_built;
     wire plan_end_lost = plan_state_reg == PLAN_BUSY && job_end_valid && !job_end_built;
@@ -318,6 +334,7 @@ module coa_rtx_sched #(
     always @(*) begin
         work_next = work_reg;
         fast_next = fast_reg;
+        recovery_next = recovery_reg;
         fin_after_next = fin_after_reg;
         rto_pending_next = rto_pending_reg;
         dup_pending_next = dup_pending_reg;
@@ -344,7 +361,7 @@ module coa_rtx_sched #(
         if (plan_finish && !plan_fast_reg) begin
             work_next[plan_session_reg] = 1'b0;
             fin_after_next[plan_session_reg] = 1'b0;
-            if (!plan_dead && fin_after_reg[plan_session_reg] && fin_open_reg) begin
+            if (!plan_dead && fin_after_reg[plan_session_reg] && fin_open_reg && !window_first_reg) begin
                 fin_req_next[plan_session_reg] = 1'b1;
             end
         end
@@ -374,6 +391,14 @@ module coa_rtx_sched #(
             end
         end
 
+        // End recovery on an ACK at or above the recovery point, unless a new one starts
+        if (exit_valid_reg && !exit_below) begin
+            recovery_next[exit_session_reg] = 1'b0;
+        end
+        if (dup_set) begin
+            recovery_next[res_session_reg] = 1'b1;
+        end
+
         // Note new events
         rto_pending_next = rto_pending_next | rto_hit;
         dup_pending_next = dup_pending_next | dup_hit;
@@ -381,6 +406,7 @@ module coa_rtx_sched #(
         // Clear everything of a session that opens or resets
         work_next = work_next & ~clear_hit;
         fast_next = fast_next & ~clear_hit;
+        recovery_next = recovery_next & ~clear_hit;
         fin_after_next = fin_after_next & ~clear_hit;
         rto_pending_next = rto_pending_next & ~clear_hit;
         dup_pending_next = dup_pending_next & ~clear_hit;
@@ -393,6 +419,7 @@ module coa_rtx_sched #(
         if (rst) begin
             work_reg <= {SESSIONS{1'b0}};
             fast_reg <= {SESSIONS{1'b0}};
+            recovery_reg <= {SESSIONS{1'b0}};
             fin_after_reg <= {SESSIONS{1'b0}};
             rto_pending_reg <= {SESSIONS{1'b0}};
             dup_pending_reg <= {SESSIONS{1'b0}};
@@ -414,9 +441,11 @@ module coa_rtx_sched #(
             req_pointer_reg <= {SW{1'b0}};
             req_valid_reg <= 1'b0;
             fast_valid_reg <= 1'b0;
+            exit_valid_reg <= 1'b0;
         end else begin
             work_reg <= work_next;
             fast_reg <= fast_next;
+            recovery_reg <= recovery_next;
             fin_after_reg <= fin_after_next;
             rto_pending_reg <= rto_pending_next;
             dup_pending_reg <= dup_pending_next;
@@ -483,7 +512,10 @@ module coa_rtx_sched #(
             end
 
             // Report a fast retransmit
-            fast_valid_reg <= res_apply && dup_take;
+            fast_valid_reg <= dup_set;
+
+            // Stage an ACK for the recovery check
+            exit_valid_reg <= seg_valid && seg_una_en;
         end
     end
 
@@ -499,8 +531,9 @@ module coa_rtx_sched #(
                 plan_st_state_reg <= st_state;
                 plan_una_reg <= st_snd_una;
                 plan_nxt_reg <= st_snd_nxt;
+                plan_wnd_reg <= st_snd_wnd;
                 plan_fin_sent_reg <= st_fin_sent;
-                plan_mss_reg <= st_eff_mss;
+                plan_mss_reg <= st_eff_mss == 11'd0 ? 11'd1 : st_eff_mss;
                 plan_ack_reg <= st_rcv_nxt;
                 plan_window_reg <= st_ws_ok ? st_rcv_wnd : st_syn_wnd;
                 plan_ip_sum_reg <= st_ip_sum;
@@ -521,11 +554,16 @@ module coa_rtx_sched #(
                 end else begin
                     data_end_reg <= plan_nxt_reg;
                 end
-                seg_max_reg  <= plan_mss_reg < cap_payload_reg ? plan_mss_reg : cap_payload_reg;
+                seg_max_reg <= plan_mss_reg < cap_payload_reg ? plan_mss_reg : cap_payload_reg;
                 fin_open_reg <= plan_una_reg != plan_nxt_reg;
+                window_end_reg <= plan_una_reg + plan_wnd_reg;
             end
-            PLAN_AVAIL: avail_reg <= data_end_reg - start_reg;
-            PLAN_LENGTH: length_reg <= plan_long ? seg_max_reg : avail_reg[10:0];
+            PLAN_AVAIL: begin
+                avail_reg <= data_end_reg - start_reg;
+                room_reg <= window_end_reg - start_reg;
+                window_first_reg <= seq_less(window_end_reg, data_end_reg);
+            end
+            PLAN_LENGTH: length_reg <= plan_long ? seg_max_reg : usable[10:0];
             PLAN_HANDOFF: resend_after_reg <= start_reg + {21'd0, length_reg};
             default: ;
         endcase
@@ -545,11 +583,9 @@ module coa_rtx_sched #(
                 res_una_reg <= st_snd_una;
                 res_nxt_reg <= st_snd_nxt;
                 res_fin_reg <= st_fin_sent;
-                res_recover_reg <= recover_reg[res_session_reg];
             end
             RESOLVE_COMPARE: begin
                 res_outstanding_reg <= res_nxt_reg - res_una_reg;
-                res_above_reg <= !res_una_past[31] && res_una_past != 32'd0;
                 res_data_end_reg <= res_fin_reg ? res_nxt_reg - 32'd1 : res_nxt_reg;
             end
             default: ;
@@ -574,7 +610,7 @@ module coa_rtx_sched #(
                     end else if (plan_advance && plan_session_reg == INDEX) begin
                         resend_reg[g] <= resend_after_reg;
                     end
-                    if (res_apply && res_session_reg == INDEX && dup_take) begin
+                    if (dup_set && res_session_reg == INDEX) begin
                         recover_reg[g] <= res_nxt_reg;
                     end
                 end
@@ -582,13 +618,24 @@ module coa_rtx_sched #(
         end
     endgenerate
 
+    // Take the recovery point of an ACK's session, including one written in this cycle
+    always @(posedge clk) begin
+        exit_session_reg <= seg_session;
+        exit_una_reg <= seg_una;
+        if (dup_set && res_session_reg == seg_session) begin
+            exit_point_reg <= res_nxt_reg;
+        end else begin
+            exit_point_reg <= recover_reg[seg_session];
+        end
+    end
+
     // Request and report data
     always @(posedge clk) begin
         if (req_found) begin
             req_session_reg <= req_pick_session;
             req_type_reg <= syn_req_reg[req_pick_session] ? REQUEST_SYN : REQUEST_FIN;
         end
-        if (res_apply && dup_take) begin
+        if (dup_set) begin
             fast_session_reg <= res_session_reg;
         end
     end

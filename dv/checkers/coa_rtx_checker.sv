@@ -133,22 +133,36 @@ module coa_rtx_checker #(
 
 endmodule
 
-module coa_rtx_sched_checker (
-    input wire        clk,
-    input wire        rst,
-    input wire        job_valid,
-    input wire [31:0] job_start,
-    input wire [10:0] job_length,
-    input wire [31:0] plan_una_reg,
-    input wire [31:0] plan_nxt_reg,
-    input wire        plan_fin_sent_reg,
-    input wire [10:0] cap_payload_reg,
-    input wire [10:0] plan_mss_reg,
-    input wire        job_end_valid,
-    input wire [ 2:0] plan_state_reg
+module coa_rtx_sched_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire                          clk,
+    input wire                          rst,
+    input wire                          job_valid,
+    input wire [                  31:0] job_start,
+    input wire [                  10:0] job_length,
+    input wire [                  31:0] plan_una_reg,
+    input wire [                  31:0] plan_nxt_reg,
+    input wire [                  31:0] plan_wnd_reg,
+    input wire                          close_valid,
+    input wire [     SESSION_WIDTH-1:0] close_session,
+    input wire                          dup_set,
+    input wire [(1<<SESSION_WIDTH)-1:0] work_reg,
+    input wire [(1<<SESSION_WIDTH)-1:0] fast_reg,
+    input wire [(1<<SESSION_WIDTH)-1:0] recovery_reg,
+    input wire [(1<<SESSION_WIDTH)-1:0] clear_hit,
+    input wire                          exit_valid_reg,
+    input wire                          plan_fin_sent_reg,
+    input wire [                  10:0] cap_payload_reg,
+    input wire [                  10:0] plan_mss_reg,
+    input wire                          job_end_valid,
+    input wire [                   2:0] plan_state_reg
 );
 
     wire [31:0] start_past_una = job_start - plan_una_reg;
+    localparam SESSIONS = 1 << SESSION_WIDTH;
+
+    wire [31:0] end_past_window = job_start + {21'd0, job_length} - plan_una_reg - plan_wnd_reg;
     wire [31:0] end_past_nxt = job_start + {21'd0, job_length} + {31'd0, plan_fin_sent_reg} -
         plan_nxt_reg;
 
@@ -158,6 +172,39 @@ module coa_rtx_sched_checker (
     segment_before_nxt :
     assert property (@(posedge clk) disable iff (rst)
         job_valid |-> end_past_nxt[31] || end_past_nxt == 32'd0);
+
+    // Stay inside the peer's window
+    segment_in_window :
+    assert property (@(posedge clk) disable iff (rst)
+        job_valid |-> end_past_window[31] || end_past_window == 32'd0);
+
+    // Enter recovery only by a fast retransmit, one session at a time
+    recovery_entry :
+    assert property (@(posedge clk) disable iff (rst) (recovery_reg & ~$past(
+        recovery_reg
+    )) != {SESSIONS{1'b0}} |-> $past(
+        dup_set
+    ) && $onehot(
+        recovery_reg & ~$past(recovery_reg)
+    ));
+
+    // Leave recovery only on an ACK, an open or a reset
+    recovery_exit :
+    assert property (@(posedge clk) disable iff (rst) ($past(
+        recovery_reg
+    ) & ~recovery_reg) != {SESSIONS{1'b0}} |-> $past(
+        exit_valid_reg || clear_hit != {SESSIONS{1'b0}}
+    ));
+
+    // Drop all work of a session that enters CLOSED
+    close_clears :
+    assert property (@(posedge clk) disable iff (rst) close_valid |=> !work_reg[$past(
+        close_session
+    )] && !fast_reg[$past(
+        close_session
+    )] && !recovery_reg[$past(
+        close_session
+    )]);
 
     // Keep every segment within the MSS and the cap
     segment_length :
@@ -187,7 +234,8 @@ module coa_rtx_builder_checker (
     input wire       build_slot_reg,
     input wire       send_active_reg,
     input wire       capture_valid_reg,
-    input wire       hold_valid_reg
+    input wire       hold_valid_reg,
+    input wire       send_drop
 );
 
     // Take a job only when idle with a free slot
@@ -210,6 +258,13 @@ module coa_rtx_builder_checker (
     // Park at most one header word
     header_park_single :
     assert property (@(posedge clk) disable iff (rst) capture_valid_reg |-> !hold_valid_reg);
+
+    // Offer nothing of a frame dropped before its first beat
+    drop_before_offer :
+    assert property (@(posedge clk) disable iff (rst) send_drop |-> !m_rtx_tvalid);
+    drop_ends_send :
+    assert property (@(posedge clk) disable iff (rst)
+        send_drop |=> !m_rtx_tvalid && !send_active_reg);
 
     fetch_only_when_sending :
     assert property (@(posedge clk) disable iff (rst) fetch |-> send_active_reg);
@@ -248,9 +303,20 @@ bind coa_rtx coa_rtx_checker #(
     .req_type       (req_type)
 );
 
-bind coa_rtx_sched coa_rtx_sched_checker u_checker (
+bind coa_rtx_sched coa_rtx_sched_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_checker (
     .clk              (clk),
     .rst              (rst),
+    .plan_wnd_reg     (plan_wnd_reg),
+    .close_valid      (close_valid),
+    .close_session    (close_session),
+    .dup_set          (dup_set),
+    .work_reg         (work_reg),
+    .fast_reg         (fast_reg),
+    .recovery_reg     (recovery_reg),
+    .clear_hit        (clear_hit),
+    .exit_valid_reg   (exit_valid_reg),
     .job_valid        (job_valid),
     .job_start        (job_start),
     .job_length       (job_length),
@@ -279,5 +345,6 @@ bind coa_rtx_builder coa_rtx_builder_checker u_checker (
     .build_slot_reg   (build_slot_reg),
     .send_active_reg  (send_active_reg),
     .capture_valid_reg(capture_valid_reg),
-    .hold_valid_reg   (hold_valid_reg)
+    .hold_valid_reg   (hold_valid_reg),
+    .send_drop        (send_drop)
 );

@@ -122,6 +122,7 @@ class Bench:
                      "st_rcv_wnd", "st_syn_wnd", "st_ws_ok", "st_ip_sum", "st_tcp_sum", "rto_valid",
                      "rto_session", "seg_valid", "seg_session", "seg_una_en", "seg_una", "seg_dup_third",
                      "init_valid", "init_session", "init_isn", "reset_valid", "reset_session",
+                     "st_snd_wnd", "state_wr_valid", "state_wr_session", "state_wr_state",
                      "hdr_rd_grant", "hdr_rd_data"):
             getattr(self.dut, name).value = 0
         self.dut.cfg_bg_cap.value = 1518

@@ -22,11 +22,12 @@ SEG_SPACING = 16
 STATE_CLOSED = 0
 STATE_SYN_SENT = 1
 STATE_ESTABLISHED = 2
+STATE_CLOSE_WAIT = 7
 
 REQUEST_SYN = 1
 REQUEST_FIN = 2
 
-TABLE_PORTS = ("st_state", "st_snd_una", "st_snd_nxt", "st_fin_sent", "st_eff_mss", "st_rcv_nxt",
+TABLE_PORTS = ("st_state", "st_snd_una", "st_snd_nxt", "st_snd_wnd", "st_fin_sent", "st_eff_mss", "st_rcv_nxt",
                "st_rcv_wnd", "st_syn_wnd", "st_ws_ok", "st_ip_sum", "st_tcp_sum")
 
 
@@ -67,7 +68,11 @@ class Session:
         self.rcv_wnd = rng.randrange(1, 1 << 16)
         self.syn_wnd = rng.randrange(1, 1 << 16)
         self.ws_ok = rng.random() < 0.5
+        self.snd_wnd = 1 << 20
+        self.edge = 0
         self.recover = 0
+        self.recovery = False
+        self.ack_checks = []
         self.bytes = {}
         self.acks = {self.rcv_nxt}
         self.goback = None
@@ -92,6 +97,27 @@ class Session:
         self.ip_sum = fold(0x4500 + 0x4000 + 0x4006 + ones_sum(addresses))
         self.tcp_sum = fold(ones_sum(addresses) + 0x0006 + self.local_port + self.remote_port)
 
+    def settle_recovery(self, edge):
+        """Apply the recovery checks of ACKs sampled before the given edge.
+
+        An ACK sampled at edge t is compared with the recovery point as it stands after
+        edge t and ends recovery at edge t + 1.
+        """
+        while self.ack_checks and self.ack_checks[0][0] + 1 <= edge:
+            _, value = self.ack_checks.pop(0)
+            if self.recovery and seq_diff(value, self.recover) >= 0:
+                self.recovery = False
+
+    def end_recovery(self, edge):
+        self.settle_recovery(edge)
+        self.recovery = False
+
+    def widen(self):
+        """Track the highest right edge of the peer's window seen so far."""
+        right = (self.una + self.snd_wnd) & MASK32
+        if seq_diff(right, self.edge) > 0:
+            self.edge = right
+
     @property
     def window(self):
         return self.rcv_wnd if self.ws_ok else self.syn_wnd
@@ -103,6 +129,7 @@ class Session:
         self.fin_sent = False
         self.recover = isn
         self.bytes = {}
+        self.edge = (self.una + self.snd_wnd) & MASK32
         self.goback = None
         self.expect = {"syn": 0, "fin": 0}
         self.reset_cycle = None
@@ -155,7 +182,8 @@ class Env:
         for name in ("tap_valid", "tap_session", "tap_seq", "tap_data", "tap_keep", "tap_first", "tap_last",
                      "tap_commit", "host_valid", "host_addr", "rto_valid", "rto_session", "seg_valid",
                      "seg_session", "seg_una_en", "seg_una", "seg_dup_third", "init_valid", "init_session",
-                     "init_isn", "reset_valid", "reset_session", "hdr_rd_grant", "hdr_rd_data", *TABLE_PORTS):
+                     "init_isn", "reset_valid", "reset_session", "state_wr_valid", "state_wr_session", "state_wr_state",
+                     "hdr_rd_grant", "hdr_rd_data", *TABLE_PORTS):
             self.drive(name, 0)
         self.drive("m_rtx_tready", 1)
         self.drive("cfg_bg_cap", self.cap)
@@ -180,6 +208,8 @@ class Env:
             session.goback = None
             session.expect = {"syn": 0, "fin": 0}
             session.planned = session.nxt
+            session.recovery = False
+            session.ack_checks = []
 
     # Scenario actions
 
@@ -195,6 +225,31 @@ class Env:
         session.state = STATE_CLOSED
         session.goback = None
         session.expect = {"syn": 0, "fin": 0}
+
+    def state_write(self, session, state):
+        """Control writes a new state; CLOSED acts as a session reset."""
+        self.events.append(("state", session.index, state))
+        session.state = state
+        if state == STATE_CLOSED:
+            session.goback = None
+            session.expect = {"syn": 0, "fin": 0}
+
+    def reset_now(self, session, close=False):
+        """Drive a session reset, or a write to CLOSED, at the coming edge."""
+        if close:
+            assert not self.cache.get("state_wr_valid")
+            self.drive("state_wr_valid", 1)
+            self.drive("state_wr_session", session.index)
+            self.drive("state_wr_state", STATE_CLOSED)
+        else:
+            assert not self.cache.get("reset_valid")
+            self.drive("reset_valid", 1)
+            self.drive("reset_session", session.index)
+        session.state = STATE_CLOSED
+        session.goback = None
+        session.expect = {"syn": 0, "fin": 0}
+        session.reset_cycle = self.cycle
+        session.end_recovery(self.cycle)
 
     def rto(self, session):
         self.events.append(("rto", session.index))
@@ -270,7 +325,7 @@ class Env:
         self.drive_host()
 
     def drive_idle(self):
-        for name in ("tap_valid", "rto_valid", "seg_valid", "init_valid", "reset_valid"):
+        for name in ("tap_valid", "rto_valid", "seg_valid", "init_valid", "reset_valid", "state_wr_valid"):
             self.drive(name, 0)
 
     def serve_header(self):
@@ -295,7 +350,7 @@ class Env:
         """Drive the entry addressed by st_rd_session as written up to the previous edge."""
         index = int(self.dut.st_rd_session.value)
         session = self.sessions[index]
-        values = (session.state, session.una, session.nxt, int(session.fin_sent), session.eff_mss,
+        values = (session.state, session.una, session.nxt, session.snd_wnd, int(session.fin_sent), session.eff_mss,
                   session.rcv_nxt, session.rcv_wnd, session.syn_wnd, int(session.ws_ok), session.ip_sum,
                   session.tcp_sum)
         for name, value in zip(TABLE_PORTS, values):
@@ -304,7 +359,7 @@ class Env:
 
     def apply_events(self):
         """Present this cycle's events; their table writes show from the next cycle."""
-        rto = init = reset = None
+        rto = init = reset = state = None
         later = []
         for event in self.events:
             kind = event[0]
@@ -314,6 +369,8 @@ class Env:
                 init = event
             elif kind == "reset" and reset is None:
                 reset = event[1]
+            elif kind == "state" and state is None:
+                state = event
             elif kind == "fin":
                 session = self.sessions[event[1]]
                 session.nxt = session.planned = (session.nxt + 1) & MASK32
@@ -334,6 +391,16 @@ class Env:
         if reset is not None:
             self.drive("reset_session", reset)
             self.sessions[reset].reset_cycle = self.cycle
+            self.sessions[reset].end_recovery(self.cycle)
+        self.drive("state_wr_valid", int(state is not None))
+        if state is not None:
+            self.drive("state_wr_session", state[1])
+            self.drive("state_wr_state", state[2])
+            if state[2] == STATE_CLOSED:
+                self.sessions[state[1]].reset_cycle = self.cycle
+                self.sessions[state[1]].end_recovery(self.cycle)
+        if init is not None:
+            self.sessions[init[1]].end_recovery(self.cycle)
 
         # Parser events, at least 16 cycles apart
         seg = None
@@ -355,15 +422,19 @@ class Env:
                     value = session.nxt
                 self.drive("seg_una_en", int(value != session.una))
                 self.drive("seg_una", value)
+                if value != session.una:
+                    session.ack_checks.append((self.cycle, value))
                 session.una = value
+                session.widen()
                 self.stats["acks"] += 1
                 if self.ack_hook is not None:
                     self.ack_hook(session, value)
             else:
                 self.drive("seg_una", self.rng.getrandbits(32))
                 self.stats["dups"] += 1
+                session.settle_recovery(self.cycle)
                 if (session.state != STATE_SYN_SENT and session.state != STATE_CLOSED
-                        and session.una != session.nxt and seq_diff(session.una, session.recover) > 0):
+                        and session.una != session.nxt and not session.recovery):
                     session.seen["fast_expected"] += 1
 
     def expect_rto(self, session):
@@ -379,8 +450,12 @@ class Env:
             session.goback = None
         else:
             end = (session.nxt - int(session.fin_sent)) & MASK32
-            session.goback = {"end": end, "covered": set(), "fin": session.fin_sent, "cycle": self.cycle}
-            if session.fin_sent:
+            right = (session.una + session.snd_wnd) & MASK32
+            cut = seq_diff(right, end) < 0
+            if cut:
+                end = right
+            session.goback = {"end": end, "covered": set(), "fin": session.fin_sent and not cut, "cycle": self.cycle}
+            if session.fin_sent and not cut:
                 session.expect["fin"] += 1
 
     def drive_tap(self):
@@ -481,8 +556,14 @@ class Env:
         _, _, una, nxt, state, _ = record[0]
         assert state not in (STATE_CLOSED, STATE_SYN_SENT), f"session {index}: fast retransmit in state {state}"
         assert una != nxt, f"session {index}: fast retransmit with nothing outstanding"
-        assert seq_diff(una, session.recover) > 0, f"session {index}: fast retransmit below the recovery point"
+
+        # Decided at the previous edge, from ACKs compared up to the edge before
+        apply = self.cycle - 1
+        session.settle_recovery(apply - 1)
+        assert not session.recovery, f"session {index}: fast retransmit in recovery"
+        session.settle_recovery(apply)
         session.recover = nxt
+        session.recovery = True
         session.seen["fast"] += 1
         self.stats["fast"] += 1
 
@@ -517,11 +598,13 @@ class Env:
 
         # Payload equals the committed bytes and stays below SND.NXT, and below the FIN
         payload = frame[HEADER_BYTES:]
-        limit = min(session.eff_mss, max(self.cap, 64) - 58)
+        limit = min(max(session.eff_mss, 1), max(self.cap, 64) - 58)
         assert len(payload) <= limit, f"session {index}: segment of {len(payload)} bytes over {limit}"
         end = (seq + len(payload)) & MASK32
         top = (session.nxt - int(session.fin_sent)) & MASK32
         assert seq_diff(top, end) >= 0, f"session {index}: segment {seq:#x}+{len(payload)} past SND.NXT {top:#x}"
+        assert seq_diff(session.edge, end) >= 0, (f"session {index}: segment {seq:#x}+{len(payload)} past the "
+                                                  f"window edge {session.edge:#x}")
         for offset, value in enumerate(payload):
             expected = session.bytes.get((seq + offset) & MASK32)
             assert expected is not None, f"session {index}: byte at {(seq + offset) & MASK32:#x} never committed"
@@ -530,7 +613,7 @@ class Env:
 
         # No frame of a reset session is offered after the reset
         if session.reset_cycle is not None:
-            assert offered <= session.reset_cycle + 2, f"session {index}: frame offered after its reset"
+            assert offered <= session.reset_cycle, f"session {index}: frame offered after its reset"
 
         # The first beat is reported in the next cycle
         report = self.reports.pop(start + 1, None)
@@ -922,6 +1005,255 @@ async def reset_under_traffic(dut):
     env.log("after reset")
     assert env.stats["cut"] >= 2, "too few frames cut by reset"
     assert env.stats["frames"] > 20
+
+
+def window_frames(env, session, before):
+    return [f for f in env.frames[before:] if f[0] == session.index]
+
+
+@cocotb.test(**WATCHDOG)
+async def peer_window(dut):
+    """Go-back and fast retransmit stop at SND.UNA + SND.WND, send nothing into a zero window."""
+    env = Env(dut, 21, grant_rate=0.7, ready_rate=0.8)
+    await env.start()
+    sessions = pick_sessions(env, 3)
+    for round_index, (windows, mss) in enumerate((((0, 1000, 5000), 300), ((1, 77, 640), 64),
+                                                  ((299, 300, 65535), 300), ((0, 7, 40), 0))):
+        open_sessions(env, sessions)
+        await env.run(3)
+        for session in sessions:
+            session.eff_mss = mss
+            env.fill(session, 60 if mss == 0 else 3000)
+        await env.settle()
+
+        # RTO with the window read at each segment
+        for session, window in zip(sessions, windows):
+            session.snd_wnd = window
+            session.edge = (session.una + window) & MASK32
+        before = len(env.frames)
+        for session in sessions:
+            env.rto(session)
+        await env.settle()
+        env.check_done(sessions)
+        size = min(max(mss, 1), env.cap - 58)
+        for session, window in zip(sessions, windows):
+            frames = window_frames(env, session, before)
+            outstanding = seq_diff(session.nxt, session.una)
+            span = min(outstanding, window)
+            point = session.una
+            for _, seq, length, _ in frames:
+                assert seq == point, f"session {session.index}: segment at {seq:#x}, expected {point:#x}"
+                assert length == min(size, span - seq_diff(seq, session.una)), (
+                    f"session {session.index}: segment of {length} bytes, window {window}")
+                point = (point + length) & MASK32
+            assert seq_diff(point, session.una) == span, (
+                f"session {session.index}: go-back ended {seq_diff(point, session.una)} bytes past SND.UNA, "
+                f"window {window}, outstanding {outstanding}")
+
+        # Fast retransmit within the window
+        for session, window in zip(sessions, windows):
+            before = len(env.frames)
+            env.dup(session)
+            await env.settle()
+            frames = window_frames(env, session, before)
+            length = min(size, window, seq_diff(session.nxt, session.una))
+            if length == 0:
+                assert not frames, f"session {session.index}: fast retransmit sent into a zero window"
+            else:
+                assert len(frames) == 1 and frames[0][1] == session.una and frames[0][2] == length, (
+                    f"session {session.index}: fast retransmit {frames}, expected {length} bytes")
+        env.check_done(sessions)
+
+        # A FIN follows only data that reached SND.NXT inside the window
+        for session in sessions:
+            env.fin(session)
+        await env.run(2)
+        for session in sessions:
+            env.rto(session)
+        await env.settle()
+        env.check_done(sessions)
+        for session in sessions:
+            session.snd_wnd = 1 << 20
+            session.widen()
+            env.ack(session, session.nxt)
+        await env.settle()
+        env.log(f"round {round_index + 1}, windows {windows}, MSS {mss}")
+    assert env.stats["fin"] >= 2
+
+
+@cocotb.test(**WATCHDOG)
+async def recovery(dut):
+    """One fast retransmit per recovery, ended by an ACK at the recovery point, an open or CLOSED."""
+    env = Env(dut, 22, ready_rate=0.9)
+    await env.start()
+    sessions = pick_sessions(env, 2)
+    open_sessions(env, sessions)
+    await env.run(3)
+    session = sessions[0]
+    session.eff_mss = 200
+
+    async def dup_frames():
+        before = len(env.frames)
+        fast = env.stats["fast"]
+        env.dup(session)
+        await env.settle()
+        return window_frames(env, session, before), env.stats["fast"] - fast
+
+    for round_index in range(3):
+        env.fill(session, 2000)
+        await env.settle()
+        env.ack(session, session.una + 100)
+        await env.settle()
+
+        # Enter recovery with one segment at SND.UNA
+        una = session.una
+        frames, fast = await dup_frames()
+        assert fast == 1 and len(frames) == 1 and frames[0][1] == una, f"fast retransmit {frames}"
+        point = session.nxt
+
+        # Stay in recovery below the recovery point, with new data past it
+        env.fill(session, 3000)
+        await env.settle()
+        env.ack(session, (point - 1) & MASK32)
+        await env.settle()
+        frames, fast = await dup_frames()
+        assert fast == 0 and not frames, "fast retransmit in recovery"
+
+        # Leave it with an ACK exactly at the recovery point
+        env.ack(session, point)
+        await env.settle()
+        frames, fast = await dup_frames()
+        assert fast == 1 and len(frames) == 1 and frames[0][1] == point, f"no fast retransmit after recovery {frames}"
+        env.check_done(sessions)
+
+        # Move SND.UNA and SND.NXT on by 2^31, as after that many bytes, and fast retransmit again
+        env.ack(session, session.nxt)
+        await env.settle()
+        frames, fast = await dup_frames()
+        assert fast == 0
+        env.fill(session, 600)
+        await env.settle()
+        jump = 1 << 31
+        session.bytes = {(seq + jump) & MASK32: value for seq, value in session.bytes.items()}
+        session.una = (session.una + jump) & MASK32
+        session.nxt = (session.nxt + jump) & MASK32
+        session.planned = (session.planned + jump) & MASK32
+        session.edge = (session.una + session.snd_wnd) & MASK32
+        session.recover = (session.recover + jump) & MASK32
+        await env.run(2)
+        frames, fast = await dup_frames()
+        assert fast == 1 and len(frames) == 1, "no fast retransmit once SND.UNA passed the old point by 2^31"
+        env.ack(session, session.nxt)
+        await env.settle()
+        env.check_done(sessions)
+        env.log(f"round {round_index + 1}")
+
+    # A fast retransmit during a go-back only enters recovery
+    env.ready_rate = 0.2
+    env.fill(session, 3000)
+    await env.settle()
+    una = session.una
+    before = len(env.frames)
+    env.rto(session)
+    while not window_frames(env, session, before):
+        await env.run(1)
+    fast = env.stats["fast"]
+    env.dup(session)
+    await env.settle()
+    env.check_done(sessions)
+    starts = [f[1] for f in window_frames(env, session, before)]
+    assert env.stats["fast"] == fast + 1, "third duplicate during a go-back did not enter recovery"
+    assert starts.count(una) == 1, f"SND.UNA sent {starts.count(una)} times during the go-back"
+    frames, fast = await dup_frames()
+    assert fast == 0 and not frames, "fast retransmit in recovery after a go-back"
+    env.ready_rate = 0.9
+
+    # Opening again ends recovery
+    env.init(session, env.rng.getrandbits(32))
+    await env.run(3)
+    env.fill(session, 1000)
+    await env.settle()
+    frames, fast = await dup_frames()
+    assert fast == 1 and len(frames) == 1, "no fast retransmit after an open"
+
+    # CLOSED ends recovery, and a closed session takes none
+    env.state_write(session, STATE_CLOSED)
+    await env.run(2)
+    frames, fast = await dup_frames()
+    assert fast == 0 and not frames, "fast retransmit in CLOSED"
+    session.reset_cycle = None
+    env.state_write(session, STATE_ESTABLISHED)
+    await env.run(2)
+    frames, fast = await dup_frames()
+    assert fast == 1 and len(frames) == 1, "recovery outlived a state write to CLOSED"
+    env.init(session, env.rng.getrandbits(32))
+    await env.run(3)
+    env.fill(session, 1000)
+    await env.settle()
+    frames, fast = await dup_frames()
+    assert fast == 1 and len(frames) == 1, "no fast retransmit after CLOSED and an open"
+    env.log("recovery")
+
+
+@cocotb.test(**WATCHDOG)
+async def closed_drops_work(dut):
+    """A state write to CLOSED drops the go-back and waiting frames, other states drop nothing."""
+    env = Env(dut, 23, grant_rate=0.2, ready_rate=0.3)
+    await env.start()
+    sessions = pick_sessions(env, 3)
+    for round_index in range(5):
+        open_sessions(env, sessions)
+        await env.run(3)
+        for session in sessions:
+            session.eff_mss = 1460
+            env.fill(session, env.ring_bytes // 2)
+        await env.settle()
+        for session in sessions:
+            env.rto(session)
+        await env.run(env.rng.randrange(50, 900))
+        victim, other = env.rng.sample(sessions, 2)
+        env.state_write(other, STATE_CLOSE_WAIT)
+        await env.run(1)
+        env.state_write(victim, STATE_CLOSED)
+        await env.settle()
+        env.check_done([s for s in sessions if s is not victim])
+        env.log(f"round {round_index + 1}, closed session {victim.index}")
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_before_first_beat(dut):
+    """A session reset or CLOSED between the start of a slot read and tvalid drops that frame."""
+    env = Env(dut, 24, grant_rate=0.8, ready_rate=0.5)
+    await env.start()
+    sessions = pick_sessions(env, 3)
+    builder = dut.u_builder
+    for round_index in range(8):
+        open_sessions(env, sessions)
+        await env.run(3)
+        for session in sessions:
+            session.eff_mss = 300
+            env.fill(session, 3000)
+        await env.settle()
+        for session in sessions:
+            env.rto(session)
+
+        # Wait for a frame whose slot is being read and whose first beat is not offered yet
+        victim = None
+        for _ in range(20_000):
+            await env.step()
+            if int(builder.send_active_reg.value) and not int(builder.out_valid_reg.value):
+                slot = int(builder.send_slot_reg.value)
+                index = int(builder.held_session_1.value if slot else builder.held_session_0.value)
+                victim = env.sessions[index]
+                if env.rng.random() < 0.5:
+                    break
+                victim = None
+        assert victim is not None, "no slot read seen"
+        env.reset_now(victim, close=round_index % 2 == 1)
+        await env.step()
+        await env.settle()
+        env.check_done([s for s in sessions if s is not victim])
+        env.log(f"round {round_index + 1}, {'closed' if round_index % 2 else 'reset'} session {victim.index}")
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
