@@ -357,7 +357,9 @@ module coa_rtx_sched #(
             fast_next[plan_session_reg] = 1'b0;
         end
 
-        // Close a finished go-back and ask for the FIN after its data
+        // Close a finished go-back and ask for the FIN after its data. A go-back that the
+        // peer's window cut short leaves the FIN to the next expiry, so the FIN never
+        // passes unsent data.
         if (plan_finish && !plan_fast_reg) begin
             work_next[plan_session_reg] = 1'b0;
             fin_after_next[plan_session_reg] = 1'b0;
@@ -403,7 +405,7 @@ module coa_rtx_sched #(
         rto_pending_next = rto_pending_next | rto_hit;
         dup_pending_next = dup_pending_next | dup_hit;
 
-        // Clear everything of a session that opens or resets
+        // Clear everything of a session that opens, resets or closes
         work_next = work_next & ~clear_hit;
         fast_next = fast_next & ~clear_hit;
         recovery_next = recovery_next & ~clear_hit;
