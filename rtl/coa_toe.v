@@ -156,9 +156,9 @@ module coa_toe #(
     wire [10:0]            tmr_st_eff_mss;
     wire                   tmr_st_fin_sent;
 
-    // Read by the retransmit builder and the timer wheel once they take them
-    /* verilator lint_off UNUSEDSIGNAL */
     wire [31:0]            rtx_st_snd_wnd;
+    // Read by the timer wheel once it takes it
+    /* verilator lint_off UNUSEDSIGNAL */
     wire                   tmr_st_wnd_zero;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -663,6 +663,7 @@ module coa_toe #(
         .st_ws_ok        (rtx_st_ws_ok),
         .st_ip_sum       (rtx_st_ip_sum),
         .st_tcp_sum      (rtx_st_tcp_sum),
+        .st_snd_wnd      (rtx_st_snd_wnd),
         .rto_valid       (rto_valid),
         .rto_session     (rto_session),
         .seg_valid       (seg_valid),
@@ -675,6 +676,9 @@ module coa_toe #(
         .init_isn        (init_isn),
         .reset_valid     (reset_valid),
         .reset_session   (reset_session),
+        .state_wr_valid  (state_wr_valid),
+        .state_wr_session(state_wr_session),
+        .state_wr_state  (state_wr_state),
         .cfg_bg_cap      (cfg_bg_cap),
         .hdr_rd_en       (rtx_hdr_rd_en),
         .hdr_rd_addr     (rtx_hdr_rd_addr),
