@@ -662,7 +662,8 @@ after the data before it. If only the FIN is outstanding, only the FIN is
 sent. In SYN_SENT only the SYN is sent again. A second expiry during a
 go-back starts it again from SND.UNA. The FIN is requested when the last
 data segment before it starts on the line, so it never overtakes that
-segment.
+segment. When the peer's window ends the go-back before the FIN, the FIN
+is not sent, and the next expiry tries again.
 
 Go-back and fast-retransmit segments never pass the peer's window: data
 ends at ``min(E, SND.UNA + SND.WND)``, where SND.WND is the peer's last
