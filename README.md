@@ -48,11 +48,27 @@ poisons its FCS, and it never consumes sequence space.
   missing decision and a session reset, SND.NXT advanced only by a committed
   frame's last beat, and committed bytes kept in a per-session ring.
 - Engine-computed template sums, invalidated by any template write.
-- Active open with MSS and window scale, the connection state machine, host
-  abort, and control frames (SYN, ACK, FIN, RST) built with sequence,
+- Active open with MSS and window scale, host close and abort, every RFC
+  9293 state of an actively opened connection, and control frames (SYN, ACK,
+  FIN, RST, zero-window probe, keepalive) built with sequence,
   acknowledgment and window taken at frame start.
 - Receive validation of Ethernet, IPv4 and TCP at line rate, ACK and window
-  processing, in-order delivery with front trimming, RST rules after RFC 5961.
+  processing, in-order delivery with front trimming, RST rules after RFC 5961,
+  and SND.NXT writes forwarded into the ACK checks.
+- Loss recovery from the rings: go-back from SND.UNA on a retransmission
+  timeout, fast retransmit on the third duplicate ACK with one per recovery,
+  segments capped by the effective MSS, the background frame cap and the
+  peer's window, built complete with their checksums before they reach the
+  line, and discarded and restarted when an ACK frees their ring words
+  while they are read.
+- A timer wheel with a fractional 1 us tick: RTO after RFC 6298 with Karn's
+  rule, backoff and a retry limit, delayed ACK, zero-window probe,
+  keepalive and TIME_WAIT, all configurable.
+- Background frames after orders in classes (RST, SYN and FIN, ACK and
+  probes, retransmitted data), round robin across sessions within a class.
+- Per-session counters in a register file with one increment per cycle,
+  global drop counters by reason, sticky error and session event bits and a
+  level interrupt.
 - ASAP7 fakeram macros behind the RAM wrappers for every array over 4,096
   bits.
 
