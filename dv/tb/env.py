@@ -9,10 +9,12 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 from . import model as m
+from . import sender_model as sm
 from .mac import CLOCK_PERIOD_PS, OK, RxSource, TxMac
 from .pcap import ALLOWED_WARNINGS, Capture, write_and_check
 from .peer import Peer, PeerOptions
@@ -181,11 +183,13 @@ class Strategy:
     def queue(self, order):
         order.done = Event()
         self.pending.append(order)
+        self.env.wake.set()
         return order
 
     def raw(self, cycle, field=None, decision=None):
         """Present a field (offset, data) and/or a decision at an absolute cycle."""
         self.raw_items.setdefault(cycle, []).append((field, decision))
+        self.env.wake.set()
 
     def idle(self):
         return not self.pending and self.open is None
@@ -333,7 +337,12 @@ class TopEnv:
         self.gap_cycles = 0
         self.gap_log = []
         self.measure_gaps = False
+        self.fast_forward = False
+        self._driving = False
+        self.wake = Event()
+        self.skipped_cycles = 0
         self.mac.on_frame.append(self._tx_frame)
+        self.peer.on_output = self.wake.set
         self.rx.on_start.append(lambda f: self.capture.add(f.start_cycle, "rx", f.data))
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
         self.axil.write_if.log.setLevel(logging.WARNING)
@@ -343,6 +352,11 @@ class TopEnv:
         self._claim = None
         self.local_mac = LOCAL_MAC
         self.local_ip = LOCAL_IP
+        self.timers = dict(sm.TIMER_RESET)
+        self.segment_log = {}
+        self.order_frames = set()
+        self.sent_edge = {}
+        self.tick = sm.Tick()
 
     # Clock, reset and the cycle loop
 
@@ -400,9 +414,15 @@ class TopEnv:
         result_valid_h = dut.m_result_valid
         host_valid_h = dut.m_axis_host_tvalid
         host_ready_h = dut.m_axis_host_tready
+        last_time = None
         while True:
-            await FallingEdge(clk)
-            self.cycle += 1
+            if self.fast_forward and self._quiet():
+                await self._skip(last_time)
+            else:
+                await FallingEdge(clk)
+            now = get_sim_time("ps")
+            self.cycle += 1 if last_time is None else max(1, round((now - last_time) / CLOCK_PERIOD_PS))
+            last_time = now
             cycle = self.cycle
             in_reset = self._rst
             dut.rst.value = in_reset
@@ -449,6 +469,7 @@ class TopEnv:
             dut.s_decision_abort.value = int(decision in (ABORT, BOTH))
             if trig[0] and trig_ready:
                 self.handshake_log.append((cycle, trig[1], trig[2]))
+            self._driving = bool(rx_beat[0] or trig[0] or chosen is not None or decision is not None)
 
             # Host stream sink
             host_ready = int(self.host_rng.random() < self.host_ready)
@@ -474,6 +495,58 @@ class TopEnv:
             for monitor in self.monitors:
                 monitor(cycle)
 
+    # Idle fast-forward
+
+    def _quiet(self):
+        """True when no port of the block is busy and no testbench event is due in the next cycles."""
+        dut = self.dut
+        if self._rst or self._driving or self.monitors or self.measure_gaps:
+            return False
+        if self.mac.current is not None or self.host_current or not self.rx.idle() or self.peer.outbox:
+            return False
+        if not self.strategy.idle() or self.strategy.raw_items:
+            return False
+        return not (int(dut.m_axis_tx_tvalid.value) or int(dut.m_result_valid.value)
+                    or int(dut.m_axis_host_tvalid.value))
+
+    async def _skip(self, last_time):
+        """Let the clock run without the cycle loop until an output rises or a testbench event is due.
+
+        Only the block's timers move while the ports are quiet, so the loop resumes at the first falling
+        edge after tx, result or host valid rises, or after at most a bounded number of cycles. The
+        inputs driven in the last cycle were all idle, so they stay as they are.
+        """
+        dut = self.dut
+        limit = min(4096, self.peer.next_event(self.cycle) - self.cycle)
+        if limit < 16:
+            await FallingEdge(dut.clk)
+            return
+        dut.m_axis_tx_tready.value = 1
+        dut.m_axis_host_tready.value = 1
+        self.mac.tready = True
+        self.wake.clear()
+        await First(RisingEdge(dut.m_axis_tx_tvalid), RisingEdge(dut.m_result_valid),
+                    RisingEdge(dut.m_axis_host_tvalid), self.wake.wait(),
+                    Timer((limit - 1) * CLOCK_PERIOD_PS, unit="ps"))
+        await FallingEdge(dut.clk)
+        skipped = round((get_sim_time("ps") - last_time) / CLOCK_PERIOD_PS) - 1
+        self.skipped_cycles += skipped
+        self.mac.gap = max(0, self.mac.gap - skipped)
+
+    async def sleep(self, cycles):
+        """Wait about cycles cycles without waking every cycle, then align to a falling edge."""
+        if cycles > 1:
+            await Timer((cycles - 1) * CLOCK_PERIOD_PS, unit="ps")
+        await FallingEdge(self.dut.clk)
+
+    async def wait_until(self, predicate, timeout, what="condition", step=64):
+        """Like wait_for, but checks the predicate every step cycles, for long waits."""
+        start = self.cycle
+        while not predicate():
+            if self.cycle - start > timeout:
+                raise AssertionError(f"timeout after {timeout} cycles waiting for {what}")
+            await self.sleep(step)
+
     # Monitors
 
     def _frame_start(self, cycle):
@@ -496,10 +569,35 @@ class TopEnv:
             self.background.append(frame)
         else:
             order.frame = frame
+            self.order_frames.add(id(frame))
 
     def _tx_frame(self, frame):
         self.capture.add(frame.start_cycle, "tx", frame.data)
+        self._log_segment(frame)
         self.peer.receive(frame.data, frame.end_cycle)
+
+    def _log_segment(self, frame):
+        """Classify a passed frame and append it to its session's segment log."""
+        seg = m.parse_frame(frame.data)
+        if seg is None:
+            return
+        session = None
+        for index, info in self.sessions.items():
+            if seg.dport == info.remote_port and seg.sport == info.local_port:
+                session = index
+        if session is None:
+            return
+        info = self.sessions[session]
+        item = sm.SentSegment(cycle=frame.start_cycle, end_cycle=frame.end_cycle, seq=seg.seq, ack=seg.ack,
+                              flags=seg.flags, window=seg.window, payload=seg.payload)
+        snd_nxt = self.sent_edge.get(session, info.first_seq)
+        if id(frame) in self.order_frames:
+            item.kind = "order"
+        else:
+            item.kind = sm.classify(seg, snd_nxt)
+        if item.kind in ("order", "data", "fin", "syn"):
+            self.sent_edge[session] = m.seq_max(snd_nxt, item.end)
+        self.segment_log.setdefault(session, []).append(item)
 
     def _result(self, result):
         self.results.append(result)
@@ -694,6 +792,75 @@ class TopEnv:
             out += value.to_bytes(4, "little")
         start = seq - first
         return bytes(out[start:start + length])
+
+    async def configure_timers(self, **values):
+        """Write timer registers by name (tick_increment, rto_min, delack_time, ...)."""
+        for name, value in values.items():
+            await self.write(sm.TIMER_REGISTERS[name], value)
+        self.timers.update(values)
+        self.tick = sm.Tick(self.timers["tick_increment"], self.timers["tick_modulus"])
+
+    async def time_now(self):
+        """Read TIME_NOW; returns (cycle of the read request, value)."""
+        cycle = self.cycle
+        return cycle, await self.read(sm.REG_TIME_NOW)
+
+    async def session_state(self, session):
+        return await self.read(m.SESSION_BASE + 64 * session) & 0xF
+
+    async def counter(self, session, offset):
+        return await self.read(m.COUNTER_BASE + 64 * session + offset)
+
+    def engine_segments(self, session, kinds=None, after=0):
+        """Frames the MAC passed for a session, classified, in line order (optionally by kind and
+        starting at or after a cycle)."""
+        return [item for item in self.segment_log.get(session, [])
+                if (kinds is None or item.kind in kinds) and item.cycle >= after]
+
+    async def wait_segment(self, session, kinds, after, timeout, what=None, step=32):
+        """Wait for the first frame of a session of one of kinds that starts at or after a cycle."""
+        what = what or f"a {'/'.join(kinds)} frame of session {session}"
+        found = []
+        await self.wait_until(lambda: found.extend(self.engine_segments(session, kinds, after)[:1]) or found,
+                              timeout, what, step=step)
+        return found[0]
+
+    def check_stream(self, session, size, fin=False):
+        """Check every data segment of a session against the committed bytes; returns faults.
+
+        Call after check_orders, which fills the committed bytes. size is the largest retransmitted
+        payload; with fin, no data may cover the FIN's sequence number.
+        """
+        info = self.sessions[session]
+        fin_seq = info.next_seq if fin else None
+        check = sm.StreamCheck(first_seq=info.first_seq, committed=bytes(info.committed), size=size,
+                               fin_seq=fin_seq)
+        for item in self.engine_segments(session):
+            if item.payload:
+                check.data(item, item.kind != "order")
+        return [f"session {session}: {fault}" for fault in check.faults]
+
+    def timing(self, what, start, event, us, early=0, late=400):
+        """Check that an event in cycle event follows a timer of us microseconds armed in cycle start.
+
+        early and late widen the window in cycles for frame building on either side. Returns a list
+        with the fault, or an empty one; logs the measured time either way.
+        """
+        earliest, latest = self.tick.window(us, late)
+        earliest -= early
+        elapsed = event - start
+        measured = elapsed * self.tick.increment / self.tick.modulus
+        self.log(f"{what}: {elapsed} cycles ({measured:.1f} us) after cycle {start}, timer {us} us,"
+                 f" allowed {earliest} to {latest} cycles")
+        if not earliest <= elapsed <= latest:
+            return [f"{what}: {elapsed} cycles after cycle {start}, expected {earliest} to {latest}"
+                    f" for a {us} us timer"]
+        return []
+
+    def peer_ack(self, session, ack=None, window=None):
+        """Make the peer send an ACK now, past the link faults, with a chosen acknowledgment and window."""
+        conn = self.peer.connection(self.sessions[session].remote_port)
+        return self.peer.send_raw(conn, m.ACK, ack=ack, window=window, cycle=self.cycle)
 
     # Orders
 
@@ -927,11 +1094,15 @@ class TopEnv:
         write_and_check(self.capture, path, allowed=allowed, log=self.log)
         return path
 
-    def finish(self, name, extra=()):
-        """Run the MAC, peer and tshark checks plus any extra faults and fail with all of them."""
-        faults = list(extra) + self.check_mac() + self.check_peer()
+    def finish(self, name, extra=(), peer=True, allowed=ALLOWED_WARNINGS):
+        """Run the MAC, peer and tshark checks plus any extra faults and fail with all of them.
+
+        With peer False, only the peer's own faults are checked, not the delivered bytes.
+        """
+        faults = list(extra) + self.check_mac()
+        faults += self.check_peer() if peer else list(self.peer.all_errors())
         try:
-            self.pcap(name)
+            self.pcap(name, allowed=allowed)
         except AssertionError as error:
             faults.append(str(error))
         for fault in faults[:40]:

@@ -66,6 +66,7 @@ TEMPLATE_BYTES = 256
 MAX_FIELDS = 8
 RX_FIFO_BYTES = 4096
 DEFAULT_PEER_MSS = 536
+DELACK_TIME_RESET = 200
 MAX_SCALE = 14
 
 # Global registers
@@ -461,6 +462,7 @@ class Session:
     syn_wnd: int = 0
     rcv_wnd: int = 0
     inflight_length: int = 0
+    ack_full_segments: int = 0
 
     def right_edge(self, ring_bytes):
         peer_edge = seq_add(self.snd_una, self.snd_wnd)
@@ -496,6 +498,7 @@ class RxOutcome:
     session: int = -1
     delivered: bytes = b""
     ack: bool = False
+    ack_delayed: bool = False
     rst_seq: int = None
     closed: bool = False
     payload_lost: bool = False
@@ -672,6 +675,7 @@ class EngineModel:
         self.sessions = [Session(s) for s in range(self.build.sessions)]
         self.valid = {}
         self.fifo_used = 0
+        self.delack_time = DELACK_TIME_RESET
 
     @property
     def local_mac(self):
@@ -1015,7 +1019,13 @@ class EngineModel:
             self._receive_syn_sent(s, seg, out)
         else:
             self._receive_synchronized(s, seg, out, fifo_free)
+        if out.ack:
+            self.cancel_delayed_ack(session)
         return out
+
+    def cancel_delayed_ack(self, session):
+        """A frame that carries RCV.NXT was sent: nothing is pending and the full-segment count restarts."""
+        self.sessions[session].ack_full_segments = 0
 
     def _receive_syn_sent(self, s, seg, out):
         acceptable = seg.has(ACK) and seg.ack == seq_add(s.isn, 1)
@@ -1109,10 +1119,19 @@ class EngineModel:
             return
         out.delivered = new
         s.rcv_nxt = seq_add(s.rcv_nxt, len(new))
-        out.ack = True
+        self._delay_ack(s, seg, len(new), out)
         if seg.has(FIN) and seq_add(seg.seq, length) == s.rcv_nxt:
             s.rcv_nxt = seq_add(s.rcv_nxt, 1)
             s.state = {ESTABLISHED: CLOSE_WAIT, FIN_WAIT_1: CLOSING, FIN_WAIT_2: TIME_WAIT}[s.state]
+
+    def _delay_ack(self, s, seg, delivered, out):
+        """New in-order payload without a FIN waits DELACK_TIME, except at the second full-size segment."""
+        if delivered >= s.loc_mss:
+            s.ack_full_segments += 1
+        if seg.has(FIN) or not delivered or not self.delack_time or s.ack_full_segments >= 2:
+            out.ack = True
+        else:
+            out.ack_delayed = True
 
     def session_reset(self, session):
         """Close a session after an accepted RST or a host abort."""

@@ -29,6 +29,19 @@ ALLOWED_WARNINGS = (
     "Connection reset (RST)",
 )
 
+# Analysis warnings that loss, reordering and duplication on the link cause by themselves
+LOSS_WARNINGS = ALLOWED_WARNINGS + (
+    "Previous segment(s) not captured",
+    "ACKed segment that wasn't captured",
+    "This frame is a (suspected) out-of-order segment",
+)
+
+# Analysis warnings of a receiver that closes or fills its window on purpose
+WINDOW_WARNINGS = ALLOWED_WARNINGS + (
+    "TCP Zero Window segment",
+    "TCP window specified by the receiver is now completely full",
+)
+
 GOOD = "1"
 
 

@@ -18,18 +18,27 @@ CLOSED = "CLOSED"
 class Faults:
     """Loss, duplication and reordering of frames on one direction of the link (seeded rng)."""
 
-    def __init__(self, rng=None, loss=0.0, duplicate=0.0, reorder=0.0):
+    def __init__(self, rng=None, loss=0.0, duplicate=0.0, reorder=0.0, hold_cycles=400):
         self.rng = rng or random.Random(0)
         self.loss = loss
         self.duplicate = duplicate
         self.reorder = reorder
+        self.drop_if = None
+        self.hold_cycles = hold_cycles
         self.held = None
+        self.held_until = 0
         self.lost = 0
         self.duplicated = 0
         self.reordered = 0
 
-    def push(self, item):
-        """Return the frames to deliver now for one frame entering the link."""
+    def push(self, item, cycle=0):
+        """Return the frames to deliver now for one frame entering the link.
+
+        drop_if, when set, is called with the frame and drops it when it returns True.
+        """
+        if self.drop_if is not None and self.drop_if(item):
+            self.lost += 1
+            return []
         if self.loss and self.rng.random() < self.loss:
             self.lost += 1
             return []
@@ -43,12 +52,13 @@ class Faults:
         if self.reorder and self.rng.random() < self.reorder:
             self.reordered += 1
             self.held = copies[0]
+            self.held_until = cycle + self.hold_cycles
             return copies[1:]
         return copies
 
-    def flush(self):
-        """Release a frame held back for reordering."""
-        if self.held is None:
+    def flush(self, cycle=None):
+        """Release a frame held back for reordering (with cycle, only once its hold time is over)."""
+        if self.held is None or (cycle is not None and cycle < self.held_until):
             return []
         held, self.held = self.held, None
         return [held]
@@ -63,6 +73,8 @@ class PeerOptions:
     mss: int = 1460
     scale: int = None
     ack_every: bool = True
+    buffer: int = None
+    delack_cycles: int = 0
 
 
 @dataclass
@@ -100,6 +112,11 @@ class Connection:
     last_send_cycle: int = 0
     reset_by_engine: bool = False
     syn_count: int = 0
+    unread: int = 0
+    unacked_segments: int = 0
+    ack_due: int = None
+    acks_sent: int = 0
+    probes_answered: int = 0
 
     @property
     def rcv_nxt(self):
@@ -141,6 +158,7 @@ class Peer:
         self.to_peer = Faults(self.rng)
         self.to_engine = Faults(self.rng)
         self.outbox = []
+        self.on_output = None
         self.errors = []
         self.rto_cycles = 20000
 
@@ -178,14 +196,34 @@ class Peer:
                             payload=payload, options=options)
         if flags & ACK and not flags & SYN:
             conn.max_right = max(conn.max_right, conn.rcv_off + conn.advertised_bytes())
+            conn.unacked_segments = 0
+            conn.ack_due = None
+            conn.acks_sent += 1
         conn.log.append(("tx", cycle, seq, flags, len(payload)))
-        for item in self.to_engine.push(frame):
+        for item in self.to_engine.push(frame, cycle):
             self.outbox.append((cycle + self.delay, item))
+        if self.on_output is not None:
+            self.on_output()
+        return frame
+
+    def send_raw(self, conn, flags, ack=None, window=None, cycle=0):
+        """Send one frame past the link faults, with a chosen acknowledgment and window field."""
+        field = conn.window_field() if window is None else window
+        frame = build_frame(conn.engine_mac, self.mac, self.ip, conn.engine_ip, conn.port, conn.engine_port,
+                            conn.snd_nxt, conn.rcv_nxt if ack is None else ack, flags, field)
+        conn.log.append(("tx", cycle, conn.snd_nxt, flags, 0))
+        self.outbox.append((cycle, frame))
+        if self.on_output is not None:
+            self.on_output()
         return frame
 
     def poll(self, cycle):
         """Return the frames due for the engine by this cycle."""
         self._timers(cycle)
+        for item in self.to_engine.flush(cycle):
+            self.outbox.append((cycle, item))
+        for item in self.to_peer.flush(cycle):
+            self._receive(item, cycle)
         due = [f for c, f in self.outbox if c <= cycle]
         self.outbox = [(c, f) for c, f in self.outbox if c > cycle]
         return due
@@ -193,6 +231,19 @@ class Peer:
     def flush(self, cycle):
         for item in self.to_engine.flush():
             self.outbox.append((cycle, item))
+
+    def next_event(self, cycle):
+        """First cycle after cycle at which the peer may act on its own (timers, held frames)."""
+        due = [cycle + 100000]
+        for link in (self.to_engine, self.to_peer):
+            if link.held is not None:
+                due.append(link.held_until)
+        for conn in self.connections.values():
+            if conn.ack_due is not None:
+                due.append(conn.ack_due)
+            if conn.state != SYN_RCVD and conn.snd_una != conn.snd_nxt:
+                due.append(conn.last_send_cycle + self.rto_cycles + 1)
+        return max(cycle + 1, min(due))
 
     # Actions
 
@@ -202,6 +253,15 @@ class Peer:
     def set_window(self, conn, window, announce=True, cycle=0):
         """Change the receive window (it may shrink) and announce it with an ACK."""
         conn.window = window
+        if announce:
+            self.ack_now(conn, cycle)
+
+    def read(self, conn, count=None, announce=True, cycle=0):
+        """Let the application read count bytes (all by default) from a buffered connection."""
+        count = conn.unread if count is None else min(count, conn.unread)
+        conn.unread -= count
+        if conn.options.buffer is not None:
+            conn.window = conn.options.buffer - conn.unread
         if announce:
             self.ack_now(conn, cycle)
 
@@ -248,6 +308,8 @@ class Peer:
 
     def _timers(self, cycle):
         for conn in list(self.connections.values()):
+            if conn.ack_due is not None and cycle >= conn.ack_due:
+                self.ack_now(conn, cycle)
             if conn.state == SYN_RCVD or conn.snd_una == conn.snd_nxt:
                 continue
             if cycle - conn.last_send_cycle > self.rto_cycles:
@@ -294,11 +356,24 @@ class Peer:
         if not seg.flags & ACK:
             conn.errors.append(f"cycle {cycle}: segment without ACK, flags {seg.flags:02x}")
             return
+        if not seg.payload and not seg.flags & FIN and conn.state != SYN_RCVD and not self._acceptable(conn, seg):
+            # Answer an unacceptable empty segment (a probe or keepalive) with an ACK and drop it
+            conn.probes_answered += 1
+            self.ack_now(conn, cycle)
+            return
         self._ack(conn, seg, cycle)
         if conn.state == CLOSED:
             return
         if seg.payload or seg.flags & FIN:
             self._data(conn, seg, cycle)
+
+    def _acceptable(self, conn, seg):
+        """RFC 9293 acceptability test for a segment without payload."""
+        offset = seq_diff(seg.seq, conn.rcv_nxt)
+        window = conn.advertised_bytes()
+        if window == 0:
+            return offset == 0
+        return 0 <= offset < window
 
     def _syn(self, seg, key, conn, cycle):
         if conn is not None:
@@ -313,9 +388,10 @@ class Peer:
             self.errors.append(f"cycle {cycle}: SYN to port {seg.dport}, which is not listening")
             return
         engine = parse_options(seg.options)
+        window = options.window if options.buffer is None else min(options.window, options.buffer)
         conn = Connection(port=seg.dport, engine_mac=seg.src_mac, engine_ip=seg.src_ip, engine_port=seg.sport,
                           options=options, irs=seg.seq, iss=options.isn, snd_una=options.isn,
-                          snd_nxt=options.isn, window=options.window)
+                          snd_nxt=options.isn, window=window)
         conn.engine_mss = engine.get("mss", 536)
         conn.engine_scale = engine.get("scale")
         conn.ws_ok = conn.engine_scale is not None and options.scale is not None
@@ -382,41 +458,60 @@ class Peer:
         if length and offset + length > conn.max_right:
             conn.errors.append(f"cycle {cycle}: data outside the window, seq {seg.seq:08x} length {length},"
                                f" right edge offset {conn.max_right}")
-        if length and offset + length > conn.rcv_off + conn.advertised_bytes():
+        window_end = conn.rcv_off + conn.advertised_bytes()
+        if length and offset + length > window_end:
             conn.beyond_current_window += 1
 
-        # Store new bytes and compare retransmitted ones
-        end = offset + length
-        if end > len(conn.first):
-            grow = end - len(conn.first)
-            conn.first += bytes(grow)
-            conn.known += bytes(grow)
+        # Compare bytes seen before with their first copy
         differ = 0
         for i, byte in enumerate(seg.payload):
             position = offset + i
-            if conn.known[position]:
+            if position < len(conn.known) and conn.known[position]:
                 conn.retransmitted += 1
                 if conn.first[position] != byte:
                     differ += 1
-            else:
-                conn.first[position] = byte
-                conn.known[position] = 1
         if differ:
             conn.errors.append(f"cycle {cycle}: {differ} retransmitted bytes differ from the first copy,"
                                f" seq {seg.seq:08x} length {length}")
+
+        # Store new bytes inside the current window; trim the rest
+        end = offset + length
+        stored_end = min(end, window_end)
+        if stored_end > len(conn.first):
+            grow = stored_end - len(conn.first)
+            conn.first += bytes(grow)
+            conn.known += bytes(grow)
+        for position in range(max(offset, 0), stored_end):
+            if not conn.known[position]:
+                conn.first[position] = seg.payload[position - offset]
+                conn.known[position] = 1
+        before = conn.rcv_off
         while conn.rcv_off < len(conn.known) and conn.known[conn.rcv_off]:
             conn.rcv_off += 1
+        if conn.options.buffer is not None:
+            conn.unread += conn.rcv_off - before
+            conn.window = max(0, conn.options.buffer - conn.unread)
 
         # Take a FIN at the edge
+        fin_taken = False
         if seg.flags & FIN and not conn.fin_received and end == conn.rcv_off:
             conn.fin_received = True
+            fin_taken = True
             if conn.state == ESTABLISHED:
                 conn.state = CLOSE_WAIT
             elif conn.state in (FIN_WAIT_1, FIN_WAIT_2):
                 conn.state = TIME_WAIT
-        in_order = offset <= conn.rcv_off and not (length == 0 and offset != conn.rcv_off)
-        if conn.options.ack_every or not in_order:
+
+        # Acknowledge at once unless this is new in-order data that a delayed ACK may cover
+        new_in_order = offset <= before < end and end == conn.rcv_off
+        if conn.options.ack_every or not new_in_order or fin_taken or seg.flags & FIN:
             self.ack_now(conn, cycle)
+            return
+        conn.unacked_segments += 1
+        if conn.unacked_segments >= 2 or not conn.options.delack_cycles:
+            self.ack_now(conn, cycle)
+        elif conn.ack_due is None:
+            conn.ack_due = cycle + conn.options.delack_cycles
 
 
 def segments(frames):

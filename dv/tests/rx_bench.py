@@ -14,6 +14,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb import model as m  # noqa: E402
+from tb import sender_model as sm  # noqa: E402
 from tb.mac import RxSource, TxMac  # noqa: E402
 from tb.pcap import Capture, write_and_check  # noqa: E402
 
@@ -494,10 +495,15 @@ class Bench:
 
     # Configuration and sessions
 
-    async def configure(self, local_mac=LOCAL_MAC, local_ip=LOCAL_IP):
+    async def configure(self, local_mac=LOCAL_MAC, local_ip=LOCAL_IP, delack_time=0):
         await self.write_checked(m.REG_LOCAL_MAC_LO, local_mac & m.MASK32)
         await self.write_checked(m.REG_LOCAL_MAC_HI, local_mac >> 32)
         await self.write_checked(m.REG_LOCAL_IP, local_ip)
+
+        # Acknowledge at once unless a test is about the delayed ACK
+        if await self.write(sm.REG_DELACK_TIME, delack_time) != m.OKAY:
+            raise BenchError("DELACK_TIME write not accepted")
+        self.model.delack_time = delack_time
 
     def make_peer(self, session, window=8192):
         peer = Peer(session, REMOTE_MAC + session, REMOTE_IP_BASE + session, REMOTE_PORT + session,

@@ -8,6 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from rx_bench import DAMAGES, Bench, BenchError, damage_frame, m  # noqa: E402
+from tb import sender_model as sm  # noqa: E402
 
 ISN = 1000
 PEER_ISN = 5000
@@ -28,14 +29,34 @@ def message(length, salt=0):
 
 @cocotb.test()
 async def test_receive_in_order(dut):
-    """In-order segments of several sizes reach the host with tdest and draw ACKs."""
+    """In-order segments of several sizes reach the host with tdest and draw one delayed ACK."""
     bench, peer = await established(dut, seed=11, host_ready=0.6)
+    await bench.configure(delack_time=m.DELACK_TIME_RESET)
+    arrivals = []
     for length in (1, 2, 3, 4, 5, 63, 100, 1460):
         data = message(length, length)
-        await bench.peer_send(0, m.ACK | m.PSH, payload=data, note=f"in order {length}")
+        outcome = await bench.peer_send(0, m.ACK | m.PSH, payload=data, note=f"in order {length}")
+        if outcome.ack or not outcome.ack_delayed:
+            raise BenchError(f"model answers {length} in-order bytes with ack {outcome.ack}")
+        arrivals.append(bench.rx.sent[-1].end_cycle)
         peer.seq = m.seq_add(peer.seq, length)
-        dut._log.info("delivered %d bytes in order", length)
+        dut._log.info("delivered %d bytes in order, ACK delayed", length)
     await bench.check_session(0)
+
+    # Wait for the one delayed ACK, armed by the first segment and at the latest by the last
+    tick = sm.Tick()
+    await bench.wait_until(lambda: len(bench.tx.passed()) > bench.frame_cursor,
+                           tick.cycles(m.DELACK_TIME_RESET + 10), "the delayed ACK")
+    frame = bench.new_frames()[0]
+    bench.compare_frames([frame], [bench.model.ack_frame(0)])
+    earliest = arrivals[0] + tick.cycles(m.DELACK_TIME_RESET - 1)
+    latest = arrivals[-1] + tick.cycles(m.DELACK_TIME_RESET + 3) + 300
+    dut._log.info("delayed ACK in cycle %d, %d cycles after the first segment", frame.start_cycle,
+                  frame.start_cycle - arrivals[0])
+    if not earliest <= frame.start_cycle <= latest:
+        raise BenchError(f"delayed ACK in cycle {frame.start_cycle}, expected {earliest} to {latest}")
+    await bench.settle()
+    bench.check_outcome(0, m.RxOutcome())
     bench.finish()
 
 

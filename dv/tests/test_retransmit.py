@@ -1,0 +1,357 @@
+# Retransmission tests
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from tb import model as m  # noqa: E402
+from tb import sender_model as sm  # noqa: E402
+from tb.env import COMMIT, TopEnv  # noqa: E402
+from tb.peer import PeerOptions  # noqa: E402
+
+SEED = int(os.environ.get("COA_SEED", "31"))
+FAST_RTO = {"rto_min": 50, "rto_initial": 50, "rto_max": 1000, "retry_limit": 8}
+
+
+def message(rng, length):
+    return bytes(rng.randrange(256) for _ in range(length))
+
+
+async def setup(dut, seed, sessions=(0,), timers=FAST_RTO, bg_cap=None, pacing=True, peer=None, **open_args):
+    """Start with fast-forward on, set the timers before any open and open the sessions."""
+    env = TopEnv(dut, seed=seed)
+    env.mac.pacing = pacing
+    env.fast_forward = os.environ.get("COA_FAST", "1") == "1"
+    await env.start()
+    await env.configure(bg_cap=bg_cap)
+    await env.configure_timers(**timers)
+    for session in sessions:
+        options = peer(session) if peer else None
+        await env.open_session(session, peer_options=options, **open_args)
+    env.log(f"setup done at cycle {env.cycle}, sessions {list(sessions)}, timers {timers}")
+    return env
+
+
+def queue_orders(env, session, template, count):
+    return [env.order(session, template, decision=COMMIT, decision_cycle=4) for _ in range(count)]
+
+
+async def wait_orders(env, orders, timeout=200000):
+    await env.wait_until(lambda: all(o.final is not None for o in orders), timeout, "orders to finish", step=16)
+
+
+def compare_go_back(what, got, expected):
+    """Compare retransmitted frames with the expected go-back as (kind, seq, length)."""
+    shown = [(s.kind, s.seq, len(s.payload)) for s in got]
+    if shown != expected:
+        return [f"{what}: frames {[(k, f'{q:08x}', n) for k, q, n in shown]}, expected"
+                f" {[(k, f'{q:08x}', n) for k, q, n in expected]}"]
+    return []
+
+
+async def rounds_of_go_back(env, session, arm, intervals, expected, faults, kinds=("retransmit",), exact=True):
+    """Wait for a go-back per interval; check its timing and its frames.
+
+    With every ACK lost the go-back is exact. Without exact, ACKs may discard segments still being read,
+    so only the first frame is compared.
+    """
+    start = arm
+    expected = expected if exact else expected[:1]
+    for index, interval in enumerate(intervals):
+        first = await env.wait_segment(session, kinds, start + 1, env.tick.cycles(interval + 20), f"go-back {index}")
+        faults += env.timing(f"go-back {index}", start, first.cycle, interval, early=0 if index == 0 else 400)
+        await env.wait_until(lambda: len(env.engine_segments(session, kinds, first.cycle)) >= len(expected),
+                             20000, f"all frames of go-back {index}")
+        got = env.engine_segments(session, kinds, first.cycle)[:len(expected)]
+        faults += compare_go_back(f"go-back {index}", got, expected)
+        env.log(f"go-back {index}: {len(got)} frames from cycle {first.cycle}")
+        start = first.cycle
+    return start
+
+
+@cocotb.test()
+async def go_back_after_lost_acks(dut):
+    """Every ACK is lost: the RTO resends [SND.UNA, SND.NXT) in capped segments and backs off."""
+    env = await setup(dut, SEED)
+    rng = random.Random(SEED)
+    await env.write_template(0, 0, message(rng, 200))
+    info = env.sessions[0]
+    env.peer.to_engine.loss = 1.0
+    orders = queue_orders(env, 0, 0, 10)
+    await wait_orders(env, orders)
+    faults = env.check_orders()
+    size = sm.max_payload(1460, 1518)
+    expected = [("retransmit", seq, length) for _, seq, length in
+                sm.go_back(info.first_seq, info.next_seq, False, size)]
+    env.log(f"{len(info.committed)} bytes outstanding, go-back of {len(expected)} segments expected")
+
+    # Let two go-backs pass with the ACKs lost, then let the ACKs through
+    last = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50, 100), expected, faults)
+    env.peer.to_engine.loss = 0.0
+    await rounds_of_go_back(env, 0, last, (200,), expected, faults, exact=False)
+    await env.sleep(env.tick.cycles(600))
+    late = env.engine_segments(0, ("retransmit",), last + env.tick.cycles(210))
+    if late:
+        faults.append(f"{len(late)} retransmissions after everything was acknowledged")
+    regs = await env.session_registers(0)
+    if regs["snd_una"] != info.next_seq:
+        faults.append(f"SND.UNA {regs['snd_una']:08x}, expected {info.next_seq:08x}")
+    timeouts = await env.counter(0, sm.COUNTER_RTO_TIMEOUTS)
+    resent = await env.counter(0, sm.COUNTER_SEGMENTS_RETRANSMITTED)
+    seen = len(env.engine_segments(0, ("retransmit",)))
+    env.log(f"RTO_TIMEOUTS {timeouts}, SEGMENTS_RETRANSMITTED {resent}, {seen} resent segments seen")
+    if timeouts != 3 or resent != seen:
+        faults.append(f"counters RTO_TIMEOUTS {timeouts} SEGMENTS_RETRANSMITTED {resent}, expected 3 and {seen}")
+    env.finish("go_back_after_lost_acks", extra=faults + env.check_stream(0, size))
+
+
+async def ack_into_go_back(env, session, template_length, rng, stepped):
+    """Fill the ring with ACKs lost, then ACK part of it as the go-back starts and trigger new orders.
+
+    With stepped, a train of partial ACKs spans the expiry so that some arrive while a segment is read
+    from the ring; otherwise one ACK arrives as the first resent segment starts.
+    """
+    info = env.sessions[session]
+    ring = env.build.ring_bytes
+    count = ring // template_length
+    env.peer.to_engine.loss = 1.0
+    orders = queue_orders(env, session, 0, count)
+    await wait_orders(env, orders)
+    env.log(f"session {session}: {sum(o.length for o in orders if o.final.code == m.COMMITTED)} bytes"
+            f" committed into a ring of {ring}")
+    arm = orders[0].frame.end_cycle
+    una = info.first_seq
+
+    if stepped:
+        # Start partial ACKs 2 us before the earliest expiry and keep them coming past the latest
+        earliest, latest = env.tick.window(50)
+        await env.wait_until(lambda: env.cycle >= arm + earliest - env.tick.cycles(2), 200000, "ACK train", step=8)
+        offset = 0
+        while env.cycle < arm + latest + 600 and offset < ring - 600:
+            offset += rng.randrange(40, 600)
+            env.peer_ack(session, ack=m.seq_add(una, offset))
+            for _ in range(2):
+                env.order(session, 1, decision=COMMIT, decision_cycle=4)
+            await env.cycles(rng.randrange(20, 200))
+        env.log(f"session {session}: ACK train to offset {offset} ended at cycle {env.cycle}")
+    else:
+        first = await env.wait_segment(session, ("retransmit",), arm + 1, env.tick.cycles(70), "first resent segment")
+        offset = sm.max_payload(info.mss, 1518) + 300
+        env.peer_ack(session, ack=m.seq_add(una, offset))
+        for _ in range(6):
+            env.order(session, 1, decision=COMMIT, decision_cycle=4)
+        env.log(f"session {session}: ACK to offset {offset} sent at cycle {env.cycle}, first resent segment at"
+                f" cycle {first.cycle}")
+    env.peer.to_engine.loss = 0.0
+
+
+@cocotb.test()
+async def ack_during_go_back(dut):
+    """An ACK covers a segment while it is read from the ring and new orders reuse the freed words."""
+    rng = random.Random(SEED + 1)
+    sessions = (0, 1)
+    env = await setup(dut, SEED + 1, sessions=sessions, isn=0x7FFFFFFF)
+    for session in sessions:
+        await env.write_template(session, 0, message(rng, 256))
+        await env.write_template(session, 1, message(rng, 64))
+    await ack_into_go_back(env, 0, 256, rng, stepped=False)
+    await ack_into_go_back(env, 1, 256, rng, stepped=True)
+    await env.drain(timeout=400000)
+    await env.sleep(env.tick.cycles(300))
+    faults = env.check_orders()
+    size = sm.max_payload(1460, 1518)
+    for session in sessions:
+        faults += env.check_stream(session, size)
+        resent = env.engine_segments(session, ("retransmit",))
+        env.log(f"session {session}: {len(resent)} resent segments, {len(env.sessions[session].committed)} bytes"
+                f" committed")
+    env.finish("ack_during_go_back", extra=faults)
+
+
+@cocotb.test()
+async def fast_retransmit_once(dut):
+    """Three duplicate ACKs resend one segment at SND.UNA; no second one before the recovery point."""
+    rng = random.Random(SEED + 2)
+    env = await setup(dut, SEED + 2, mss=256, timers={"rto_min": 200, "rto_initial": 200, "rto_max": 2000})
+    await env.write_template(0, 0, message(rng, 256))
+    info = env.sessions[0]
+    start = info.first_seq
+    lost = {m.seq_add(start, 0), m.seq_add(start, 512)}
+    dropped = set()
+
+    def drop_first_copy(frame):
+        seg = m.parse_frame(frame)
+        if seg is not None and seg.payload and seg.seq in lost and seg.seq not in dropped:
+            dropped.add(seg.seq)
+            return True
+        return False
+
+    env.peer.to_peer.drop_if = drop_first_copy
+    orders = queue_orders(env, 0, 0, 8)
+    await wait_orders(env, orders)
+
+    # Wait for the partial ACK that the fast retransmit draws, then send three more orders
+    partial = m.seq_add(start, 512)
+    await env.wait_until(lambda: any(m.parse_frame(f.data).ack == partial for f in env.rx.sent), 100000,
+                         "the partial ACK", step=16)
+    partial_cycle = next(f.end_cycle for f in env.rx.sent if m.parse_frame(f.data).ack == partial)
+    env.log(f"partial ACK at cycle {partial_cycle}")
+    more = queue_orders(env, 0, 0, 3)
+    await wait_orders(env, more)
+    go_back = await env.wait_segment(0, ("retransmit",), partial_cycle + 1, env.tick.cycles(260), "the RTO go-back")
+    faults = env.timing("RTO after the partial ACK", partial_cycle, go_back.cycle, 200)
+    await env.drain(timeout=400000)
+    await env.sleep(env.tick.cycles(100))
+    faults += env.check_orders()
+
+    # Exactly one fast retransmit: the first lost order, before the RTO
+    early = env.engine_segments(0, ("retransmit",))
+    early = [s for s in early if s.cycle < go_back.cycle]
+    shown = [(f"{s.seq:08x}", len(s.payload)) for s in early]
+    env.log(f"resent before the RTO: {shown}")
+    if [(s.seq, len(s.payload)) for s in early] != [(start, 256)]:
+        faults.append(f"resent before the RTO {shown}, expected one segment at {start:08x} of 256 bytes")
+    if go_back.seq != partial:
+        faults.append(f"go-back starts at {go_back.seq:08x}, expected SND.UNA {partial:08x}")
+    fast = await env.counter(0, sm.COUNTER_FAST_RETRANSMITS)
+    if fast != 1:
+        faults.append(f"FAST_RETRANSMITS {fast}, expected 1")
+    env.finish("fast_retransmit_once", extra=faults + env.check_stream(0, 256))
+
+
+@cocotb.test()
+async def fin_then_rto(dut):
+    """FIN sent, then an RTO: the resent data ends at SND.NXT - 1 and the FIN follows it."""
+    rng = random.Random(SEED + 3)
+    env = await setup(dut, SEED + 3)
+    await env.configure_timers(time_wait_time=100)
+    await env.write_template(0, 0, message(rng, 150))
+    info = env.sessions[0]
+    env.peer.to_engine.loss = 1.0
+    orders = queue_orders(env, 0, 0, 4)
+    await wait_orders(env, orders)
+    result = await env.command(m.CMD_CLOSE, 0)
+    if result != m.CMD_DONE:
+        raise AssertionError(f"close answered {result}")
+    fin = await env.wait_segment(0, ("fin",), orders[0].t0, 20000, "the first FIN")
+    faults = []
+    if fin.seq != info.next_seq or fin.flags != m.FIN | m.ACK:
+        faults.append(f"FIN at {fin.seq:08x} flags {fin.flags:02x}, expected {info.next_seq:08x} FIN ACK")
+    faults += env.check_orders()
+    size = sm.max_payload(1460, 1518)
+    expected = [("retransmit" if kind == "data" else "fin", seq, length) for kind, seq, length in
+                sm.go_back(info.first_seq, m.seq_add(info.next_seq, 1), True, size)]
+    last = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults,
+                                   kinds=("retransmit", "fin"))
+
+    # Let the ACKs through: the peer closes its side and the engine passes TIME_WAIT
+    env.peer.to_engine.loss = 0.0
+    await rounds_of_go_back(env, 0, last, (100,), expected, faults, kinds=("retransmit", "fin"), exact=False)
+    fin_ack = m.seq_add(info.next_seq, 1)
+    await env.wait_until(lambda: any(m.parse_frame(f.data).ack == fin_ack for f in env.rx.sent), 100000,
+                         "the ACK of the FIN")
+    await env.sleep(200)
+    state = await env.session_state(0)
+    if state != m.FIN_WAIT_2:
+        faults.append(f"state {state} after the FIN was acknowledged, expected FIN_WAIT_2")
+    env.peer.send_fin(env.peer.connection(info.remote_port), cycle=env.cycle)
+    await env.wait_until(lambda: env.peer.connection(info.remote_port) is None, 20000, "the peer to close")
+    await env.sleep(env.tick.cycles(150))
+    state = await env.session_state(0)
+    if state != m.CLOSED:
+        faults.append(f"state {state} 150 us after TIME_WAIT began, expected CLOSED")
+    env.finish("fin_then_rto", extra=faults + env.check_stream(0, size, fin=True))
+
+
+CAP_CASES = [(64, 64, 0), (1518, 1460, 14), (64, 1460, 14), (1518, 64, 0), (300, 1460, 7)]
+
+
+@cocotb.test()
+@cocotb.parametrize(case=CAP_CASES)
+async def caps_mss_scale(dut, case):
+    """Go-back segments follow min(MSS, BG_CAP - 58) at every cap, MSS and window scale."""
+    cap, mss, scale = case
+    rng = random.Random(SEED + cap + mss + scale)
+    env = await setup(dut, SEED + 4, bg_cap=cap, mss=mss, scale=scale, window=1 << 20,
+                      peer=lambda s: PeerOptions(isn=rng.getrandbits(32), scale=scale, window=65535 << scale))
+    length = min(mss, 200)
+    await env.write_template(0, 0, message(rng, length))
+    info = env.sessions[0]
+    env.peer.to_engine.loss = 1.0
+    orders = queue_orders(env, 0, 0, 6)
+    await wait_orders(env, orders)
+    faults = env.check_orders()
+    size = sm.max_payload(mss, cap)
+    expected = [("retransmit", seq, n) for _, seq, n in sm.go_back(info.first_seq, info.next_seq, False, size)]
+    env.log(f"cap {cap}, MSS {mss}, scale {scale}: segments of at most {size} bytes, {len(expected)} expected")
+    last = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults)
+    env.peer.to_engine.loss = 0.0
+    await rounds_of_go_back(env, 0, last, (100,), expected, faults, exact=False)
+    await env.sleep(env.tick.cycles(300))
+    env.finish(f"caps_mss_scale_{cap}_{mss}_{scale}", extra=faults + env.check_stream(0, size))
+
+
+@cocotb.test()
+@cocotb.parametrize(cap=[1518, 128])
+async def latency_under_retransmission(dut, cap):
+    """Every order's first beat follows the frame on the line by one cycle, or comes in cycle 3."""
+    rng = random.Random(SEED + cap)
+    sessions = tuple(range(min(4, 1 << len(dut.s_trig_session))))
+    env = await setup(dut, SEED + 5, sessions=sessions, bg_cap=cap, pacing=False,
+                      timers={"rto_min": 50, "rto_initial": 50, "rto_max": 50, "retry_limit": 255})
+    for session in sessions:
+        await env.write_template(session, 0, message(rng, 64))
+        await env.write_template(session, 1, message(rng, 256))
+    env.peer.to_peer.loss = 0.3
+    orders = []
+    for step in range(240):
+        session = rng.choice(sessions)
+        orders.append(env.order(session, rng.randrange(2), decision=COMMIT, decision_cycle=rng.randrange(3, 12),
+                                delay=rng.randrange(0, 400)))
+    await wait_orders(env, orders, timeout=3000000)
+    env.peer.to_peer.loss = 0.0
+    await env.drain(timeout=3000000)
+    await env.sleep(env.tick.cycles(400))
+    faults = env.check_orders()
+
+    # Bound every order by the frame on the line when it was triggered
+    frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
+    background_ids = {id(f) for f in env.background}
+    worst = 0
+    worst_behind_background = 0
+    measured = 0
+    for order in orders:
+        frame = order.frame
+        if order.refused or frame is None or isinstance(frame, str):
+            continue
+        allowed = order.t0 + 3
+        behind_background = False
+        for other in frames:
+            if other is not frame and other.start_cycle <= order.t0 + 2 <= other.end_cycle:
+                allowed = max(allowed, other.end_cycle + 1)
+                behind_background = id(other) in background_ids
+        latency = frame.first_valid[0] - order.t0
+        measured += 1
+        worst = max(worst, latency)
+        if behind_background:
+            worst_behind_background = max(worst_behind_background, latency)
+        if frame.first_valid[0] > allowed:
+            faults.append(f"order at t0 {order.t0}: first beat in cycle {latency}, allowed {allowed - order.t0}")
+    background = sum(f.beats for f in env.background)
+    resent = sum(len(env.engine_segments(s, ("retransmit",))) for s in sessions)
+    remainder = (cap - 4 + 3) // 4
+    env.log(f"cap {cap}: {measured} orders, worst trigger to first beat {worst} cycles, behind a background"
+            f" frame {worst_behind_background} (bound 3 + {remainder}), {resent} resent segments,"
+            f" {background} background beats")
+    if worst_behind_background > 3 + remainder:
+        faults.append(f"worst latency behind a background frame {worst_behind_background} cycles,"
+                      f" above 3 + {remainder}")
+    if resent == 0:
+        faults.append("no retransmission happened")
+    env.finish(f"latency_under_retransmission_{cap}", extra=faults + sum(
+        (env.check_stream(s, sm.max_payload(1460, cap)) for s in sessions), []))

@@ -1,0 +1,462 @@
+# Timer tests
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from tb import model as m  # noqa: E402
+from tb import sender_model as sm  # noqa: E402
+from tb.env import COMMIT, TopEnv  # noqa: E402
+from tb.pcap import WINDOW_WARNINGS  # noqa: E402
+from tb.peer import PeerOptions  # noqa: E402
+
+SEED = int(os.environ.get("COA_SEED", "41"))
+PROBE_RTO = {"rto_min": 50, "rto_initial": 50, "rto_max": 400}
+
+
+def message(rng, length):
+    return bytes(rng.randrange(256) for _ in range(length))
+
+
+async def setup(dut, seed, sessions=(0,), timers=None, peer=None, **open_args):
+    """Start with fast-forward on, set the timers before any open and open the sessions."""
+    env = TopEnv(dut, seed=seed)
+    env.fast_forward = True
+    await env.start()
+    await env.configure()
+    await env.configure_timers(**(timers or {}))
+    for session in sessions:
+        options = peer(session) if peer else None
+        await env.open_session(session, peer_options=options, **open_args)
+    env.log(f"setup done at cycle {env.cycle}, timers {timers}")
+    return env
+
+
+def connection(env, session=0):
+    return env.peer.connection(env.sessions[session].remote_port)
+
+
+def rx_after(env, cycle, predicate=lambda seg: True):
+    """Frames the peer has sent into the engine that ended at or after cycle, parsed."""
+    return [(f.end_cycle, m.parse_frame(f.data)) for f in env.rx.sent
+            if f.end_cycle >= cycle and predicate(m.parse_frame(f.data))]
+
+
+def check_probe(env, session, item):
+    """A probe or keepalive is an ACK at SND.NXT - 1 with no data, RCV.NXT and the window."""
+    info = env.sessions[session]
+    conn = connection(env, session)
+    faults = []
+    expected_seq = m.seq_add(info.next_seq, -1)
+    if item.seq != expected_seq or item.flags != m.ACK or item.payload:
+        faults.append(f"probe at cycle {item.cycle}: seq {item.seq:08x} flags {item.flags:02x}"
+                      f" {len(item.payload)} bytes, expected an empty ACK at {expected_seq:08x}")
+    if conn is not None and item.ack != conn.snd_nxt:
+        faults.append(f"probe at cycle {item.cycle}: ACK {item.ack:08x}, expected {conn.snd_nxt:08x}")
+    if item.window != info.advertised:
+        faults.append(f"probe at cycle {item.cycle}: window {item.window}, expected {info.advertised}")
+    return faults
+
+
+async def probes(env, session, start, intervals, faults, what="probe"):
+    """Wait for one probe per interval and check its timing from the previous one."""
+    previous = start
+    for index, interval in enumerate(intervals):
+        item = await env.wait_segment(session, ("probe",), previous + 1, env.tick.cycles(interval + 30),
+                                      f"{what} {index}")
+        faults += env.timing(f"{what} {index}", previous, item.cycle, interval, early=0 if index == 0 else 100,
+                             late=200)
+        faults += check_probe(env, session, item)
+        previous = item.cycle
+    return previous
+
+
+@cocotb.test()
+async def tick_rate(dut):
+    """TIME_NOW advances by TICK_INCREMENT / TICK_MODULUS per cycle, at the reset values and others."""
+    env = await setup(dut, SEED, sessions=())
+    faults = []
+    for increment, modulus, cycles in ((64, 20625, 1000000), (7, 10, 20000), (20624, 20625, 20000)):
+        if (increment, modulus) != (64, 20625):
+            # Let a phase left above the new modulus drain before measuring
+            await env.configure_timers(tick_increment=increment, tick_modulus=modulus)
+            await env.sleep(10000)
+        first_cycle, first = await env.time_now()
+        await env.sleep(cycles)
+        second_cycle, second = await env.time_now()
+        elapsed = second_cycle - first_cycle
+        expected = elapsed * increment / modulus
+        got = (second - first) & 0xFFFFFFFF
+        env.log(f"tick {increment}/{modulus}: TIME_NOW moved {got} us in {elapsed} cycles, expected {expected:.2f}")
+        if abs(got - expected) > 2:
+            faults.append(f"tick {increment}/{modulus}: {got} us in {elapsed} cycles, expected {expected:.2f}")
+    await env.configure_timers(tick_increment=64, tick_modulus=20625)
+    env.finish("tick_rate", extra=faults, peer=False)
+
+
+@cocotb.test()
+async def zero_window_probe(dut):
+    """A zero window refuses orders and starts probes that back off; orders flow once it opens."""
+    rng = random.Random(SEED + 1)
+    env = await setup(dut, SEED + 1, timers=PROBE_RTO)
+    await env.write_template(0, 0, message(rng, 100))
+    conn = connection(env)
+    first = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    await env.sleep(2000)
+
+    # Close the window with an ACK; the probe timer starts as it is taken
+    env.peer.set_window(conn, 0, cycle=env.cycle)
+    closed = env.cycle
+    await env.sleep(400)
+    refused = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    faults = []
+    if refused.final is None or refused.final.code != m.REFUSED_CREDIT:
+        faults.append(f"order into a zero window: {refused.final}, expected REFUSED_CREDIT")
+    last = await probes(env, 0, closed, sm.probe_intervals(50, 400, 5), faults)
+    if conn.probes_answered < 5:
+        faults.append(f"the peer answered {conn.probes_answered} probes, expected 5")
+
+    # Open the window: orders are accepted again and the probes stop
+    env.peer.set_window(conn, 65535, cycle=env.cycle)
+    opened = env.cycle
+    await env.sleep(400)
+    accepted = [await env.send_order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(3)]
+    if any(o.final.code != m.COMMITTED for o in accepted):
+        faults.append(f"orders after the window opened: {[str(o.final) for o in accepted]}")
+    await env.sleep(env.tick.cycles(900))
+    extra = env.engine_segments(0, ("probe",), opened + 200)
+    if extra:
+        faults.append(f"{len(extra)} probes after the window opened, first at cycle {extra[0].cycle}")
+    env.log(f"probes stopped after cycle {last}; first order {first.final}")
+    faults += env.check_orders()
+    env.finish("zero_window_probe", extra=faults + env.check_stream(0, 1460), allowed=WINDOW_WARNINGS)
+
+
+@cocotb.test()
+async def shrinking_window(dut):
+    """A window that shrinks below the MSS with data in flight: nothing goes past the new edge, the
+    probe runs once nothing is outstanding, and orders that fit are accepted."""
+    rng = random.Random(SEED + 2)
+    env = await setup(dut, SEED + 2, timers=PROBE_RTO)
+    await env.write_template(0, 0, message(rng, 200))
+    conn = connection(env)
+    info = env.sessions[0]
+    env.peer.to_engine.loss = 1.0
+    orders = [env.order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(4)]
+    await env.wait_until(lambda: all(o.final is not None for o in orders), 50000, "orders", step=16)
+
+    # Acknowledge half and shrink the window to 300 bytes past the new SND.UNA
+    env.peer.to_engine.loss = 0.0
+    half = m.seq_add(info.first_seq, 400)
+    env.peer_ack(0, ack=half, window=300)
+    await env.sleep(300)
+    regs = await env.session_registers(0)
+    faults = []
+    if regs["snd_wnd"] != 400 or regs["credit"] != 0:
+        faults.append(f"after the shrink SND.WND {regs['snd_wnd']} credit {regs['credit']}, expected 400 and 0"
+                      f" (RE held at SND.NXT)")
+    refused = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    if refused.final.code != m.REFUSED_CREDIT:
+        faults.append(f"order past the shrunk window: {refused.final}, expected REFUSED_CREDIT")
+
+    # Acknowledge everything with the window still at 300: credit 300, below the MSS, so probes run
+    env.peer.set_window(conn, 300, cycle=env.cycle)
+    acked = env.cycle
+    await env.sleep(300)
+    fits = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    if fits.final.code != m.COMMITTED:
+        faults.append(f"order inside a 300-byte window: {fits.final}, expected COMMITTED")
+    probe = await env.wait_segment(0, ("probe",), acked, env.tick.cycles(120), "a probe below the MSS")
+    faults += check_probe(env, 0, probe)
+    await env.drain()
+    faults += env.check_orders()
+    env.finish("shrinking_window", extra=faults + env.check_stream(0, 1460), allowed=WINDOW_WARNINGS)
+
+
+@cocotb.test()
+async def lost_window_update(dut):
+    """A 1000-byte peer buffer, fifteen 64-byte orders and a lost window update: the probe recovers."""
+    rng = random.Random(SEED + 3)
+    env = await setup(dut, SEED + 3, timers=PROBE_RTO,
+                      peer=lambda s: PeerOptions(isn=rng.getrandbits(32), window=1000, buffer=1000))
+    await env.write_template(0, 0, message(rng, 64))
+    conn = connection(env)
+    orders = [env.order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(15)]
+    await env.wait_until(lambda: all(o.final is not None for o in orders), 50000, "fifteen orders", step=16)
+    await env.sleep(500)
+    faults = []
+    regs = await env.session_registers(0)
+    env.log(f"after fifteen orders: peer window {conn.window}, credit {regs['credit']}")
+    if conn.window != 40 or regs["credit"] != 40:
+        faults.append(f"peer window {conn.window} and credit {regs['credit']}, expected 40 and 40")
+    last_ack = max(f.end_cycle for f in env.rx.sent)
+
+    # The application reads everything; the window update is lost
+    env.peer.to_engine.drop_if = lambda frame: True
+    env.peer.read(conn, cycle=env.cycle)
+    await env.sleep(50)
+    env.peer.to_engine.drop_if = None
+    refused = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    if refused.final.code != m.REFUSED_CREDIT:
+        faults.append(f"order before the probe: {refused.final}, expected REFUSED_CREDIT")
+
+    # The probe draws the window and orders are accepted again
+    probe = await env.wait_segment(0, ("probe",), last_ack, env.tick.cycles(450), "the probe")
+    env.log(f"probe {probe.cycle - last_ack} cycles after the last ACK")
+    faults += check_probe(env, 0, probe)
+    await env.sleep(500)
+    again = [await env.send_order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(5)]
+    if any(o.final.code != m.COMMITTED for o in again):
+        faults.append(f"orders after the probe: {[str(o.final) for o in again]}")
+    env.peer.read(conn, cycle=env.cycle)
+    await env.drain()
+    faults += env.check_orders()
+    env.finish("lost_window_update", extra=faults + env.check_stream(0, 1460), allowed=WINDOW_WARNINGS)
+
+
+@cocotb.test()
+async def keepalive(dut):
+    """Keepalives after the idle time, restarted by any received segment, and the give-up."""
+    rng = random.Random(SEED + 4)
+    idle, interval, count = 100, 50, 3
+    env = await setup(dut, SEED + 4, timers={"keepalive_idle": idle, "keepalive_interval": interval,
+                                             "keepalive_count": count})
+    await env.write_template(0, 0, message(rng, 80))
+    conn = connection(env)
+    await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    await env.sleep(1000)
+    faults = []
+
+    # Answered keepalives come once per idle time after the last answer
+    start = max(f.end_cycle for f in env.rx.sent)
+    for index in range(3):
+        item = await env.wait_segment(0, ("probe",), start + 1, env.tick.cycles(idle + 30), f"keepalive {index}")
+        faults += env.timing(f"answered keepalive {index}", start, item.cycle, idle, late=200)
+        faults += check_probe(env, 0, item)
+        await env.wait_until(lambda: any(f.end_cycle > item.cycle for f in env.rx.sent), 2000, "the answer", step=8)
+        start = min(f.end_cycle for f in env.rx.sent if f.end_cycle > item.cycle)
+
+    # A segment from the peer in the middle of the idle time restarts it
+    await env.sleep(env.tick.cycles(idle // 2))
+    env.peer.ack_now(conn, cycle=env.cycle)
+    await env.wait_until(lambda: env.rx.sent[-1].end_cycle > start, 2000, "the window ACK", step=8)
+    restart = env.rx.sent[-1].end_cycle
+    env.peer.to_peer.loss = 1.0
+    item = await env.wait_segment(0, ("probe",), start + 1, env.tick.cycles(idle + 30), "keepalive after restart")
+    faults += env.timing("keepalive after a received segment", restart, item.cycle, idle, late=200)
+
+    # The peer went silent after the restart: count keepalives, then the give-up with an RST
+    previous = item.cycle
+    for index in range(count - 1):
+        nxt = await env.wait_segment(0, ("probe",), previous + 1, env.tick.cycles(interval + 30),
+                                     f"unanswered keepalive {index}")
+        faults += env.timing(f"unanswered keepalive {index}", previous, nxt.cycle, interval, early=100, late=200)
+        previous = nxt.cycle
+    rst = await env.wait_segment(0, ("rst",), previous + 1, env.tick.cycles(interval + 30), "the give-up RST")
+    faults += env.timing("keepalive give-up", previous, rst.cycle, interval, early=100, late=200)
+    faults += await give_up_checks(env, 0, rst, sm.ERROR_KEEPALIVE_GIVE_UP, sm.LAST_ERROR_KEEPALIVE)
+    faults += env.check_orders()
+    env.finish("keepalive", extra=faults, peer=False)
+
+
+async def give_up_checks(env, session, rst, error_bit, last_error):
+    """After a give-up: an RST with ACK at SND.NXT, CLOSED, the error bit, the event bits and the code."""
+    info = env.sessions[session]
+    faults = []
+    if rst.flags != m.RST | m.ACK or rst.seq != info.next_seq:
+        faults.append(f"give-up RST flags {rst.flags:02x} seq {rst.seq:08x}, expected RST ACK at {info.next_seq:08x}")
+    state = await env.session_state(session)
+    status = await env.read(sm.REG_ERROR_STATUS)
+    events = await env.read(m.SESSION_BASE + 64 * session + sm.SESSION_EVENTS)
+    code = await env.read(m.SESSION_BASE + 64 * session + sm.SESSION_LAST_ERROR) & 0xF
+    env.log(f"give-up: state {state}, ERROR_STATUS {status:#x}, SESSION_EVENTS {events:#x}, LAST_ERROR {code}")
+    if state != m.CLOSED:
+        faults.append(f"state {state} after the give-up, expected CLOSED")
+    if not status & error_bit:
+        faults.append(f"ERROR_STATUS {status:#x} lacks {error_bit:#x}")
+    if events & (sm.EVENT_CLOSED | sm.EVENT_GIVE_UP) != sm.EVENT_CLOSED | sm.EVENT_GIVE_UP:
+        faults.append(f"SESSION_EVENTS {events:#x} lacks closed and give-up")
+    if code != last_error:
+        faults.append(f"SESSION_LAST_ERROR {code}, expected {last_error}")
+    return faults
+
+
+@cocotb.test()
+async def rto_give_up(dut):
+    """RTO at 50 us with backoff to RTO_MAX, then the give-up at RETRY_LIMIT."""
+    rng = random.Random(SEED + 5)
+    limit = 4
+    env = await setup(dut, SEED + 5, timers={"rto_min": 50, "rto_initial": 50, "rto_max": 200,
+                                             "retry_limit": limit})
+    await env.write_template(0, 0, message(rng, 100))
+    info = env.sessions[0]
+    env.peer.to_peer.loss = 1.0
+    order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    faults = env.check_orders()
+    intervals = sm.rto_intervals(50, 200, limit)
+    env.log(f"expected expiries after {intervals} us")
+    previous = order.frame.end_cycle
+    for index, interval in enumerate(intervals[:-1]):
+        item = await env.wait_segment(0, ("retransmit",), previous + 1, env.tick.cycles(interval + 30),
+                                      f"retransmission {index}")
+        faults += env.timing(f"retransmission {index}", previous, item.cycle, interval,
+                             early=0 if index == 0 else 200, late=300)
+        if (item.seq, len(item.payload)) != (info.first_seq, 100):
+            faults.append(f"retransmission {index} at {item.seq:08x} of {len(item.payload)} bytes")
+        previous = item.cycle
+    rst = await env.wait_segment(0, ("rst",), previous + 1, env.tick.cycles(intervals[-1] + 30), "the give-up RST")
+    faults += env.timing("give-up", previous, rst.cycle, intervals[-1], early=200, late=300)
+    faults += await give_up_checks(env, 0, rst, sm.ERROR_RTX_GIVE_UP, sm.LAST_ERROR_RTX_GIVE_UP)
+    timeouts = await env.counter(0, sm.COUNTER_RTO_TIMEOUTS)
+    if timeouts != limit + 1:
+        faults.append(f"RTO_TIMEOUTS {timeouts}, expected {limit + 1}")
+    env.finish("rto_give_up", extra=faults + env.check_stream(0, 1460), peer=False)
+
+
+@cocotb.test()
+async def rto_one_second(dut):
+    """RTO of 1 s, with the tick sped up so that one microsecond takes about two cycles."""
+    rng = random.Random(SEED + 6)
+    increment, modulus = 10000, 20625
+    env = await setup(dut, SEED + 6, timers={"tick_increment": increment, "tick_modulus": modulus,
+                                             "rto_min": 1000000, "rto_initial": 1000000, "rto_max": 1000000,
+                                             "retry_limit": 1})
+    await env.write_template(0, 0, message(rng, 60))
+    env.peer.to_peer.loss = 1.0
+    order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    faults = env.check_orders()
+    second = env.tick.cycles(1000000)
+    env.log(f"1 s is {second} cycles at {increment}/{modulus}")
+    item = await env.wait_segment(0, ("retransmit",), order.frame.end_cycle + 1, second + 20000, "the 1 s RTO",
+                                  step=1024)
+    faults += env.timing("1 s RTO", order.frame.end_cycle, item.cycle, 1000000, late=300)
+    rst = await env.wait_segment(0, ("rst",), item.cycle + 1, second + 20000, "the give-up", step=1024)
+    faults += env.timing("1 s give-up", item.cycle, rst.cycle, 1000000, early=300, late=300)
+    faults += await give_up_checks(env, 0, rst, sm.ERROR_RTX_GIVE_UP, sm.LAST_ERROR_RTX_GIVE_UP)
+    await env.configure_timers(tick_increment=64, tick_modulus=20625)
+    env.finish("rto_one_second", extra=faults + env.check_stream(0, 1460), peer=False)
+
+
+@cocotb.test()
+async def delayed_ack(dut):
+    """Delayed ACK: sent after DELACK_TIME, at once on the second full segment, and cancelled by an order."""
+    rng = random.Random(SEED + 7)
+    delay = 100
+    mss = 200
+    env = await setup(dut, SEED + 7, timers={"delack_time": delay}, mss=mss)
+    await env.write_template(0, 0, message(rng, 64))
+    conn = connection(env)
+    info = env.sessions[0]
+    model = sm.DelayedAck(delay, mss)
+    faults = []
+    await env.sleep(2000)
+
+    async def peer_sends(length, what):
+        start = env.cycle
+        env.peer.send_data(conn, message(rng, length), cycle=env.cycle)
+        await env.wait_until(lambda: env.rx.idle() and env.rx.sent and env.rx.sent[-1].end_cycle >= start, 5000,
+                             what, step=4)
+        return env.rx.sent[-1].end_cycle
+
+    def acks_after(cycle):
+        return env.engine_segments(0, ("ack",), cycle)
+
+    # One small segment: the ACK waits DELACK_TIME
+    arrived = await peer_sends(50, "a small segment")
+    if model.arrive(50, True) != "delay":
+        raise AssertionError("the model does not delay the ACK of a small segment")
+    item = await env.wait_segment(0, ("ack",), arrived, env.tick.cycles(delay + 30), "the delayed ACK")
+    faults += env.timing("delayed ACK", arrived, item.cycle, delay, late=100)
+    if item.ack != conn.snd_nxt:
+        faults.append(f"delayed ACK acknowledges {item.ack:08x}, expected {conn.snd_nxt:08x}")
+    model.sent()
+
+    # Two full-size segments: the second is acknowledged at once
+    first = await peer_sends(mss, "the first full segment")
+    second = await peer_sends(mss, "the second full segment")
+    expected = [model.arrive(mss, True), model.arrive(mss, True)]
+    if expected != ["delay", "now"]:
+        raise AssertionError(f"the model answers {expected} to two full segments")
+    item = await env.wait_segment(0, ("ack",), first, 1500, "the ACK of the second full segment")
+    if item.cycle < second or item.cycle > second + 300:
+        faults.append(f"ACK of two full segments in cycle {item.cycle}, second segment ended in {second}")
+    if item.ack != conn.snd_nxt:
+        faults.append(f"ACK of two full segments acknowledges {item.ack:08x}, expected {conn.snd_nxt:08x}")
+    model.sent()
+
+    # A small segment and then an order: the order carries RCV.NXT and no separate ACK follows
+    arrived = await peer_sends(30, "a segment before an order")
+    await env.sleep(env.tick.cycles(20))
+    order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    if order.frame is None or isinstance(order.frame, str):
+        faults.append("the order was not sent")
+    elif m.parse_frame(order.frame.data).ack != conn.snd_nxt:
+        faults.append("the order does not carry RCV.NXT")
+    await env.sleep(env.tick.cycles(delay + 50))
+    late = acks_after(arrived)
+    if late:
+        faults.append(f"{len(late)} pure ACKs after an order carried RCV.NXT, first in cycle {late[0].cycle}")
+
+    # An out-of-order segment is answered at once
+    saved = conn.snd_nxt
+    conn.snd_nxt = m.seq_add(conn.snd_nxt, 100)
+    conn.send_buffer += bytes(100)
+    ahead = await peer_sends(20, "an out-of-order segment")
+    item = await env.wait_segment(0, ("ack",), ahead, 1500, "the duplicate ACK")
+    if item.ack != saved or item.cycle > ahead + 300:
+        faults.append(f"out-of-order segment answered in cycle {item.cycle - ahead} with {item.ack:08x},"
+                      f" expected at once with {saved:08x}")
+    received = b"".join(data for session, data in env.host_packets)
+    sent = bytes(conn.send_buffer[:len(received)])
+    if received != sent:
+        faults.append(f"host stream differs from the peer data ({len(received)} bytes)")
+    await env.sleep(env.tick.cycles(delay + 50))
+    env.log(f"delayed ACK checks done at cycle {env.cycle}")
+    env.finish("delayed_ack", extra=faults, peer=False, allowed=WINDOW_WARNINGS + (
+        "Previous segment(s) not captured", "ACKed segment that wasn't captured"))
+
+
+@cocotb.test()
+async def time_wait_expiry(dut):
+    """Close from our side: FIN_WAIT_1, FIN_WAIT_2, TIME_WAIT and CLOSED after TIME_WAIT_TIME."""
+    rng = random.Random(SEED + 8)
+    wait = 100
+    env = await setup(dut, SEED + 8, timers={"time_wait_time": wait})
+    await env.write_template(0, 0, message(rng, 64))
+    conn = connection(env)
+    await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    await env.sleep(1000)
+    result = await env.command(m.CMD_CLOSE, 0)
+    faults = []
+    if result != m.CMD_DONE:
+        faults.append(f"close answered {result}")
+    fin = await env.wait_segment(0, ("fin",), 0, 5000, "our FIN")
+    await env.sleep(1000)
+    state = await env.session_state(0)
+    if state != m.FIN_WAIT_2:
+        faults.append(f"state {state} after our FIN was acknowledged, expected FIN_WAIT_2")
+
+    # The peer closes; the engine acknowledges and waits in TIME_WAIT
+    env.peer.send_fin(conn, cycle=env.cycle)
+    ack = await env.wait_segment(0, ("ack",), fin.cycle + 1, 5000, "the ACK of the peer FIN")
+    entered = ack.cycle
+    state = await env.session_state(0)
+    if state != m.TIME_WAIT:
+        faults.append(f"state {state} after the peer FIN, expected TIME_WAIT")
+    closed = None
+    while env.cycle < entered + env.tick.cycles(wait + 20):
+        await env.sleep(100)
+        if await env.session_state(0) == m.CLOSED:
+            closed = env.cycle
+            break
+    if closed is None:
+        faults.append(f"still not CLOSED {wait + 20} us after TIME_WAIT began")
+    else:
+        faults += env.timing("TIME_WAIT", entered, closed, wait, late=300)
+    faults += env.check_orders()
+    env.finish("time_wait_expiry", extra=faults)
