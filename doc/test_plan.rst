@@ -4,9 +4,20 @@ Test plan
 The tests run under ``make test``: unit testbenches in ``dv/units`` and
 top-level tests in ``dv/tests``, all cocotb on Verilator with every bound
 checker in ``dv/checkers`` and a random initial state. Expected values come
-from the transaction-level model (``dv/tb/model.py``), the peer model
-(``dv/tb/peer.py``) or a Python computation written for the test, and every
-frame that the MAC model passes goes through scapy and tshark.
+from the transaction-level model (``dv/tb/model.py``), the retransmission and
+timer model (``dv/tb/sender_model.py``), the peer model (``dv/tb/peer.py``)
+or a Python computation written for the test, and every frame that the MAC
+model passes goes through scapy and tshark.
+
+Every data segment the engine sends, first copy or retransmission, is
+compared byte for byte with the bytes committed at its sequence numbers, and
+the peer compares every byte it receives again with its first copy. A timer
+is checked against a window of cycles from the cycle that armed it. The
+window runs from one microsecond before the deadline, because the arming
+cycle can fall anywhere in a microsecond, to the deadline plus the wheel's
+2 us and the time to build the frame that shows the expiry. The timer tests
+let the clock run without the cycle loop while every port is idle, so a
+timeout of a second costs seconds of run time.
 
 Top level
 ---------
@@ -45,6 +56,19 @@ Top level
    * - Block reset
      - ``test_reset_alone``, ``test_reset_in_traffic``,
        ``test_access_first_cycle_after_reset``
+   * - Retransmission
+     - ``go_back_after_lost_acks`` (exact go-back segments, backoff, counters),
+       ``ack_during_go_back`` (ring full, ACKs arriving while a segment is
+       read, new orders in the freed words), ``fast_retransmit_once``,
+       ``fin_then_rto``, ``caps_mss_scale`` (five cap, MSS and scale cases),
+       ``latency_under_retransmission`` (caps 1518 and 128)
+   * - Loss
+     - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
+       ``ack_loss_only``
+   * - Timers
+     - ``tick_rate``, ``rto_give_up``, ``rto_one_second``,
+       ``zero_window_probe``, ``shrinking_window``, ``lost_window_update``,
+       ``keepalive``, ``delayed_ack``, ``time_wait_expiry``
 
 Planned with the parts not built yet
 ------------------------------------
@@ -54,25 +78,15 @@ Planned with the parts not built yet
 
    * - Case
      - Part
-   * - An ACK moves SND.UNA past a segment still being read from the ring,
-       and new orders overwrite the freed words: the segment is discarded
-       and restarted at SND.UNA.
-     - retransmission
-   * - FIN sent, then an RTO: the go-back data ends at SND.NXT - 1 and the
-       FIN follows it.
-     - retransmission
    * - Three counter increments on consecutive cycles from different
        sources.
      - counters
    * - Fourteen RTOs on one tick re-armed in the same visit.
      - timer wheel
-   * - A 1000-byte peer buffer, fifteen 64-byte orders, the window update
-       lost: the probe runs because the credit is below the effective MSS,
-       and orders are accepted again.
-     - timer wheel
    * - Close with the peer's window at 0: the FIN waits for a credit of 1
        and the peer is never reset.
      - close
-   * - Every peer transition of RFC 9293 for an active open, loss,
-       reordering and duplication at 1% in both directions.
-     - retransmission, timers, close
+   * - Every peer transition of RFC 9293 for an active open and close under
+       loss, reordering and duplication (the data transfer is covered by
+       ``test_loss``).
+     - close

@@ -47,6 +47,12 @@ module coa_toe_checker #(
 );
 
     localparam COUNT_W = 4;
+    localparam BEAT_W = 9;
+    localparam FLAGS_BEAT = 11;
+    localparam CONTROL_LAST_BEAT = 13;
+    localparam SYN_LAST_BEAT = 15;
+    localparam [7:0] FLAG_SYN = 8'h02;
+    localparam [7:0] FLAG_PSH = 8'h08;
 
     // Frame and request tracking
     reg started_reg;
@@ -56,8 +62,12 @@ module coa_toe_checker #(
     reg [COUNT_W-1:0] aw_open_reg;
     reg [COUNT_W-1:0] w_open_reg;
     reg [COUNT_W-1:0] ar_open_reg;
+    reg [BEAT_W-1:0] tx_index_reg;
+    reg [7:0] tx_flags_reg;
 
     wire tx_beat = m_axis_tx_tvalid && m_axis_tx_tready;
+    wire tx_flags_known = tx_index_reg > FLAGS_BEAT;
+    wire tx_data_or_syn = (tx_flags_reg & (FLAG_PSH | FLAG_SYN)) != 8'h00;
     wire host_beat = m_axis_host_tvalid && m_axis_host_tready;
     wire aw_take = s_axil_awvalid && s_axil_awready;
     wire w_take = s_axil_wvalid && s_axil_wready;
@@ -85,9 +95,15 @@ module coa_toe_checker #(
             aw_open_reg       <= {COUNT_W{1'b0}};
             w_open_reg        <= {COUNT_W{1'b0}};
             ar_open_reg       <= {COUNT_W{1'b0}};
+            tx_index_reg      <= {BEAT_W{1'b0}};
+            tx_flags_reg      <= 8'h00;
         end else begin
             if (tx_beat) begin
                 tx_in_frame_reg <= !m_axis_tx_tlast;
+                tx_index_reg    <= m_axis_tx_tlast ? {BEAT_W{1'b0}} : tx_index_reg + 1'b1;
+            end
+            if (tx_beat && tx_index_reg == FLAGS_BEAT) begin
+                tx_flags_reg <= m_axis_tx_tdata[31:24];
             end
             if (host_beat) begin
                 host_in_frame_reg <= !m_axis_host_tlast;
@@ -129,6 +145,25 @@ module coa_toe_checker #(
         m_axis_tx_tvalid |-> m_axis_tx_tkeep == 4'b0001 || m_axis_tx_tkeep == 4'b0011
         || m_axis_tx_tkeep == 4'b0111 || m_axis_tx_tkeep == 4'b1111)
     else $error("m_axis_tx tkeep not contiguous from lane 0");
+
+    // Only orders and SYNs are cut; every other frame is built complete before it starts
+    tx_user_order_or_syn :
+    assert property (@(posedge clk) disable iff (rst)
+        m_axis_tx_tvalid && m_axis_tx_tuser && tx_flags_known |-> tx_data_or_syn)
+    else $error("m_axis_tx frame with flags %02x cut with tuser", tx_flags_reg);
+
+    // Control frames are 54 bytes and the SYN 62
+    tx_control_length :
+    assert property (@(posedge clk) disable iff (rst)
+        m_axis_tx_tvalid && tx_index_reg == CONTROL_LAST_BEAT && !tx_data_or_syn |->
+        m_axis_tx_tlast && m_axis_tx_tkeep == 4'b0011)
+    else $error("m_axis_tx control frame with flags %02x is not 54 bytes", tx_flags_reg);
+
+    tx_syn_length :
+    assert property (@(posedge clk) disable iff (rst)
+        m_axis_tx_tvalid && tx_index_reg == SYN_LAST_BEAT && (tx_flags_reg & FLAG_SYN) != 8'h00 |->
+        m_axis_tx_tlast && m_axis_tx_tkeep == 4'b0011)
+    else $error("m_axis_tx SYN is not 62 bytes");
 
     // Host stream
     host_hold :
