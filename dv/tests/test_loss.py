@@ -15,6 +15,7 @@ from tb.pcap import LOSS_WARNINGS  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
 
 SEEDS = [int(seed) for seed in os.environ.get("COA_LOSS_SEEDS", "51,52").split(",")]
+WATCHDOG_MS = 40
 TIMERS = {"rto_min": 50, "rto_initial": 50, "rto_max": 800, "retry_limit": 30, "delack_time": 50}
 
 
@@ -59,9 +60,9 @@ async def run_loss(dut, seed, orders_total, loss, duplicate, reorder):
         orders.append(env.order(session, rng.randrange(2), decision=COMMIT, decision_cycle=rng.randrange(3, 10),
                                 delay=rng.randrange(0, 300)))
         if index % 50 == 49:
-            await env.wait_until(lambda: all(o.final is not None for o in orders), 2000000, "orders", step=32)
+            await env.wait_until(lambda: all(o.final is not None for o in orders), 300000, "orders", step=32)
             env.log(f"{index + 1} orders done at cycle {env.cycle}")
-    await env.wait_until(lambda: all(o.final is not None for o in orders), 2000000, "orders", step=32)
+    await env.wait_until(lambda: all(o.final is not None for o in orders), 300000, "orders", step=32)
 
     # Stop the faults and wait until every committed byte is acknowledged
     for link in (env.peer.to_peer, env.peer.to_engine):
@@ -75,7 +76,7 @@ async def run_loss(dut, seed, orders_total, loss, duplicate, reorder):
                 return False
         return True
 
-    await env.wait_until(all_acked, env.tick.cycles(20000), "the peer to receive every committed byte", step=256)
+    await env.wait_until(all_acked, env.tick.cycles(5000), "the peer to receive every committed byte", step=256)
     await env.sleep(env.tick.cycles(1000))
     resent = 0
     for session in sessions:
@@ -93,20 +94,20 @@ async def run_loss(dut, seed, orders_total, loss, duplicate, reorder):
     env.finish(f"loss_{seed}", extra=faults, allowed=LOSS_WARNINGS)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @cocotb.parametrize(seed=SEEDS)
 async def loss_reorder_duplicate(dut, seed):
     """Every committed order reaches the peer byte-exact under 1% loss, reordering and duplication."""
     await run_loss(dut, seed, 300, 0.01, 0.01, 0.01)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def heavy_loss(dut):
     """The same at 10% loss in both directions."""
     await run_loss(dut, 59, 150, 0.1, 0.02, 0.02)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def ack_loss_only(dut):
     """Only ACKs are lost, so recovery rests on cumulative ACKs and timeouts, never on duplicates."""
     rng = random.Random(61)
@@ -119,7 +120,7 @@ async def ack_loss_only(dut):
     await env.write_template(0, 0, message(rng, 100))
     env.peer.to_engine.loss = 0.5
     orders = [env.order(0, 0, decision=COMMIT, decision_cycle=4, delay=rng.randrange(0, 2000)) for _ in range(60)]
-    await env.wait_until(lambda: all(o.final is not None for o in orders), 2000000, "orders", step=32)
+    await env.wait_until(lambda: all(o.final is not None for o in orders), 300000, "orders", step=32)
     env.peer.to_engine.loss = 0.0
     await env.sleep(env.tick.cycles(2000))
     faults = env.check_orders() + env.check_stream(0, 1460)

@@ -15,6 +15,7 @@ from tb.env import COMMIT, TopEnv  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "31"))
+WATCHDOG_MS = 20
 FAST_RTO = {"rto_min": 50, "rto_initial": 50, "rto_max": 1000, "retry_limit": 8}
 
 
@@ -74,7 +75,7 @@ async def rounds_of_go_back(env, session, arm, intervals, expected, faults, kind
     return start
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def go_back_after_lost_acks(dut):
     """Every ACK is lost: the RTO resends [SND.UNA, SND.NXT) in capped segments and backs off."""
     env = await setup(dut, SEED)
@@ -110,7 +111,7 @@ async def go_back_after_lost_acks(dut):
     env.finish("go_back_after_lost_acks", extra=faults + env.check_stream(0, size))
 
 
-async def ack_into_go_back(env, session, template_length, rng, stepped):
+async def ack_into_go_back(env, session, template_length, rng, stepped, cap):
     """Fill the ring with ACKs lost, then ACK part of it as the go-back starts and trigger new orders.
 
     With stepped, a train of partial ACKs spans the expiry so that some arrive while a segment is read
@@ -141,7 +142,7 @@ async def ack_into_go_back(env, session, template_length, rng, stepped):
         env.log(f"session {session}: ACK train to offset {offset} ended at cycle {env.cycle}")
     else:
         first = await env.wait_segment(session, ("retransmit",), arm + 1, env.tick.cycles(70), "first resent segment")
-        offset = sm.max_payload(info.mss, 1518) + 300
+        offset = sm.max_payload(info.mss, cap) + 300
         env.peer_ack(session, ack=m.seq_add(una, offset))
         for _ in range(6):
             env.order(session, 1, decision=COMMIT, decision_cycle=4)
@@ -150,30 +151,35 @@ async def ack_into_go_back(env, session, template_length, rng, stepped):
     env.peer.to_engine.loss = 0.0
 
 
-@cocotb.test()
-async def ack_during_go_back(dut):
-    """An ACK covers a segment while it is read from the ring and new orders reuse the freed words."""
-    rng = random.Random(SEED + 1)
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@cocotb.parametrize(cap=[1518, 128])
+async def ack_during_go_back(dut, cap):
+    """An ACK covers a segment while it is read from the ring and new orders reuse the freed words.
+
+    With a cap of 128 the segments are 70 bytes, so the words being read sit right behind the ones
+    that new orders overwrite.
+    """
+    rng = random.Random(SEED + cap)
     sessions = (0, 1)
-    env = await setup(dut, SEED + 1, sessions=sessions, isn=0x7FFFFFFF)
+    env = await setup(dut, SEED + 1, sessions=sessions, bg_cap=cap, isn=0x7FFFFFFF)
     for session in sessions:
         await env.write_template(session, 0, message(rng, 256))
         await env.write_template(session, 1, message(rng, 64))
-    await ack_into_go_back(env, 0, 256, rng, stepped=False)
-    await ack_into_go_back(env, 1, 256, rng, stepped=True)
+    await ack_into_go_back(env, 0, 256, rng, stepped=False, cap=cap)
+    await ack_into_go_back(env, 1, 256, rng, stepped=True, cap=cap)
     await env.drain(timeout=400000)
     await env.sleep(env.tick.cycles(300))
     faults = env.check_orders()
-    size = sm.max_payload(1460, 1518)
+    size = sm.max_payload(1460, cap)
     for session in sessions:
         faults += env.check_stream(session, size)
         resent = env.engine_segments(session, ("retransmit",))
         env.log(f"session {session}: {len(resent)} resent segments, {len(env.sessions[session].committed)} bytes"
                 f" committed")
-    env.finish("ack_during_go_back", extra=faults)
+    env.finish(f"ack_during_go_back_{cap}", extra=faults)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def fast_retransmit_once(dut):
     """Three duplicate ACKs resend one segment at SND.UNA; no second one before the recovery point."""
     rng = random.Random(SEED + 2)
@@ -224,7 +230,7 @@ async def fast_retransmit_once(dut):
     env.finish("fast_retransmit_once", extra=faults + env.check_stream(0, 256))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def fin_then_rto(dut):
     """FIN sent, then an RTO: the resent data ends at SND.NXT - 1 and the FIN follows it."""
     rng = random.Random(SEED + 3)
@@ -271,7 +277,7 @@ async def fin_then_rto(dut):
 CAP_CASES = [(64, 64, 0), (1518, 1460, 14), (64, 1460, 14), (1518, 64, 0), (300, 1460, 7)]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @cocotb.parametrize(case=CAP_CASES)
 async def caps_mss_scale(dut, case):
     """Go-back segments follow min(MSS, BG_CAP - 58) at every cap, MSS and window scale."""
@@ -296,7 +302,7 @@ async def caps_mss_scale(dut, case):
     env.finish(f"caps_mss_scale_{cap}_{mss}_{scale}", extra=faults + env.check_stream(0, size))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @cocotb.parametrize(cap=[1518, 128])
 async def latency_under_retransmission(dut, cap):
     """Every order's first beat follows the frame on the line by one cycle, or comes in cycle 3."""

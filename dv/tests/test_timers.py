@@ -16,6 +16,7 @@ from tb.pcap import WINDOW_WARNINGS  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "41"))
+WATCHDOG_MS = 30
 PROBE_RTO = {"rto_min": 50, "rto_initial": 50, "rto_max": 400}
 
 
@@ -76,7 +77,7 @@ async def probes(env, session, start, intervals, faults, what="probe"):
     return previous
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def tick_rate(dut):
     """TIME_NOW advances by TICK_INCREMENT / TICK_MODULUS per cycle, at the reset values and others."""
     env = await setup(dut, SEED, sessions=())
@@ -99,7 +100,7 @@ async def tick_rate(dut):
     env.finish("tick_rate", extra=faults, peer=False)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def zero_window_probe(dut):
     """A zero window refuses orders and starts probes that back off; orders flow once it opens."""
     rng = random.Random(SEED + 1)
@@ -137,7 +138,7 @@ async def zero_window_probe(dut):
     env.finish("zero_window_probe", extra=faults + env.check_stream(0, 1460), allowed=WINDOW_WARNINGS)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def shrinking_window(dut):
     """A window that shrinks below the MSS with data in flight: nothing goes past the new edge, the
     probe runs once nothing is outstanding, and orders that fit are accepted."""
@@ -178,7 +179,7 @@ async def shrinking_window(dut):
     env.finish("shrinking_window", extra=faults + env.check_stream(0, 1460), allowed=WINDOW_WARNINGS)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def lost_window_update(dut):
     """A 1000-byte peer buffer, fifteen 64-byte orders and a lost window update: the probe recovers."""
     rng = random.Random(SEED + 3)
@@ -219,7 +220,7 @@ async def lost_window_update(dut):
     env.finish("lost_window_update", extra=faults + env.check_stream(0, 1460), allowed=WINDOW_WARNINGS)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def keepalive(dut):
     """Keepalives after the idle time, restarted by any received segment, and the give-up."""
     rng = random.Random(SEED + 4)
@@ -286,7 +287,7 @@ async def give_up_checks(env, session, rst, error_bit, last_error):
     return faults
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def rto_give_up(dut):
     """RTO at 50 us with backoff to RTO_MAX, then the give-up at RETRY_LIMIT."""
     rng = random.Random(SEED + 5)
@@ -318,7 +319,7 @@ async def rto_give_up(dut):
     env.finish("rto_give_up", extra=faults + env.check_stream(0, 1460), peer=False)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def rto_one_second(dut):
     """RTO of 1 s, with the tick sped up so that one microsecond takes about two cycles."""
     rng = random.Random(SEED + 6)
@@ -342,7 +343,7 @@ async def rto_one_second(dut):
     env.finish("rto_one_second", extra=faults + env.check_stream(0, 1460), peer=False)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def delayed_ack(dut):
     """Delayed ACK: sent after DELACK_TIME, at once on the second full segment, and cancelled by an order."""
     rng = random.Random(SEED + 7)
@@ -354,6 +355,9 @@ async def delayed_ack(dut):
     info = env.sessions[0]
     model = sm.DelayedAck(delay, mss)
     faults = []
+
+    # Keep the peer's own retransmission timer well clear of the delayed ACK
+    env.peer.rto_cycles = env.tick.cycles(10 * delay)
     await env.sleep(2000)
 
     async def peer_sends(length, what):
@@ -421,7 +425,7 @@ async def delayed_ack(dut):
         "Previous segment(s) not captured", "ACKed segment that wasn't captured"))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def time_wait_expiry(dut):
     """Close from our side: FIN_WAIT_1, FIN_WAIT_2, TIME_WAIT and CLOSED after TIME_WAIT_TIME."""
     rng = random.Random(SEED + 8)
