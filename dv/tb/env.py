@@ -848,6 +848,9 @@ class TopEnv:
         """
         earliest, latest = self.tick.window(us, late)
         earliest -= early
+        if latest is None:
+            # A sped-up tick lets the wheel fall behind, so allow 1% of the time on top
+            latest = self.tick.cycles(us + us // 100 + 1 + sm.WHEEL_LATE_US) + late
         elapsed = event - start
         measured = elapsed * self.tick.increment / self.tick.modulus
         self.log(f"{what}: {elapsed} cycles ({measured:.1f} us) after cycle {start}, timer {us} us,"

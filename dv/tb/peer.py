@@ -66,7 +66,12 @@ class Faults:
 
 @dataclass
 class PeerOptions:
-    """What the peer answers to a SYN on one port. mss or scale None leaves that option out."""
+    """What the peer answers to a SYN on one port. mss or scale None leaves that option out.
+
+    With ack_every clear, in-order data is acknowledged at every second segment or delack_cycles after
+    the first, or never when delack_cycles is 0. buffer, when set, is the receive buffer that the
+    application empties only through Peer.read, so the window closes as data arrives.
+    """
 
     isn: int = 0x10000000
     window: int = 65535
@@ -507,8 +512,11 @@ class Peer:
         if conn.options.ack_every or not new_in_order or fin_taken or seg.flags & FIN:
             self.ack_now(conn, cycle)
             return
+        # Without a delay the peer leaves in-order data unacknowledged
+        if not conn.options.delack_cycles:
+            return
         conn.unacked_segments += 1
-        if conn.unacked_segments >= 2 or not conn.options.delack_cycles:
+        if conn.unacked_segments >= 2:
             self.ack_now(conn, cycle)
         elif conn.ack_due is None:
             conn.ack_due = cycle + conn.options.delack_cycles

@@ -67,8 +67,16 @@ EVENT_GIVE_UP = 1 << 4
 LAST_ERROR_RTX_GIVE_UP = 2
 LAST_ERROR_KEEPALIVE = 3
 
-# A timer fires at the first wheel visit at or after its deadline, at most this late
+# A timer fires at the first wheel visit at or after its deadline, at most this late while a
+# microsecond lasts at least WHEEL_CYCLES_PER_US cycles
 WHEEL_LATE_US = 2
+WHEEL_CYCLES_PER_US = 160
+
+# RTT samples saturate at 20 bits
+SAMPLE_MAX = (1 << 20) - 1
+
+# RTO registers are clamped to this range
+RTO_LIMITS = (50, 1000000)
 
 # Retransmitted segments carry the FCS inside the cap
 CAP_OVERHEAD = HEADER_BYTES + 4
@@ -102,14 +110,22 @@ class Tick:
             return phase - self.modulus, (now + 1) & 0xFFFFFFFF
         return phase, now
 
+    @property
+    def bounded(self):
+        """True when a microsecond is long enough for the wheel to keep its lateness bound."""
+        return self.modulus >= WHEEL_CYCLES_PER_US * self.increment
+
     def window(self, duration_us, slack_cycles=0):
         """Cycles from the arming cycle to the expiry of a timer of duration_us, as (earliest, latest).
 
         The arming cycle can fall anywhere within a microsecond, and the wheel can be late by up to
         WHEEL_LATE_US, so the expiry lies between duration - 1 and duration + 1 + WHEEL_LATE_US
         microseconds after the arm. slack_cycles covers building the frame that shows the expiry.
+        With a sped-up tick the wheel has no bound, and latest is None.
         """
         earliest = self.cycles(max(duration_us - 1, 0))
+        if not self.bounded:
+            return earliest, None
         latest = self.cycles(duration_us + 1 + WHEEL_LATE_US) + slack_cycles
         return earliest, latest
 
@@ -119,29 +135,46 @@ def clamp_rto(value, minimum, maximum):
     return min(max(value, minimum), maximum)
 
 
-class RtoEstimator:
-    """RFC 6298 with a 1 us granularity in integer arithmetic.
+def rto_register(value):
+    """Value an RTO register takes when written (RTO_MIN, RTO_MAX and RTO_INITIAL are clamped)."""
+    return min(max(value, RTO_LIMITS[0]), RTO_LIMITS[1])
 
-    The divisions are arithmetic right shifts (rounding toward minus infinity) of microsecond values.
+
+class RtoEstimator:
+    """RFC 6298 with a 1 us granularity in fixed point.
+
+    SRTT is kept in eighths and RTTVAR in quarters of a microsecond, every division is an arithmetic
+    shift right, and a sample saturates at 2^20 - 1 us. RTO = SRTT + max(1, 4 RTTVAR), and 4 RTTVAR
+    is the quarter-microsecond value itself.
     """
 
     def __init__(self, initial=1000000, minimum=1000, maximum=1000000):
         self.minimum = minimum
         self.maximum = maximum
-        self.srtt = None
-        self.rttvar = None
-        self.base = initial
+        self.srtt8 = None
+        self.rttvar4 = None
+        self.base = clamp_rto(initial, minimum, maximum)
         self.backoff = 0
+
+    @property
+    def srtt(self):
+        return None if self.srtt8 is None else self.srtt8 / 8
+
+    @property
+    def rttvar(self):
+        return None if self.rttvar4 is None else self.rttvar4 / 4
 
     def sample(self, rtt):
         """Take one RTT sample in us and return the new RTO."""
-        if self.srtt is None:
-            self.srtt = rtt
-            self.rttvar = rtt >> 1
+        rtt = min(rtt, SAMPLE_MAX)
+        if self.srtt8 is None:
+            self.srtt8 = rtt << 3
+            self.rttvar4 = rtt << 1
         else:
-            self.rttvar += (abs(self.srtt - rtt) - self.rttvar) >> 2
-            self.srtt += (rtt - self.srtt) >> 3
-        self.base = clamp_rto(self.srtt + max(1, 4 * self.rttvar), self.minimum, self.maximum)
+            error8 = (rtt << 3) - self.srtt8
+            self.rttvar4 += ((abs(error8) >> 1) - self.rttvar4) >> 2
+            self.srtt8 += error8 >> 3
+        self.base = clamp_rto((self.srtt8 >> 3) + max(1, self.rttvar4), self.minimum, self.maximum)
         self.backoff = 0
         return self.base
 

@@ -55,17 +55,26 @@ def compare_go_back(what, got, expected):
     return []
 
 
-async def rounds_of_go_back(env, session, arm, intervals, expected, faults, kinds=("retransmit",), exact=True):
+def build_cycles(length):
+    """Allowance for reading a segment from the ring at one word every two cycles and building it."""
+    return 200 + 2 * ((length + 3) // 4)
+
+
+async def rounds_of_go_back(env, session, arm, intervals, expected, faults, kinds=("retransmit",), exact=True,
+                            search_from=0):
     """Wait for a go-back per interval; check its timing and its frames.
 
     With every ACK lost the go-back is exact. Without exact, ACKs may discard segments still being read,
-    so only the first frame is compared.
+    so only the first frame is compared. The first go-back is looked for after search_from as well.
     """
     start = arm
     expected = expected if exact else expected[:1]
+    build = build_cycles(expected[0][2])
     for index, interval in enumerate(intervals):
-        first = await env.wait_segment(session, kinds, start + 1, env.tick.cycles(interval + 20), f"go-back {index}")
-        faults += env.timing(f"go-back {index}", start, first.cycle, interval, early=0 if index == 0 else 400)
+        first = await env.wait_segment(session, kinds, max(start, search_from) + 1,
+                                       env.tick.cycles(interval + 20), f"go-back {index}")
+        faults += env.timing(f"go-back {index}", start, first.cycle, interval, early=0 if index == 0 else build,
+                             late=build)
         await env.wait_until(lambda: len(env.engine_segments(session, kinds, first.cycle)) >= len(expected),
                              20000, f"all frames of go-back {index}")
         got = env.engine_segments(session, kinds, first.cycle)[:len(expected)]
@@ -253,7 +262,7 @@ async def fin_then_rto(dut):
     expected = [("retransmit" if kind == "data" else "fin", seq, length) for kind, seq, length in
                 sm.go_back(info.first_seq, m.seq_add(info.next_seq, 1), True, size)]
     last = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults,
-                                   kinds=("retransmit", "fin"))
+                                   kinds=("retransmit", "fin"), search_from=fin.cycle)
 
     # Let the ACKs through: the peer closes its side and the engine passes TIME_WAIT
     env.peer.to_engine.loss = 0.0

@@ -46,6 +46,8 @@ def test_timer_window_brackets_the_deadline():
     earliest, latest = tick.window(50)
     assert earliest == tick.cycles(49)
     assert latest == tick.cycles(53)
+    assert tick.bounded and not sm.Tick(10000, 20625).bounded
+    assert sm.Tick(10000, 20625).window(100)[1] is None
 
 
 def rto_float(samples, minimum, maximum):
@@ -67,7 +69,15 @@ def test_rto_first_and_second_sample():
     assert rto.rto == 1000
     assert rto.sample(100) == 300
     assert (rto.srtt, rto.rttvar) == (100, 50)
-    assert rto.sample(100) == 100 + 4 * 37
+    assert rto.sample(100) == 100 + 4 * 37.5
+    assert rto.sample(200) == 112 + 4 * 53
+    assert (rto.srtt, rto.rttvar) == (112.5, 53.0)
+    assert sm.RtoEstimator(minimum=1, maximum=1 << 22).sample(1 << 21) == 3 * ((1 << 20) - 1)
+
+
+def test_rto_registers_are_clamped():
+    assert [sm.rto_register(v) for v in (0, 49, 50, 1000000, 1048575)] == [50, 50, 50, 1000000, 1000000]
+    assert sm.RtoEstimator(initial=20, minimum=50, maximum=400).rto == 50
 
 
 def test_rto_tracks_the_exact_estimator():
@@ -78,7 +88,7 @@ def test_rto_tracks_the_exact_estimator():
         for sample in samples:
             value = rto.sample(sample)
         exact = rto_float(samples, 1, 1 << 30)
-        assert abs(value - exact) <= 8 + exact / 50, (samples, value, float(exact))
+        assert abs(value - exact) <= 2 + exact / 100, (samples, value, float(exact))
 
 
 def test_rto_clamp_and_backoff():
