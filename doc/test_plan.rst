@@ -67,7 +67,8 @@ Top level
        ``ack_loss_only``
    * - Timers
      - ``tick_rate``, ``rto_give_up``, ``rto_one_second``,
-       ``zero_window_probe``, ``shrinking_window``, ``lost_window_update``,
+       ``zero_window_probe``, ``zero_window_with_data_outstanding``,
+       ``shrinking_window``, ``lost_window_update``,
        ``keepalive``, ``delayed_ack``, ``time_wait_expiry``
 
 Planned with the parts not built yet

@@ -139,6 +139,43 @@ async def zero_window_probe(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def zero_window_with_data_outstanding(dut):
+    """A peer that closes its window with data outstanding gets probes at the RTO, never a reset."""
+    rng = random.Random(SEED + 9)
+    limit = 2
+    env = await setup(dut, SEED + 9, timers={"rto_min": 50, "rto_initial": 50, "rto_max": 200, "retry_limit": limit})
+    await env.write_template(0, 0, message(rng, 100))
+    env.peer.to_peer.drop_if = lambda frame: bool(m.parse_frame(frame).payload)
+    order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    env.peer.to_peer.drop_if = None
+
+    # The peer lost the data and closes its window
+    env.peer.set_window(connection(env), 0, cycle=env.cycle)
+    faults = env.check_orders()
+    previous = order.frame.end_cycle
+    intervals = sm.rto_intervals(50, 200, limit + 3)
+    for index, interval in enumerate(intervals):
+        item = await env.wait_segment(0, ("probe", "retransmit", "rst"), previous + 1,
+                                      env.tick.cycles(interval + 30), f"expiry {index}")
+        faults += env.timing(f"expiry {index}", previous, item.cycle, interval, early=0 if index == 0 else 100,
+                             late=200)
+        if item.kind != "probe":
+            faults.append(f"expiry {index} sent a {item.kind} frame into a zero window, expected a probe")
+        previous = item.cycle
+    state = await env.session_state(0)
+    if state != m.ESTABLISHED:
+        faults.append(f"state {state} after {len(intervals)} expiries into a zero window, expected ESTABLISHED")
+
+    # Open the window: the data goes out and is acknowledged
+    env.peer.set_window(connection(env), 65535, cycle=env.cycle)
+    resent = await env.wait_segment(0, ("retransmit",), previous + 1, env.tick.cycles(250), "the data")
+    env.log(f"data resent in cycle {resent.cycle} once the window opened")
+    await env.sleep(env.tick.cycles(100))
+    env.finish("zero_window_with_data_outstanding", extra=faults + env.check_stream(0, 1460),
+               allowed=WINDOW_WARNINGS)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def shrinking_window(dut):
     """A window that shrinks below the MSS with data in flight: nothing goes past the new edge, the
     probe runs once nothing is outstanding, and orders that fit are accepted."""
@@ -208,7 +245,7 @@ async def lost_window_update(dut):
 
     # The probe draws the window and orders are accepted again
     probe = await env.wait_segment(0, ("probe",), last_ack, env.tick.cycles(450), "the probe")
-    env.log(f"probe {probe.cycle - last_ack} cycles after the last ACK")
+    faults += env.timing("probe after the last ACK", last_ack, probe.cycle, 50, late=200)
     faults += check_probe(env, 0, probe)
     await env.sleep(500)
     again = [await env.send_order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(5)]
