@@ -69,7 +69,8 @@ Top level
      - ``tick_rate``, ``rto_give_up``, ``rto_one_second``,
        ``zero_window_probe``, ``zero_window_with_data_outstanding``,
        ``shrinking_window``, ``lost_window_update``,
-       ``keepalive``, ``delayed_ack``, ``time_wait_expiry``
+       ``keepalive``, ``delayed_ack``, ``time_wait_expiry``, ``rtos_on_one_tick``
+       (fourteen sessions on the large build)
 
 Planned with the parts not built yet
 ------------------------------------

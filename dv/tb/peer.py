@@ -330,7 +330,7 @@ class Peer:
 
     def receive(self, frame, cycle=0):
         """Take one frame passed by the MAC, through the to_peer faults."""
-        for item in self.to_peer.push(frame):
+        for item in self.to_peer.push(frame, cycle):
             self._receive(item, cycle)
 
     def _receive(self, frame, cycle):

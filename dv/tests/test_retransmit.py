@@ -103,9 +103,9 @@ async def go_back_after_lost_acks(dut):
     # Let two go-backs pass with the ACKs lost, then let the ACKs through
     last = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50, 100), expected, faults)
     env.peer.to_engine.loss = 0.0
-    await rounds_of_go_back(env, 0, last, (200,), expected, faults, exact=False)
+    third = await rounds_of_go_back(env, 0, last, (200,), expected, faults, exact=False)
     await env.sleep(env.tick.cycles(600))
-    late = env.engine_segments(0, ("retransmit",), last + env.tick.cycles(210))
+    late = env.engine_segments(0, ("retransmit",), third + env.tick.cycles(20))
     if late:
         faults.append(f"{len(late)} retransmissions after everything was acknowledged")
     regs = await env.session_registers(0)

@@ -357,6 +357,39 @@ async def rto_give_up(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def rtos_on_one_tick(dut):
+    """Up to fourteen sessions whose RTOs fall due in the same microsecond all expire in time, twice."""
+    rng = random.Random(SEED + 10)
+    count = min(14, 1 << len(dut.s_trig_session))
+    sessions = tuple(range(count))
+    env = await setup(dut, SEED + 10, sessions=sessions, timers={"rto_min": 50, "rto_initial": 50, "rto_max": 100})
+    for session in sessions:
+        await env.write_template(session, 0, message(rng, 1))
+    env.peer.to_engine.loss = 1.0
+    orders = [env.order(session, 0, decision=COMMIT, decision_cycle=0) for session in sessions]
+    await env.wait_until(lambda: all(o.final is not None for o in orders), 20000, "the orders", step=8)
+    ends = [o.frame.end_cycle for o in orders]
+    env.log(f"{count} orders ended within {max(ends) - min(ends)} cycles")
+    faults = env.check_orders()
+
+    # Every session resends after 50 us and again 100 us later; the line takes them one by one
+    queue = 30 * count
+    for session, order in zip(sessions, orders):
+        first = await env.wait_segment(session, ("retransmit",), order.frame.end_cycle + 1, env.tick.cycles(80),
+                                       f"session {session} first expiry")
+        faults += env.timing(f"session {session} first expiry", order.frame.end_cycle, first.cycle, 50,
+                             late=200 + queue)
+        second = await env.wait_segment(session, ("retransmit",), first.cycle + 1, env.tick.cycles(130),
+                                         f"session {session} second expiry")
+        faults += env.timing(f"session {session} second expiry", first.cycle, second.cycle, 100,
+                             early=queue, late=200 + queue)
+    env.peer.to_engine.loss = 0.0
+    await env.sleep(env.tick.cycles(300))
+    faults += sum((env.check_stream(session, 1460) for session in sessions), [])
+    env.finish("rtos_on_one_tick", extra=faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def rto_one_second(dut):
     """RTO of 1 s, with the tick sped up so that one microsecond takes about two cycles."""
     rng = random.Random(SEED + 6)
