@@ -403,10 +403,10 @@ async def rto_one_second(dut):
     faults = env.check_orders()
     second = env.tick.cycles(1000000)
     env.log(f"1 s is {second} cycles at {increment}/{modulus}")
-    item = await env.wait_segment(0, ("retransmit",), order.frame.end_cycle + 1, second + 20000, "the 1 s RTO",
+    item = await env.wait_segment(0, ("retransmit",), order.frame.end_cycle + 1, second + 40000, "the 1 s RTO",
                                   step=1024)
     faults += env.timing("1 s RTO", order.frame.end_cycle, item.cycle, 1000000, late=300)
-    rst = await env.wait_segment(0, ("rst",), item.cycle + 1, second + 20000, "the give-up", step=1024)
+    rst = await env.wait_segment(0, ("rst",), item.cycle + 1, second + 40000, "the give-up", step=1024)
     faults += env.timing("1 s give-up", item.cycle, rst.cycle, 1000000, early=300, late=300)
     faults += await give_up_checks(env, 0, rst, sm.ERROR_RTX_GIVE_UP, sm.LAST_ERROR_RTX_GIVE_UP)
     await env.configure_timers(tick_increment=64, tick_modulus=20625)
