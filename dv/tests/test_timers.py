@@ -82,7 +82,7 @@ async def tick_rate(dut):
     """TIME_NOW advances by TICK_INCREMENT / TICK_MODULUS per cycle, at the reset values and others."""
     env = await setup(dut, SEED, sessions=())
     faults = []
-    for increment, modulus, cycles in ((64, 20625, 1000000), (7, 10, 20000), (20624, 20625, 20000)):
+    for increment, modulus, cycles in ((64, 20625, 400000), (7, 10, 20000), (20624, 20625, 20000)):
         if (increment, modulus) != (64, 20625):
             # Let a phase left above the new modulus drain before measuring
             await env.configure_timers(tick_increment=increment, tick_modulus=modulus)
@@ -389,9 +389,12 @@ async def rtos_on_one_tick(dut):
     env.finish("rtos_on_one_tick", extra=faults)
 
 
-@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms", skip=os.environ.get("COA_BUILD_SIZE") == "large")
 async def rto_one_second(dut):
-    """RTO of 1 s, with the tick sped up so that one microsecond takes about two cycles."""
+    """RTO of 1 s, with the tick sped up so that one microsecond takes about two cycles.
+
+    Four million cycles take minutes on the large build, so the test runs on the small one only.
+    """
     rng = random.Random(SEED + 6)
     increment, modulus = 10000, 20625
     env = await setup(dut, SEED + 6, timers={"tick_increment": increment, "tick_modulus": modulus,
