@@ -66,7 +66,7 @@ Top level
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
        ``ack_loss_only``
    * - Timers
-     - ``tick_rate``, ``rto_give_up``, ``rto_one_second``,
+     - ``tick_rate``, ``rto_give_up``, ``rto_one_second`` (small build),
        ``zero_window_probe``, ``zero_window_with_data_outstanding``,
        ``shrinking_window``, ``lost_window_update``,
        ``keepalive``, ``delayed_ack``, ``time_wait_expiry``, ``rtos_on_one_tick``
