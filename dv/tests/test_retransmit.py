@@ -138,17 +138,22 @@ async def ack_into_go_back(env, session, template_length, rng, stepped, cap):
     una = info.first_seq
 
     if stepped:
-        # Start partial ACKs 2 us before the earliest expiry and keep them coming past the latest
+        # Start partial ACKs 2 us before the earliest expiry and keep them coming well past the latest.
+        # Each ACK is followed by enough 64-byte orders to refill what it freed, so the orders reach the
+        # words that the go-back is reading.
         earliest, latest = env.tick.window(50)
         await env.wait_until(lambda: env.cycle >= arm + earliest - env.tick.cycles(2), 200000, "ACK train", step=8)
         offset = 0
-        while env.cycle < arm + latest + 600 and offset < ring - 600:
-            offset += rng.randrange(40, 600)
+        acks = 0
+        while env.cycle < arm + latest + env.tick.cycles(10) and offset < ring - 600:
+            step = rng.randrange(40, 400)
+            offset += step
+            acks += 1
             env.peer_ack(session, ack=m.seq_add(una, offset))
-            for _ in range(2):
+            for _ in range(-(-step // 64)):
                 env.order(session, 1, decision=COMMIT, decision_cycle=4)
-            await env.cycles(rng.randrange(20, 200))
-        env.log(f"session {session}: ACK train to offset {offset} ended at cycle {env.cycle}")
+            await env.cycles(rng.randrange(150, 500))
+        env.log(f"session {session}: {acks} ACKs to offset {offset}, train ended at cycle {env.cycle}")
     else:
         first = await env.wait_segment(session, ("retransmit",), arm + 1, env.tick.cycles(70), "first resent segment")
         offset = sm.max_payload(info.mss, cap) + 300
