@@ -110,6 +110,7 @@ class OrderRequest:
     seq: int = None
     expected: object = None
     done: object = None
+    checked: bool = False
 
     @property
     def refused(self):
@@ -310,7 +311,8 @@ class TopEnv:
         self.template_width = len(dut.s_trig_template)
         self.ring_width = int(os.environ.get("COA_RING_WIDTH", "13" if self.session_width == 6 else "12"))
         self.build = m.Build(self.session_width, self.template_width, self.ring_width)
-        self.cycle = 0
+        self.loop_cycle = 0
+        self._time_ref = None
         self.reset_cycles = 0
         self.mac = TxMac(rng=random.Random(seed * 7 + 1), backpressure=mac_backpressure)
         self.rx = RxSource(rng=random.Random(seed * 7 + 2), gap_max=rx_gap_max)
@@ -421,9 +423,11 @@ class TopEnv:
             else:
                 await FallingEdge(clk)
             now = get_sim_time("ps")
-            self.cycle += 1 if last_time is None else max(1, round((now - last_time) / CLOCK_PERIOD_PS))
+            if self._time_ref is None:
+                self._time_ref = now - CLOCK_PERIOD_PS
+            self.loop_cycle = round((now - self._time_ref) / CLOCK_PERIOD_PS)
             last_time = now
-            cycle = self.cycle
+            cycle = self.loop_cycle
             in_reset = self._rst
             dut.rst.value = in_reset
 
@@ -494,6 +498,13 @@ class TopEnv:
                 self.rx.send(frame)
             for monitor in self.monitors:
                 monitor(cycle)
+
+    @property
+    def cycle(self):
+        """The current cycle, taken from the simulation time so that it also moves while the loop skips."""
+        if self._time_ref is None:
+            return self.loop_cycle
+        return int((get_sim_time("ps") - self._time_ref) // CLOCK_PERIOD_PS)
 
     # Idle fast-forward
 
@@ -811,6 +822,11 @@ class TopEnv:
     async def counter(self, session, offset):
         return await self.read(m.COUNTER_BASE + 64 * session + offset)
 
+    async def clear_counters(self, session, offsets):
+        """Clear session counters; they keep their contents through reset, so they start undefined."""
+        for offset in offsets:
+            await self.write(m.COUNTER_BASE + 64 * session + offset, 0)
+
     def engine_segments(self, session, kinds=None, after=0):
         """Frames the MAC passed for a session, classified, in line order (optionally by kind and
         starting at or after a cycle)."""
@@ -1062,10 +1078,15 @@ class TopEnv:
         return text
 
     def check_orders(self, orders=None):
-        """Check every handshaken order in handshake order; raise with all faults."""
+        """Check every handshaken order not checked before, in handshake order; returns the faults.
+
+        Each order is checked once, because checking adds its bytes to the session's committed stream.
+        """
         faults = []
         for order in orders or self.orders:
-            faults += self.check_order(order)
+            if not order.checked:
+                order.checked = True
+                faults += self.check_order(order)
         return faults
 
     def check_peer(self, sessions=None):

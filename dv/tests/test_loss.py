@@ -118,6 +118,7 @@ async def ack_loss_only(dut):
     await env.configure_timers(**TIMERS)
     await env.open_session(0, peer_options=PeerOptions(isn=rng.getrandbits(32)))
     await env.write_template(0, 0, message(rng, 100))
+    await env.clear_counters(0, (sm.COUNTER_FAST_RETRANSMITS,))
     env.peer.to_engine.loss = 0.5
     orders = [env.order(0, 0, decision=COMMIT, decision_cycle=4, delay=rng.randrange(0, 2000)) for _ in range(60)]
     await env.wait_until(lambda: all(o.final is not None for o in orders), 300000, "orders", step=32)

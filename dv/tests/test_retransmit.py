@@ -12,6 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 from tb.env import COMMIT, TopEnv  # noqa: E402
+from tb.pcap import LOSS_WARNINGS  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "31"))
@@ -81,7 +82,8 @@ async def rounds_of_go_back(env, session, arm, intervals, expected, faults, kind
         faults += compare_go_back(f"go-back {index}", got, expected)
         env.log(f"go-back {index}: {len(got)} frames from cycle {first.cycle}")
         start = first.cycle
-    return start
+        search_from = got[-1].cycle
+    return start, search_from
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -89,6 +91,7 @@ async def go_back_after_lost_acks(dut):
     """Every ACK is lost: the RTO resends [SND.UNA, SND.NXT) in capped segments and backs off."""
     env = await setup(dut, SEED)
     rng = random.Random(SEED)
+    await env.clear_counters(0, (sm.COUNTER_RTO_TIMEOUTS, sm.COUNTER_SEGMENTS_RETRANSMITTED))
     await env.write_template(0, 0, message(rng, 200))
     info = env.sessions[0]
     env.peer.to_engine.loss = 1.0
@@ -101,9 +104,9 @@ async def go_back_after_lost_acks(dut):
     env.log(f"{len(info.committed)} bytes outstanding, go-back of {len(expected)} segments expected")
 
     # Let two go-backs pass with the ACKs lost, then let the ACKs through
-    last = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50, 100), expected, faults)
+    last, done = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50, 100), expected, faults)
     env.peer.to_engine.loss = 0.0
-    third = await rounds_of_go_back(env, 0, last, (200,), expected, faults, exact=False)
+    third, _ = await rounds_of_go_back(env, 0, last, (200,), expected, faults, exact=False, search_from=done)
     await env.sleep(env.tick.cycles(600))
     late = env.engine_segments(0, ("retransmit",), third + env.tick.cycles(20))
     if late:
@@ -190,7 +193,8 @@ async def ack_during_go_back(dut, cap):
         resent = env.engine_segments(session, ("retransmit",))
         env.log(f"session {session}: {len(resent)} resent segments, {len(env.sessions[session].committed)} bytes"
                 f" committed")
-    env.finish(f"ack_during_go_back_{cap}", extra=faults)
+    # The partial ACKs lie far below what the peer holds, which tshark takes for reordering
+    env.finish(f"ack_during_go_back_{cap}", extra=faults, allowed=LOSS_WARNINGS)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -199,6 +203,7 @@ async def fast_retransmit_once(dut):
     rng = random.Random(SEED + 2)
     env = await setup(dut, SEED + 2, mss=256, timers={"rto_min": 200, "rto_initial": 200, "rto_max": 2000})
     await env.write_template(0, 0, message(rng, 256))
+    await env.clear_counters(0, (sm.COUNTER_FAST_RETRANSMITS,))
     info = env.sessions[0]
     start = info.first_seq
     lost = {m.seq_add(start, 0), m.seq_add(start, 512)}
@@ -259,19 +264,19 @@ async def fin_then_rto(dut):
     if result != m.CMD_DONE:
         raise AssertionError(f"close answered {result}")
     fin = await env.wait_segment(0, ("fin",), orders[0].t0, 20000, "the first FIN")
-    faults = []
+    faults = env.check_orders()
     if fin.seq != info.next_seq or fin.flags != m.FIN | m.ACK:
         faults.append(f"FIN at {fin.seq:08x} flags {fin.flags:02x}, expected {info.next_seq:08x} FIN ACK")
-    faults += env.check_orders()
     size = sm.max_payload(1460, 1518)
     expected = [("retransmit" if kind == "data" else "fin", seq, length) for kind, seq, length in
                 sm.go_back(info.first_seq, m.seq_add(info.next_seq, 1), True, size)]
-    last = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults,
-                                   kinds=("retransmit", "fin"), search_from=fin.cycle)
+    last, done = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults,
+                                         kinds=("retransmit", "fin"), search_from=fin.cycle)
 
     # Let the ACKs through: the peer closes its side and the engine passes TIME_WAIT
     env.peer.to_engine.loss = 0.0
-    await rounds_of_go_back(env, 0, last, (100,), expected, faults, kinds=("retransmit", "fin"), exact=False)
+    await rounds_of_go_back(env, 0, last, (100,), expected, faults, kinds=("retransmit", "fin"), exact=False,
+                            search_from=done)
     fin_ack = m.seq_add(info.next_seq, 1)
     await env.wait_until(lambda: any(m.parse_frame(f.data).ack == fin_ack for f in env.rx.sent), 100000,
                          "the ACK of the FIN")
@@ -309,9 +314,9 @@ async def caps_mss_scale(dut, case):
     size = sm.max_payload(mss, cap)
     expected = [("retransmit", seq, n) for _, seq, n in sm.go_back(info.first_seq, info.next_seq, False, size)]
     env.log(f"cap {cap}, MSS {mss}, scale {scale}: segments of at most {size} bytes, {len(expected)} expected")
-    last = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults)
+    last, done = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults)
     env.peer.to_engine.loss = 0.0
-    await rounds_of_go_back(env, 0, last, (100,), expected, faults, exact=False)
+    await rounds_of_go_back(env, 0, last, (100,), expected, faults, exact=False, search_from=done)
     await env.sleep(env.tick.cycles(300))
     env.finish(f"caps_mss_scale_{cap}_{mss}_{scale}", extra=faults + env.check_stream(0, size))
 

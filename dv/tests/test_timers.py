@@ -108,6 +108,7 @@ async def zero_window_probe(dut):
     await env.write_template(0, 0, message(rng, 100))
     conn = connection(env)
     first = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    faults = env.check_orders()
     await env.sleep(2000)
 
     # Close the window with an ACK; the probe timer starts as it is taken
@@ -115,7 +116,7 @@ async def zero_window_probe(dut):
     closed = env.cycle
     await env.sleep(400)
     refused = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
-    faults = []
+    faults += env.check_orders()
     if refused.final is None or refused.final.code != m.REFUSED_CREDIT:
         faults.append(f"order into a zero window: {refused.final}, expected REFUSED_CREDIT")
     last = await probes(env, 0, closed, sm.probe_intervals(50, 400, 5), faults)
@@ -155,8 +156,12 @@ async def zero_window_with_data_outstanding(dut):
     previous = order.frame.end_cycle
     intervals = sm.rto_intervals(50, 200, limit + 3)
     for index, interval in enumerate(intervals):
-        item = await env.wait_segment(0, ("probe", "retransmit", "rst"), previous + 1,
-                                      env.tick.cycles(interval + 30), f"expiry {index}")
+        try:
+            item = await env.wait_segment(0, ("probe", "retransmit", "rst"), previous + 1,
+                                          env.tick.cycles(interval + 30), f"expiry {index}")
+        except AssertionError as error:
+            faults.append(f"{error} ({index} expiries seen)")
+            break
         faults += env.timing(f"expiry {index}", previous, item.cycle, interval, early=0 if index == 0 else 100,
                              late=200)
         if item.kind != "probe":
@@ -207,6 +212,7 @@ async def shrinking_window(dut):
     acked = env.cycle
     await env.sleep(300)
     fits = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    faults += env.check_orders()
     if fits.final.code != m.COMMITTED:
         faults.append(f"order inside a 300-byte window: {fits.final}, expected COMMITTED")
     probe = await env.wait_segment(0, ("probe",), acked, env.tick.cycles(120), "a probe below the MSS")
@@ -227,7 +233,7 @@ async def lost_window_update(dut):
     orders = [env.order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(15)]
     await env.wait_until(lambda: all(o.final is not None for o in orders), 50000, "fifteen orders", step=16)
     await env.sleep(500)
-    faults = []
+    faults = env.check_orders()
     regs = await env.session_registers(0)
     env.log(f"after fifteen orders: peer window {conn.window}, credit {regs['credit']}")
     if conn.window != 40 or regs["credit"] != 40:
@@ -240,6 +246,7 @@ async def lost_window_update(dut):
     await env.sleep(50)
     env.peer.to_engine.drop_if = None
     refused = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    faults += env.check_orders()
     if refused.final.code != m.REFUSED_CREDIT:
         faults.append(f"order before the probe: {refused.final}, expected REFUSED_CREDIT")
 
@@ -268,7 +275,7 @@ async def keepalive(dut):
     conn = connection(env)
     await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
     await env.sleep(1000)
-    faults = []
+    faults = env.check_orders()
 
     # Answered keepalives come once per idle time after the last answer
     start = max(f.end_cycle for f in env.rx.sent)
@@ -298,7 +305,6 @@ async def keepalive(dut):
     rst = await env.wait_segment(0, ("rst",), previous + 1, env.tick.cycles(interval + 30), "the give-up RST")
     faults += env.timing("keepalive give-up", previous, rst.cycle, interval, early=100, late=200)
     faults += await give_up_checks(env, 0, rst, sm.ERROR_KEEPALIVE_GIVE_UP, sm.LAST_ERROR_KEEPALIVE)
-    faults += env.check_orders()
     env.finish("keepalive", extra=faults, peer=False)
 
 
@@ -331,6 +337,7 @@ async def rto_give_up(dut):
     limit = 4
     env = await setup(dut, SEED + 5, timers={"rto_min": 50, "rto_initial": 50, "rto_max": 200,
                                              "retry_limit": limit})
+    await env.clear_counters(0, (sm.COUNTER_RTO_TIMEOUTS,))
     await env.write_template(0, 0, message(rng, 100))
     info = env.sessions[0]
     env.peer.to_peer.loss = 1.0
