@@ -15,7 +15,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 from . import model as m
 from . import sender_model as sm
-from .mac import CLOCK_PERIOD_PS, OK, RxSource, TxMac
+from .mac import CLOCK_PERIOD_PS, OK, RxSource, TxMac, pad_frame
 from .pcap import ALLOWED_WARNINGS, Capture, write_and_check
 from .peer import Peer, PeerOptions
 
@@ -25,6 +25,8 @@ PEER_MAC = 0x02E0C4000002
 PEER_IP = 0x0A000002
 LOCAL_PORT_BASE = 40000
 PEER_PORT_BASE = 9000
+
+RX_GAP_MIN = 5
 
 COMMIT = "commit"
 ABORT = "abort"
@@ -315,7 +317,8 @@ class TopEnv:
         self._time_ref = None
         self.reset_cycles = 0
         self.mac = TxMac(rng=random.Random(seed * 7 + 1), backpressure=mac_backpressure)
-        self.rx = RxSource(rng=random.Random(seed * 7 + 2), gap_max=rx_gap_max)
+        # A 10GBASE-R MAC delivers frames padded to 60 bytes with at least FCS, IFG and preamble between
+        self.rx = RxSource(rng=random.Random(seed * 7 + 2), gap_min=RX_GAP_MIN, gap_max=max(RX_GAP_MIN, rx_gap_max))
         self.peer = Peer(PEER_MAC, PEER_IP, rng=random.Random(seed * 7 + 3))
         self.capture = Capture()
         self.strategy = Strategy(self)
@@ -495,7 +498,7 @@ class TopEnv:
 
             # Peer responses
             for frame in self.peer.poll(cycle):
-                self.rx.send(frame)
+                self.rx.send(pad_frame(frame))
             for monitor in self.monitors:
                 monitor(cycle)
 
