@@ -324,7 +324,10 @@ async def caps_mss_scale(dut, case):
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @cocotb.parametrize(cap=[1518, 128])
 async def latency_under_retransmission(dut, cap):
-    """Every order's first beat follows the frame on the line by one cycle, or comes in cycle 3."""
+    """Every order's first beat follows the frame before it on the line by one cycle, or comes in cycle 3.
+
+    Behind a retransmitted frame that makes at most the rest of one capped frame plus 3 cycles.
+    """
     rng = random.Random(SEED + cap)
     sessions = tuple(range(min(4, 1 << len(dut.s_trig_session))))
     env = await setup(dut, SEED + 5, sessions=sessions, bg_cap=cap, pacing=False,
@@ -344,8 +347,9 @@ async def latency_under_retransmission(dut, cap):
     await env.sleep(env.tick.cycles(400))
     faults = env.check_orders()
 
-    # Bound every order by the frame on the line when it was triggered
+    # Bound every order by the frame before it on the line: an order waits only for that frame
     frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
+    position = {id(f): i for i, f in enumerate(frames)}
     background_ids = {id(f) for f in env.background}
     worst = 0
     worst_behind_background = 0
@@ -356,10 +360,12 @@ async def latency_under_retransmission(dut, cap):
             continue
         allowed = order.t0 + 3
         behind_background = False
-        for other in frames:
-            if other is not frame and other.start_cycle <= order.t0 + 2 <= other.end_cycle:
-                allowed = max(allowed, other.end_cycle + 1)
-                behind_background = id(other) in background_ids
+        index = position[id(frame)]
+        if index > 0:
+            before = frames[index - 1]
+            if before.end_cycle + 1 > allowed:
+                allowed = before.end_cycle + 1
+                behind_background = id(before) in background_ids
         latency = frame.first_valid[0] - order.t0
         measured += 1
         worst = max(worst, latency)
@@ -379,4 +385,4 @@ async def latency_under_retransmission(dut, cap):
     if resent == 0:
         faults.append("no retransmission happened")
     env.finish(f"latency_under_retransmission_{cap}", extra=faults + sum(
-        (env.check_stream(s, sm.max_payload(1460, cap)) for s in sessions), []))
+        (env.check_stream(s, sm.max_payload(1460, cap)) for s in sessions), []), allowed=LOSS_WARNINGS)

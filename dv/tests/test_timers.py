@@ -171,11 +171,15 @@ async def zero_window_with_data_outstanding(dut):
     if state != m.ESTABLISHED:
         faults.append(f"state {state} after {len(intervals)} expiries into a zero window, expected ESTABLISHED")
 
-    # Open the window: the data goes out and is acknowledged
+    # Open the window: the data goes out at the next expiry and is acknowledged
     env.peer.set_window(connection(env), 65535, cycle=env.cycle)
-    resent = await env.wait_segment(0, ("retransmit",), previous + 1, env.tick.cycles(250), "the data")
-    env.log(f"data resent in cycle {resent.cycle} once the window opened")
+    try:
+        resent = await env.wait_segment(0, ("retransmit",), previous + 1, env.tick.cycles(250), "the data")
+        env.log(f"data resent in cycle {resent.cycle} once the window opened")
+    except AssertionError as error:
+        faults.append(f"{error} after the window opened")
     await env.sleep(env.tick.cycles(100))
+    env.log(f"session registers at the end: {await env.session_registers(0)}")
     env.finish("zero_window_with_data_outstanding", extra=faults + env.check_stream(0, 1460),
                allowed=WINDOW_WARNINGS)
 
