@@ -287,8 +287,25 @@ async def run_with_orders(dut, seed, steps=80):
                 raise BenchError(f"ACK frame flags 0x{seg.flags:02x} seq 0x{seg.seq:08x}")
             last_ack[session] = seg.ack
     expected_orders = [(o.session, o.seq, o.payload()) for o in orders]
-    if order_frames != expected_orders:
-        raise BenchError(f"{len(order_frames)} order frames differ from {len(expected_orders)} expected")
+
+    # Duplicate ACKs among the random segments can draw a fast retransmit; its bytes must be committed ones
+    committed = {}
+    for session, seq, payload in expected_orders:
+        for i, byte in enumerate(payload):
+            committed[(session, m.seq_add(seq, i))] = byte
+    first_copies = []
+    resent = 0
+    for session, seq, payload in order_frames:
+        if len(first_copies) < len(expected_orders) and (session, seq, payload) == expected_orders[len(first_copies)]:
+            first_copies.append((session, seq, payload))
+        elif all(committed.get((session, m.seq_add(seq, i))) == byte for i, byte in enumerate(payload)):
+            resent += 1
+        else:
+            raise BenchError(f"session {session}: data frame at 0x{seq:08x} of {len(payload)} bytes is neither the"
+                             f" next order nor committed bytes")
+    if first_copies != expected_orders:
+        raise BenchError(f"{len(first_copies)} order frames differ from {len(expected_orders)} expected")
+    dut._log.info("seed %d: %d retransmitted data frames carried committed bytes", seed, resent)
     for session in sessions:
         if session in last_ack and last_ack[session] != model.sessions[session].rcv_nxt:
             raise BenchError(f"session {session}: last ACK 0x{last_ack[session]:08x}, RCV.NXT "
