@@ -9,7 +9,12 @@ coa_launch_fields.v
 coa_launch_results.v
 coa_launch_reader.v
 coa_launch.v
+coa_rtx_pick.v
+coa_rtx_sched.v
+coa_rtx_builder.v
 coa_rtx.v
+coa_timer_rtt.v
+coa_timer_wheel.v
 coa_tx_ctrl_frame.v
 coa_tx_arbiter.v
 coa_rx_cam.v
@@ -17,5 +22,9 @@ coa_rx_header.v
 coa_rx_fifo.v
 coa_rx_segment.v
 coa_rx_parser.v
+coa_ctrl_regs.v
+coa_ctrl_open.v
+coa_ctrl_cmd.v
+coa_ctrl_counters.v
 coa_ctrl.v
 coa_toe.v
