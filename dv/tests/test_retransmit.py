@@ -337,7 +337,7 @@ async def latency_under_retransmission(dut, cap):
         await env.write_template(session, 1, message(rng, 256))
     env.peer.to_peer.loss = 0.3
     orders = []
-    for step in range(240):
+    for _ in range(240):
         session = rng.choice(sessions)
         orders.append(env.order(session, rng.randrange(2), decision=COMMIT, decision_cycle=rng.randrange(3, 12),
                                 delay=rng.randrange(0, 400)))

@@ -436,7 +436,6 @@ async def delayed_ack(dut):
     env = await setup(dut, SEED + 7, timers={"delack_time": delay}, mss=mss)
     await env.write_template(0, 0, message(rng, 64))
     conn = connection(env)
-    info = env.sessions[0]
     model = sm.DelayedAck(delay, mss)
     faults = []
 
@@ -499,7 +498,7 @@ async def delayed_ack(dut):
     if item.ack != saved or item.cycle > ahead + 300:
         faults.append(f"out-of-order segment answered in cycle {item.cycle - ahead} with {item.ack:08x},"
                       f" expected at once with {saved:08x}")
-    received = b"".join(data for session, data in env.host_packets)
+    received = b"".join(data for _, data in env.host_packets)
     sent = bytes(conn.send_buffer[:len(received)])
     if received != sent:
         faults.append(f"host stream differs from the peer data ({len(received)} bytes)")
