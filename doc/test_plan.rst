@@ -83,8 +83,6 @@ Planned with the parts not built yet
    * - Three counter increments on consecutive cycles from different
        sources.
      - counters
-   * - Fourteen RTOs on one tick re-armed in the same visit.
-     - timer wheel
    * - Close with the peer's window at 0: the FIN waits for a credit of 1
        and the peer is never reset.
      - close
