@@ -16,8 +16,9 @@ is checked against a window of cycles from the cycle that armed it. The
 window runs from one microsecond before the deadline, because the arming
 cycle can fall anywhere in a microsecond, to the deadline plus the wheel's
 2 us and the time to build the frame that shows the expiry. The timer tests
-let the clock run without the cycle loop while every port is idle, so a
-timeout of a second costs seconds of run time.
+let the clock run without the cycle loop while every port is idle. Even so,
+``rto_one_second`` takes about six minutes on the small build, so it is not
+run on the large one.
 
 Top level
 ---------
