@@ -15,7 +15,9 @@ the peer compares every byte it receives again with its first copy. A timer
 is checked against a window of cycles from the cycle that armed it. The
 window runs from one microsecond before the deadline, because the arming
 cycle can fall anywhere in a microsecond, to the deadline plus the wheel's
-2 us and the time to build the frame that shows the expiry. The timer tests
+2 us and the time to build the frame that shows the expiry. With a sped-up
+tick (fewer than 160 cycles per microsecond) the wheel has no bound, and the
+tests allow 1% of the timer on top. The timer tests
 let the clock run without the cycle loop while every port is idle. Even so,
 ``rto_one_second`` takes about six minutes on the small build, so it is not
 run on the large one.
