@@ -562,11 +562,14 @@ specification. When it matches, the expiry acts:
    * - Use
      - At expiry
    * - RTO
-     - If the retry count equals ``RETRY_LIMIT`` or more, expire with
+     - If ``st_wnd_zero`` is set, request a probe, double the RTO up to
+       ``RTO_MAX`` and re-arm with it. The retry count stays, so a zero
+       window is never given up, even at the retry limit. Otherwise, if
+       the retry count equals ``RETRY_LIMIT`` or more, expire with
        ``EXPIRE_RTX_GIVE_UP``. Otherwise pulse ``rto_valid``, increment
-       the retry count, double the RTO up to ``RTO_MAX``, re-arm with the
-       new RTO and drop the RTT sample. ``RETRY_LIMIT`` go-backs
-       therefore come before the give-up.
+       the retry count, double the RTO up to ``RTO_MAX`` and re-arm with
+       the new RTO. ``RETRY_LIMIT`` go-backs therefore come before the
+       give-up. Every RTO expiry drops the RTT sample.
    * - Probe
      - Request a probe, double the probe interval up to ``RTO_MAX`` and
        re-arm. The first interval is the RTO of the session.
@@ -583,8 +586,16 @@ session, a keepalive for ``KEEPALIVE_IDLE``, and with no use the timer
 stops. A state write other than CLOSED or
 TIME_WAIT to a session with no transmit timer, and a ``REFUSED_CREDIT``
 result with no timer or a keepalive running, arm a re-evaluation 1 us
-later. The refusal flag is cleared by a segment that finds the credit at
-or above the effective MSS.
+later. Both also arm it while a segment of the session is between its
+table read and its action, because that action was decided from the
+table before the write. Any state write or refusal sends a transmit
+timer of the session that is in the pipeline back to its wheel slot for
+the next microsecond, where it is decided again from the new state.
+
+The refusal flag is cleared by a segment that finds the credit at or
+above the effective MSS, unless a refusal of the session comes after the
+segment's ``seg_valid``. The segment then starts or keeps a probe as if
+the credit were low.
 
 A segment is acted on in the twelfth cycle after ``seg_valid``, once its
 RTT sample is taken. It clears the keepalive count. If SND.UNA advanced,
@@ -598,7 +609,11 @@ the retry count to 0. Then, outside TIME_WAIT:
   timer is stopped if not.
 
 An SND.NXT write of the session between the table read for the segment
-and its action makes the action an RTO restart.
+and its action is taken as data outstanding: the RTO is restarted with
+the estimate if SND.UNA advanced, armed with the current RTO if it was
+not running, and kept otherwise. An SND.NXT write in the cycle of the
+action arms with the RTO that the action writes, so an ACK that empties
+the flight while an order ends leaves the RTO running for the order.
 
 RTT and RTO
 ~~~~~~~~~~~

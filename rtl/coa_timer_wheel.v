@@ -27,6 +27,7 @@ module coa_timer_wheel #(
     input  wire [             31:0] st_snd_nxt,
     input  wire [             13:0] st_credit,
     input  wire [             10:0] st_eff_mss,
+    input  wire                     st_wnd_zero,
     /* verilator lint_off UNUSEDSIGNAL */
     // A FIN in flight already shows as SND.UNA below SND.NXT
     input  wire                     st_fin_sent,
@@ -154,6 +155,8 @@ module coa_timer_wheel #(
 
     // Segment held for its turn in the pipeline
     reg seg_una_en_reg;
+    reg [SESSION_WIDTH-1:0] seg_session_reg;
+    reg seg_refused_reg;
     reg seg_ack_now_reg;
 
     // ACK report stage
@@ -189,6 +192,7 @@ module coa_timer_wheel #(
     reg [31:0] two_una_reg;
     reg [31:0] two_nxt_reg;
     reg two_credit_low_reg;
+    reg two_wnd_zero_reg;
 
     // Pipeline stage three: act
     reg three_valid_reg;
@@ -197,6 +201,8 @@ module coa_timer_wheel #(
     reg three_kill_reg;
     reg three_kill_all_reg;
     reg three_nxt_seen_reg;
+    reg three_rto_held_reg;
+    reg [19:0] three_arm_reg;
     reg three_keep_reg;
     reg [4:0] three_keep_slot_reg;
     reg three_tx_write_reg;
@@ -213,11 +219,11 @@ module coa_timer_wheel #(
     reg three_refused_clear_reg;
     reg three_ack_clear_reg;
     reg three_rto_out_reg;
+    reg three_drop_reg;
     reg three_req_out_reg;
     reg [2:0] three_req_type_reg;
     reg three_expire_out_reg;
     reg [1:0] three_expire_code_reg;
-    reg [19:0] three_base_reg;
 
     // Outputs
     reg [SESSION_WIDTH-1:0] st_rd_session_reg;
@@ -293,11 +299,25 @@ module coa_timer_wheel #(
         check_deadline_reg     <= time_base + 32'd1 + time_carry;
     end
 
+    // Segments between their table read and their action
+    // A state write or a refusal in this window is not seen by the segment's decision, so it arms a
+    // re-evaluation even while another use is running.
+    wire one_segment_item = one_valid_reg && one_kind_reg == KIND_SEGMENT;
+    wire two_segment_item = two_valid_reg && two_kind_reg == KIND_SEGMENT;
+    wire three_segment_item = three_valid_reg && three_kind_reg == KIND_SEGMENT;
+    wire state_segment_busy = (one_segment_item && one_session_reg == state_wr_session) ||
+        (two_segment_item && two_session_reg == state_wr_session) ||
+        (three_segment_item && three_session_reg == state_wr_session);
+    wire result_segment_busy = (one_segment_item && one_session_reg == result_session) ||
+        (two_segment_item && two_session_reg == result_session) ||
+        (three_segment_item && three_session_reg == result_session);
+
     // Snooped state writes
     wire state_closed = state_wr_valid && state_wr_state == STATE_CLOSED;
     wire state_time_wait = state_wr_valid && state_wr_state == STATE_TIME_WAIT;
     wire state_check = state_wr_valid && !state_closed && !state_time_wait &&
-        session_open[state_wr_session] && tx_mode[state_wr_session] == MODE_NONE;
+        session_open[state_wr_session] &&
+        (tx_mode[state_wr_session] == MODE_NONE || state_segment_busy);
 
     // Arm the RTO when SND.NXT advances with nothing outstanding
     wire [2:0] nxt_mode = tx_mode[nxt_session_reg];
@@ -313,9 +333,12 @@ module coa_timer_wheel #(
         end
     end
 
+    // Take an RTO written by the pipeline in the same cycle
+    wire nxt_rto_now;
+
     always @(posedge clk) begin
         nxt_session_reg <= nxt_wr_session;
-        nxt_rto_reg     <= rto_value[nxt_wr_session];
+        nxt_rto_reg     <= nxt_rto_now ? three_rto_reg : rto_value[nxt_wr_session];
     end
 
     // Refusals for credit start the probe
@@ -323,7 +346,7 @@ module coa_timer_wheel #(
     wire result_credit = result_valid && result_code == RESULT_REFUSED_CREDIT &&
         session_open[result_session];
     wire result_check = result_credit &&
-        (result_mode == MODE_NONE || result_mode == MODE_KEEPALIVE);
+        (result_mode == MODE_NONE || result_mode == MODE_KEEPALIVE || result_segment_busy);
 
     // Delayed ACK decision at the segment
     wire seg_ack = seg_valid && seg_ack_delay && session_open[seg_session];
@@ -391,10 +414,12 @@ module coa_timer_wheel #(
     wire [SESSIONS-1:0] init_hot = init_valid ? SESSION_ONE << init_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] state_hot = SESSION_ONE << state_wr_session;
     wire [SESSIONS-1:0] nxt_hot = nxt_arm ? SESSION_ONE << nxt_session_reg : {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] result_hot = result_check ? SESSION_ONE << result_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] result_hot = result_credit ? SESSION_ONE << result_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] seg_hot = seg_ack ? SESSION_ONE << seg_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] closed_state_hot = state_closed ? state_hot : {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] tx_state_hot = state_time_wait || state_check ? state_hot : {SESSIONS{1'b0}};
+    // Send a transmit item in flight back to the wheel on any state write or refusal, because its
+    // table read may come before the write.
+    wire [SESSIONS-1:0] tx_state_hot = state_wr_valid && !state_closed ? state_hot : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] closed_hit = init_hot | closed_state_hot;
     wire [SESSIONS-1:0] tx_hit = closed_hit | tx_state_hot | nxt_hot | result_hot;
     wire [SESSIONS-1:0] ack_hit = closed_hit | seg_hot | cancel_hit;
@@ -516,6 +541,7 @@ module coa_timer_wheel #(
         two_una_reg        <= st_snd_una;
         two_nxt_reg        <= st_snd_nxt;
         two_credit_low_reg <= one_credit_low;
+        two_wnd_zero_reg   <= st_wnd_zero;
     end
 
     // Decide the use and the action
@@ -561,6 +587,7 @@ module coa_timer_wheel #(
     reg act_refused_clear;
     reg act_ack_clear;
     reg act_rto_out;
+    reg act_drop;
     reg act_req_out;
     reg [2:0] act_req_type;
     reg act_expire_out;
@@ -582,6 +609,7 @@ module coa_timer_wheel #(
         act_refused_clear   = 1'b0;
         act_ack_clear       = 1'b0;
         act_rto_out         = 1'b0;
+        act_drop            = 1'b0;
         act_req_out         = 1'b0;
         act_req_type        = REQUEST_ACK;
         act_expire_out      = 1'b0;
@@ -606,7 +634,16 @@ module coa_timer_wheel #(
                     act_tx_write = 1'b1;
                     case (two_use)
                         MODE_RTO: begin
-                            if (two_retry_reg >= cfg_retry_limit) begin
+                            act_drop = 1'b1;
+                            if (two_wnd_zero_reg) begin
+                                // Probe a closed window, without a retry
+                                act_mode      = MODE_RTO;
+                                act_delay     = {12'd0, rto_backoff};
+                                act_rto_write = 1'b1;
+                                act_rto       = rto_backoff;
+                                act_req_out   = 1'b1;
+                                act_req_type  = REQUEST_PROBE;
+                            end else if (two_retry_reg >= cfg_retry_limit) begin
                                 act_expire_out  = 1'b1;
                                 act_expire_code = EXPIRE_RTX_GIVE_UP;
                             end else begin
@@ -664,7 +701,7 @@ module coa_timer_wheel #(
             default: begin
                 // Clear the keepalive count and take the credit
                 act_keepalive_write = 1'b1;
-                act_refused_clear   = !two_credit_low_reg;
+                act_refused_clear   = !two_credit_low_reg && !seg_refused_reg;
                 act_req_out         = seg_ack_now_reg;
                 if (seg_una_en_reg || (two_mode_reg == MODE_RTO && !two_outstanding)) begin
                     act_rto_write   = 1'b1;
@@ -678,7 +715,7 @@ module coa_timer_wheel #(
                     act_tx_write = seg_una_en_reg || two_mode_reg != MODE_RTO;
                     act_mode     = MODE_RTO;
                     act_delay    = {12'd0, seg_una_en_reg ? two_base_reg : two_rto_reg};
-                end else if (two_idle_state && two_credit_low_reg) begin
+                end else if (two_idle_state && (two_credit_low_reg || seg_refused_reg)) begin
                     // Keep a running probe, otherwise start one
                     act_tx_write    = two_mode_reg != MODE_PROBE;
                     act_mode        = MODE_PROBE;
@@ -713,6 +750,8 @@ module coa_timer_wheel #(
         three_kill_reg            <= two_kill_reg || two_overtaken;
         three_kill_all_reg        <= two_kill_all_reg || closed_hit[two_session_reg];
         three_nxt_seen_reg        <= two_nxt_seen_reg || two_nxt_now;
+        three_rto_held_reg        <= two_mode_reg == MODE_RTO && !seg_una_en_reg;
+        three_arm_reg             <= seg_una_en_reg || act_rto_write ? two_base_reg : two_rto_reg;
         three_keep_reg            <= act_keep;
         three_keep_slot_reg       <= two_deadline_reg[4:0];
         three_tx_write_reg        <= act_tx_write;
@@ -729,11 +768,11 @@ module coa_timer_wheel #(
         three_refused_clear_reg   <= act_refused_clear;
         three_ack_clear_reg       <= act_ack_clear;
         three_rto_out_reg         <= act_rto_out;
+        three_drop_reg            <= act_drop;
         three_req_out_reg         <= act_req_out;
         three_req_type_reg        <= act_req_type;
         three_expire_out_reg      <= act_expire_out;
         three_expire_code_reg     <= act_expire_code;
-        three_base_reg            <= two_base_reg;
     end
 
     // Apply unless a write of the session got in first
@@ -742,14 +781,19 @@ module coa_timer_wheel #(
     wire three_dead = three_segment ? three_reset : three_killed;
     wire three_live = three_valid_reg && !three_dead;
 
-    // An SND.NXT write behind a segment's table read turns its decision into an RTO restart
-    wire three_restart = three_segment && three_nxt_seen_reg;
-    wire three_tx = three_live && !three_killed && (three_tx_write_reg || three_restart);
-    wire [2:0] three_mode = three_restart ? MODE_RTO : three_mode_reg;
-    wire [31:0] three_delay = three_restart ? {12'd0, three_base_reg} : three_delay_reg;
+    // Take an SND.NXT write behind a segment's table read as data outstanding
+    // The write advanced SND.NXT past the SND.UNA that was read, so the RTO runs for the new data.
+    // A running RTO is restarted only by an SND.UNA advance.
+    wire three_nxt_late = three_segment && three_nxt_seen_reg;
+    wire three_restart = three_nxt_late && !three_rto_held_reg;
+    wire three_tx = three_live && !three_killed && (three_nxt_late ? three_restart : three_tx_write_reg);
+    wire [2:0] three_mode = three_nxt_late ? MODE_RTO : three_mode_reg;
+    wire [31:0] three_delay = three_nxt_late ? {12'd0, three_arm_reg} : three_delay_reg;
     wire [31:0] three_deadline = time_now_reg + three_delay;
-    wire three_rto_write = three_live && (three_rto_write_reg || three_restart);
-    wire three_retry_write = three_live && (three_retry_write_reg || three_restart);
+    wire three_rto_write = three_live && three_rto_write_reg;
+    wire three_retry_write = three_live && three_retry_write_reg;
+
+    assign nxt_rto_now = three_rto_write && three_session_reg == nxt_wr_session;
 
     // Put back a timer that is not due, or retry a dropped item at the next microsecond
     wire extra_set = three_valid_reg && !three_segment && (three_killed || three_keep_reg);
@@ -880,7 +924,7 @@ module coa_timer_wheel #(
                     refused_reg <= 1'b0;
                 end else if (result_credit && result_session == INDEX) begin
                     refused_reg <= 1'b1;
-                end else if (three_live && three_refused_clear_reg && three_hit) begin
+                end else if (three_live && three_refused_clear_reg && three_hit && !seg_refused_reg) begin
                     refused_reg <= 1'b0;
                 end
             end
@@ -931,6 +975,18 @@ module coa_timer_wheel #(
         if (seg_valid) begin
             seg_una_en_reg  <= seg_una_en;
             seg_ack_now_reg <= seg_ack && seg_ack_now;
+            seg_session_reg <= seg_session;
+        end
+    end
+
+    // Note a refusal for credit that comes after the segment, so its action keeps the flag
+    always @(posedge clk) begin
+        if (rst) begin
+            seg_refused_reg <= 1'b0;
+        end else if (seg_valid) begin
+            seg_refused_reg <= result_credit && result_session == seg_session;
+        end else if (result_credit && result_session == seg_session_reg) begin
+            seg_refused_reg <= 1'b1;
         end
     end
 
@@ -991,7 +1047,7 @@ module coa_timer_wheel #(
         .start_seq      (nxt_wr_value),
         .drop_valid     (rtx_sent_valid),
         .drop_session   (rtx_sent_session),
-        .timeout_valid  (three_live && three_rto_out_reg),
+        .timeout_valid  (three_live && three_drop_reg),
         .timeout_session(three_session_reg),
         .seg_valid      (seg_valid),
         .seg_session    (seg_session),

@@ -37,7 +37,11 @@ module coa_timer_wheel_checker #(
     two_deadline_reg,
     three_valid_reg,
     three_kind_reg,
-    three_session_reg
+    three_session_reg,
+    session_open,
+    two_wnd_zero_reg,
+    act_retry_write,
+    act_rto_out
 );
 
     `include "coa_defs.vh"
@@ -45,6 +49,7 @@ module coa_timer_wheel_checker #(
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam TIMERS = 2 * SESSIONS;
     localparam SLOTS = 32;
+    localparam [1:0] KIND_TX = 2'd0;
     localparam [1:0] KIND_ACK = 2'd1;
     localparam [1:0] KIND_SEGMENT = 2'd2;
     localparam [2:0] MODE_NONE = 3'd0;
@@ -89,6 +94,10 @@ module coa_timer_wheel_checker #(
     input wire three_valid_reg;
     input wire [1:0] three_kind_reg;
     input wire [SESSION_WIDTH-1:0] three_session_reg;
+    input wire [SESSIONS-1:0] session_open;
+    input wire two_wnd_zero_reg;
+    input wire act_retry_write;
+    input wire act_rto_out;
 
     reg [SESSIONS-1:0] closed_reg;
     reg [31:0] time_before_reg;
@@ -228,6 +237,62 @@ module coa_timer_wheel_checker #(
     assert property (@(posedge clk) disable iff (rst)
         (armed & ~(in_wheel | visit_reg | in_pipeline)) == {TIMERS{1'b0}});
 
+    // An expiry into a zero window neither goes back nor counts a retry
+    zero_window_no_retry :
+    assert property (@(posedge clk) disable iff (rst)
+        two_valid_reg && two_kind_reg == KIND_TX && two_wnd_zero_reg |->
+            !act_retry_write && !act_rto_out);
+
+    // A write of ESTABLISHED or CLOSE_WAIT leaves a transmit timer running
+    // No pipeline item can re-decide the use in the three cycles after the write, so a stopped
+    // timer there means a decision taken from the table as it was before the write.
+    localparam WATCH_CYCLES = 3;
+
+    reg [WATCH_CYCLES-1:0] watch_valid_reg;
+    reg [SESSION_WIDTH-1:0] watch_session_reg[0:WATCH_CYCLES-1];
+    integer w;
+
+    wire idle_write = state_wr_valid && session_open[state_wr_session] &&
+        (state_wr_state == STATE_ESTABLISHED || state_wr_state == STATE_CLOSE_WAIT);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            watch_valid_reg <= {WATCH_CYCLES{1'b0}};
+        end else begin
+            watch_valid_reg[0] <= idle_write;
+            for (w = 1; w < WATCH_CYCLES; w = w + 1) begin
+                watch_valid_reg[w] <= watch_valid_reg[w-1];
+            end
+            for (w = 0; w < WATCH_CYCLES; w = w + 1) begin
+                if ((init_valid && init_session == watch_session_reg[w]) ||
+                    (state_wr_valid && state_wr_session == watch_session_reg[w] &&
+                     state_wr_state != STATE_ESTABLISHED && state_wr_state != STATE_CLOSE_WAIT)) begin
+                    if (w + 1 < WATCH_CYCLES) begin
+                        watch_valid_reg[w+1] <= 1'b0;
+                    end
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        watch_session_reg[0] <= state_wr_session;
+        for (w = 1; w < WATCH_CYCLES; w = w + 1) begin
+            watch_session_reg[w] <= watch_session_reg[w-1];
+        end
+    end
+
+    reg [WATCH_CYCLES-1:0] watch_stopped;
+
+    always @* begin
+        for (w = 0; w < WATCH_CYCLES; w = w + 1) begin
+            watch_stopped[w] = watch_valid_reg[w] && tx_mode[watch_session_reg[w]] == MODE_NONE;
+        end
+    end
+
+    idle_state_timer :
+    assert property (@(posedge clk) disable iff (rst) watch_stopped == {WATCH_CYCLES{1'b0}});
+
 endmodule
 
 bind coa_timer_wheel coa_timer_wheel_checker #(
@@ -267,5 +332,9 @@ bind coa_timer_wheel coa_timer_wheel_checker #(
     .two_deadline_reg  (two_deadline_reg),
     .three_valid_reg   (three_valid_reg),
     .three_kind_reg    (three_kind_reg),
-    .three_session_reg (three_session_reg)
+    .three_session_reg (three_session_reg),
+    .session_open      (session_open),
+    .two_wnd_zero_reg  (two_wnd_zero_reg),
+    .act_retry_write   (act_retry_write),
+    .act_rto_out       (act_rto_out)
 );

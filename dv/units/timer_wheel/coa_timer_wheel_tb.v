@@ -29,6 +29,7 @@ module coa_timer_wheel_tb #(
     input wire [             31:0] table_wr_nxt,
     input wire [             13:0] table_wr_credit,
     input wire [             10:0] table_wr_mss,
+    input wire                     table_wr_wnd_zero,
 
     input wire                     init_valid,
     input wire [SESSION_WIDTH-1:0] init_session,
@@ -78,6 +79,7 @@ module coa_timer_wheel_tb #(
     reg [31:0] nxt_mem[0:SESSIONS-1];
     reg [13:0] credit_mem[0:SESSIONS-1];
     reg [10:0] mss_mem[0:SESSIONS-1];
+    reg [SESSIONS-1:0] wnd_zero_reg;
     reg [31:0] cycle_count_reg;
     reg [31:0] time_before_reg;
     wire [SESSION_WIDTH-1:0] st_rd_session;
@@ -90,6 +92,7 @@ module coa_timer_wheel_tb #(
             nxt_mem[table_wr_session]    <= table_wr_nxt;
             credit_mem[table_wr_session] <= table_wr_credit;
             mss_mem[table_wr_session]    <= table_wr_mss;
+            wnd_zero_reg[table_wr_session] <= table_wr_wnd_zero;
         end
     end
 
@@ -130,6 +133,7 @@ module coa_timer_wheel_tb #(
         .st_snd_nxt            (nxt_mem[st_rd_session]),
         .st_credit             (credit_mem[st_rd_session]),
         .st_eff_mss            (mss_mem[st_rd_session]),
+        .st_wnd_zero           (wnd_zero_reg[st_rd_session]),
         .st_fin_sent           (1'b0),
         .init_valid            (init_valid),
         .init_session          (init_session),

@@ -37,7 +37,7 @@ SEG_ACTION_CYCLES = 12
 
 IDLE_INPUTS = {
     "table_wr_valid": 0, "table_wr_session": 0, "table_wr_state": 0, "table_wr_una": 0,
-    "table_wr_nxt": 0, "table_wr_credit": 0, "table_wr_mss": 0,
+    "table_wr_nxt": 0, "table_wr_credit": 0, "table_wr_mss": 0, "table_wr_wnd_zero": 0,
     "init_valid": 0, "init_session": 0, "state_wr_valid": 0, "state_wr_session": 0,
     "state_wr_state": 0, "nxt_wr_valid": 0, "nxt_wr_session": 0, "nxt_wr_value": 0,
     "seg_valid": 0, "seg_session": 0, "seg_una_en": 0, "seg_una": 0, "seg_ack_delay": 0,
@@ -153,6 +153,7 @@ class Bench:
             self.dut.table_wr_nxt.value = self.table.nxt[session]
             self.dut.table_wr_credit.value = self.table.credit[session]
             self.dut.table_wr_mss.value = self.table.mss[session]
+            self.dut.table_wr_wnd_zero.value = int(self.table.wnd_zero[session])
         await RisingEdge(self.dut.clk)
         await FallingEdge(self.dut.clk)
         self.cycle += 1
@@ -209,8 +210,10 @@ class Bench:
         self.model.nxt(session, value, now)
         return now
 
-    async def segment(self, session, una=None, credit=None, ack_delay=False, ack_full=False, rcv_nxt=0):
-        """A received segment: SND.UNA and credit as given, and an optional delayed ACK."""
+    async def segment(self, session, una=None, credit=None, ack_delay=False, ack_full=False, rcv_nxt=0,
+                      wnd_zero=None, send=None):
+        """A received segment: SND.UNA, credit and zero window as given, an optional delayed ACK, and
+        optionally an order of send bytes that ends in the same cycle."""
         while self.cycle - self.last_seg_cycle < SEG_SPACING:
             await self.idle(1)
         una_en = una is not None and una != self.table.una[session]
@@ -218,13 +221,20 @@ class Bench:
             self.table.una[session] = una
         if credit is not None:
             self.table.credit[session] = credit
+        if wnd_zero is not None:
+            self.table.wnd_zero[session] = wnd_zero
         signals = {"seg_valid": 1, "seg_session": session, "seg_una_en": int(una_en),
                    "seg_una": una if una_en else 0, "seg_ack_delay": int(ack_delay),
                    "seg_ack_full": int(ack_full), "seg_rcv_nxt": rcv_nxt}
+        if send is not None:
+            self.table.nxt[session] = (self.table.nxt[session] + send) & MASK32
+            signals.update(nxt_wr_valid=1, nxt_wr_session=session, nxt_wr_value=self.table.nxt[session])
         start = self.cycle
         now = await self.drive(table=session, **signals)
         self.last_seg_cycle = start
         self.model.segment_ack(session, now, ack_delay, ack_full, rcv_nxt)
+        if send is not None:
+            self.model.nxt(session, self.table.nxt[session], now)
         self.pending.append((start + SEG_RTT_CYCLES, lambda t: self.model.segment_rtt(session, t, una_en, una), True))
         self.pending.append((start + SEG_ACTION_CYCLES, lambda t: self.model.segment_tx(session, t, una_en), False))
         return now
@@ -648,11 +658,199 @@ async def random_traffic(dut):
     assert bench.model.checked > 100
 
 
+@cocotb.test(**watchdog(2_500_000))
+async def ack_meets_order_end(dut):
+    """An order that ends near an ACK of the same session, in the same cycle or close behind it."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=100, rto_max=1000)
+    session = 3 % bench.sessions
+    await bench.establish(session, 0xFFFFFF00, rtt=5)
+    rtos = lambda: len(bench.take({("rto", 0)}, session))  # noqa: E731
+    for offset in range(-3, SEG_ACTION_CYCLES + 4):
+        for empties in (True, False):
+            await bench.send(session, 40)
+            await bench.wait_us(20, chunk=16)
+            una = bench.table.nxt[session] if empties else None
+            if offset < 0:
+                await bench.send(session, 60)
+                await bench.idle(-offset - 1)
+                await bench.segment(session, una=una, credit=4096)
+            elif offset == 0:
+                await bench.segment(session, una=una, credit=4096, send=60)
+            else:
+                await bench.segment(session, una=una, credit=4096)
+                await bench.idle(offset - 1)
+                await bench.send(session, 60)
+            fired = rtos()
+
+            # The model holds the deadline, and the RTO must fire for the order
+            await bench.wait_for(lambda: rtos() > fired, 1100, chunk=32)
+            await bench.segment(session, una=bench.table.nxt[session], credit=4096)
+            await bench.idle(SEG_ACTION_CYCLES + 1)
+        dut._log.info("order end %d cycles after the ACK: RTO kept", offset)
+    bench.log("ACK and order end")
+
+
+@cocotb.test(**watchdog(1_000_000))
+async def delayed_ack_holds_deadline(dut):
+    """A second segment raises the target but not the deadline, and a cancel clears the full-size count."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=100, delack_time=40)
+    session = bench.sessions - 1
+    await bench.establish(session, 1, rtt=5)
+    acks = lambda: len(bench.take({("req", REQUEST_ACK)}, session))  # noqa: E731
+
+    # Deadline from the first segment
+    start = await bench.segment(session, ack_delay=True, rcv_nxt=1000)
+    await bench.wait_us(25, chunk=16)
+    await bench.segment(session, ack_delay=True, rcv_nxt=2000)
+    await bench.wait_for(lambda: acks() == 1, 60, chunk=16)
+    sent = bench.take({("req", REQUEST_ACK)}, session)[-1][3]
+    dut._log.info("delayed ACK %d us after the first segment", sent - start)
+    assert 40 <= sent - start <= 43
+
+    # Each step of the target is cancelled only at or above it
+    await bench.segment(session, ack_delay=True, rcv_nxt=3000)
+    await bench.wait_us(5, chunk=16)
+    await bench.segment(session, ack_delay=True, rcv_nxt=4000)
+    await bench.wait_us(2, chunk=16)
+    await bench.ack_report("launch", session, 3000)
+    await bench.wait_for(lambda: acks() == 2, 60, chunk=16)
+
+    # A cancel clears the held full-size segment
+    await bench.segment(session, ack_delay=True, ack_full=True, rcv_nxt=5000)
+    await bench.wait_us(3, chunk=16)
+    await bench.ack_report("arb", session, 5000)
+    await bench.wait_us(3, chunk=16)
+    start = await bench.segment(session, ack_delay=True, ack_full=True, rcv_nxt=6000)
+    await bench.wait_us(5, chunk=16)
+    assert acks() == 2, "full-size segment answered at once after a cancel"
+    await bench.wait_for(lambda: acks() == 3, 60, chunk=16)
+    assert 40 <= bench.take({("req", REQUEST_ACK)}, session)[-1][3] - start <= 43
+    bench.log("delayed ACK deadline")
+
+
+@cocotb.test(**watchdog(3_000_000))
+async def use_chosen_again(dut):
+    """A state write or a refusal in any cycle around a segment's action still starts the right use."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=60, rto_max=400, keepalive_idle=80, keepalive_interval=50,
+                      keepalive_count=2)
+    session = 5 % bench.sessions
+    for offset in range(SEG_ACTION_CYCLES + 4):
+        for credit in (0, 4096):
+            # Quiet after the SYN-ACK: keepalive with a window, probe without one
+            await bench.open(session, 1000 * offset)
+            await bench.wait_us(5, chunk=16)
+            await bench.segment(session, una=(1000 * offset + 1) & MASK32, credit=credit)
+            await bench.idle(offset)
+            await bench.set_state(session, ESTABLISHED)
+            kind = ("req", REQUEST_PROBE if credit == 0 else REQUEST_KEEPALIVE)
+            await bench.wait_for(lambda: bench.take({kind}, session), 100, chunk=16)
+            await bench.set_state(session, CLOSED)
+            bench.outputs.clear()
+            bench.handled = 0
+        dut._log.info("state write %d cycles after the segment: use started", offset)
+
+    # A refusal for credit around the ACK that empties the flight
+    bench.configure(keepalive_idle=0)
+    await bench.wait_us(1)
+    await bench.establish(session, 7, rtt=5, credit=4096)
+    for offset in range(SEG_ACTION_CYCLES + 4):
+        await bench.send(session, 100)
+        await bench.wait_us(3, chunk=16)
+        await bench.segment(session, una=bench.table.nxt[session], credit=4096)
+        await bench.idle(offset)
+        await bench.refuse(session)
+        probes = len(bench.take({("req", REQUEST_PROBE)}, session))
+        await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) > probes, 120, chunk=16)
+
+        # A window of a full MSS ends the probe before the next order
+        await bench.segment(session, credit=4096)
+        await bench.idle(SEG_ACTION_CYCLES + 1)
+        dut._log.info("refusal %d cycles after the segment: probe started", offset)
+    bench.log("use chosen again")
+
+
+@cocotb.test(**watchdog(2_000_000))
+async def rto_into_zero_window(dut):
+    """An RTO expiry into a zero window probes, backs off and never gives up; an open window counts retries again."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=60, rto_max=400, retry_limit=2)
+    session = 0
+    await bench.establish(session, 500, rtt=5)
+    await bench.send(session, 100)
+    await bench.segment(session, credit=0, wnd_zero=True)
+    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == 6, 2500)
+    times = [o[3] for o in bench.take({("req", REQUEST_PROBE)}, session)]
+    bench.log(f"zero-window RTO probes, intervals {intervals(times)}")
+    assert not bench.take({("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}, session)
+    assert all(400 <= gap <= 403 for gap in intervals(times)[-2:])
+
+    # The window opens: go-backs again, then the give-up
+    await bench.segment(session, credit=4096, wnd_zero=False)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}, session), 1400)
+    assert len(bench.take({("rto", 0)}, session)) == 2
+    bench.log("RTO into a zero window")
+
+
+@cocotb.test(**watchdog(2_000_000))
+async def ack_clears_backoff(dut):
+    """An ACK that leaves nothing outstanding clears the backoff and the retry count."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=60, rto_max=1000, retry_limit=3)
+    session = 2 % bench.sessions
+    await bench.establish(session, 64, rtt=5)
+    await bench.send(session, 10)
+    await bench.wait_for(lambda: len(bench.take({("rto", 0)}, session)) == 2, 300)
+    await bench.segment(session, una=bench.table.nxt[session])
+    await bench.idle(SEG_ACTION_CYCLES + 1)
+    base = bench.model.timers[session].estimator.rto(bench.config)
+
+    # A full run of retries at the base RTO
+    start = await bench.send(session, 10)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}, session), 2000)
+    fired = [o[3] for o in bench.take({("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}, session)][2:]
+    gaps = intervals([start] + fired)
+    bench.log(f"RTO base {base}, intervals after the ACK {gaps}")
+    assert len(fired) == 4
+    assert base <= gaps[0] <= base + 3
+
+
+@cocotb.test(**watchdog(1_000_000))
+async def shortest_delays(dut):
+    """Delays configured as 0 still put every deadline at least 1 us ahead."""
+    bench = Bench(dut, tolerance=2)
+    await bench.start(rto_min=0, rto_initial=0, rto_max=0, retry_limit=20, time_wait=0, keepalive_idle=1,
+                      keepalive_interval=0, keepalive_count=10)
+    start = await bench.open(0, 9)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}, 0), 200)
+    fired = [o[3] for o in bench.take({("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}, 0)]
+    gaps = intervals([start] + fired)
+    bench.log(f"RTO intervals {gaps}")
+    assert len(fired) == 21 and min(gaps) >= 1
+    await bench.set_state(0, CLOSED)
+
+    # TIME_WAIT and keepalives
+    session = bench.sessions - 1
+    await bench.establish(session, 1, rtt=2)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_KEEPALIVE_GIVE_UP)}, session), 200)
+    times = [o[3] for o in bench.take({("req", REQUEST_KEEPALIVE), ("expire", EXPIRE_KEEPALIVE_GIVE_UP)}, session)]
+    assert len(times) == 11 and min(intervals(times)) >= 1
+    await bench.set_state(session, CLOSED)
+    await bench.establish(session, 1, rtt=2)
+    start = await bench.set_state(session, TIME_WAIT)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_TIME_WAIT)}, session), 20)
+    assert bench.take({("expire", EXPIRE_TIME_WAIT)}, session)[0][3] - start >= 1
+    bench.log("shortest delays")
+
+
 # The two long tests run as items of their own, so that pytest can run them in parallel
 LONG_TESTS = ["rto_one_second", "random_traffic"]
 DIRECTED_TESTS = ["tick_rate", "rto_backoff_and_give_up", "rtt_estimate_and_karn", "many_rtos_in_one_tick",
                   "all_sessions_at_once", "zero_window_probe", "keepalive", "delayed_ack", "time_wait_and_close",
-                  "reset_in_mid_run"]
+                  "reset_in_mid_run", "ack_meets_order_end", "delayed_ack_holds_deadline", "use_chosen_again",
+                  "rto_into_zero_window", "ack_clears_backoff", "shortest_delays"]
 
 
 @pytest.mark.parametrize("group", ["directed", *LONG_TESTS])

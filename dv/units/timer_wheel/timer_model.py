@@ -75,6 +75,7 @@ class Table:
         self.nxt = [0] * sessions
         self.credit = [0] * sessions
         self.mss = [536] * sessions
+        self.wnd_zero = [False] * sessions
 
 
 class SessionTimers:
@@ -173,8 +174,10 @@ class TimerModel:
             timer.deadline = now + timer.rto
 
     def segment_ack(self, s, now, ack_delay=False, ack_full=False, rcv_nxt=0):
-        """The delayed-ACK part of a segment, in its own cycle."""
+        """The refusal flag and the delayed-ACK part of a segment, in its own cycle."""
         timer = self.timers[s]
+        if timer.open and self.table.credit[s] >= self.table.mss[s]:
+            timer.refused = False
         if not timer.open or not ack_delay:
             return
         if self.config["delack_time"] == 0 or (ack_full and timer.ack_full):
@@ -207,8 +210,6 @@ class TimerModel:
         credit_low = self.table.credit[s] < self.table.mss[s]
         idle = state in IDLE_STATES
         timer.keepalive = 0
-        if not credit_low:
-            timer.refused = False
         if una_en or (timer.mode == RTO and not outstanding):
             timer.rto = base
             timer.retry = 0
@@ -221,7 +222,7 @@ class TimerModel:
             elif timer.mode != RTO:
                 timer.mode = RTO
                 timer.deadline = now + timer.rto
-        elif idle and credit_low:
+        elif idle and (credit_low or timer.refused):
             if timer.mode != PROBE:
                 timer.mode = PROBE
                 timer.probe = base
@@ -272,6 +273,14 @@ class TimerModel:
             timer.ack_armed = False
             timer.ack_full = False
             return
+        if kind == "req" and code == DEFS["REQUEST_PROBE"] and timer.mode == RTO:
+            # An RTO expiry into a zero window probes and counts no retry
+            assert self.table.wnd_zero[s], f"{what}: probe from the RTO with the window open"
+            self.due(timer.deadline, now, what)
+            timer.sample = None
+            timer.rto = min(2 * timer.rto, high)
+            timer.deadline = now + timer.rto
+            return
         expected = {
             "rto": RTO, "req": {DEFS["REQUEST_PROBE"]: PROBE, DEFS["REQUEST_KEEPALIVE"]: KEEPALIVE}.get(code),
             "expire": {DEFS["EXPIRE_TIME_WAIT"]: TIME_WAIT, DEFS["EXPIRE_RTX_GIVE_UP"]: RTO,
@@ -280,6 +289,7 @@ class TimerModel:
         assert timer.mode == expected, f"{what}: timer is {timer.mode}, expected {expected}"
         self.due(timer.deadline, now, what)
         if expected == RTO:
+            assert not self.table.wnd_zero[s], f"{what}: RTO expiry into a zero window"
             give_up = timer.retry >= self.config["retry_limit"]
             assert give_up == (kind == "expire"), f"{what}: retry count {timer.retry}"
             timer.sample = None
