@@ -31,6 +31,9 @@ REFUSED_CREDIT = DEFS["RESULT_REFUSED_CREDIT"]
 PERIOD_PS = 3103
 SEG_SPACING = 16
 
+# Tests with few timers per slot run 24 cycles to the microsecond, which the wheel keeps up with
+FAST_TICK = {"tick_increment": 1, "tick_modulus": 24}
+
 # Cycles from seg_valid to the end of the RTT sample step and to the transmit timer action
 SEG_RTT_CYCLES = 3
 SEG_ACTION_CYCLES = 12
@@ -165,6 +168,8 @@ class Bench:
     async def idle(self, cycles=1):
         """Wait whole cycles from one falling edge to another, stopping where the model has a step."""
         end = self.cycle + cycles
+        self.check()
+        self.run_pending()
         while self.cycle < end:
             stops = [p[0] for p in self.pending if self.cycle < p[0] < end]
             step = (min(stops) if stops else end) - self.cycle
@@ -298,7 +303,7 @@ async def tick_rate(dut):
 async def rto_backoff_and_give_up(dut):
     """RTO of 50 us for the SYN, doubling to RTO_MAX, then a give-up at RETRY_LIMIT."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=50, rto_max=400, retry_limit=5)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=50, rto_max=400, retry_limit=5)
     session = bench.sessions - 1
     start = await bench.open(session, 1000)
     await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}), 3000)
@@ -335,7 +340,7 @@ async def rto_one_second(dut):
 async def rtt_estimate_and_karn(dut):
     """RFC 6298 estimates from timed samples, and samples dropped by Karn's rule."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=1000, rto_max=100000)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=1000, rto_max=100000)
     session = 1 % bench.sessions
     await bench.establish(session, 5000, rtt=120)
 
@@ -441,7 +446,7 @@ async def all_sessions_at_once(dut):
 async def zero_window_probe(dut):
     """A credit below the effective MSS with nothing outstanding starts probes that back off to RTO_MAX."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=100, rto_max=400)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, rto_max=400)
     session = 0
     await bench.establish(session, 9000, rtt=10, credit=100, mss=536)
     await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == 6, 2000)
@@ -475,7 +480,7 @@ async def zero_window_probe(dut):
 async def keepalive(dut):
     """Keepalives after the idle time and every interval, restarted by segments, then a give-up."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=100, keepalive_idle=300, keepalive_interval=100, keepalive_count=3)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, keepalive_idle=300, keepalive_interval=100, keepalive_count=3)
     session = bench.sessions - 1
     await bench.establish(session, 1, rtt=5)
     await bench.wait_for(lambda: len(bench.take({("req", REQUEST_KEEPALIVE)}, session)) == 2, 600)
@@ -551,7 +556,7 @@ async def delayed_ack(dut):
 async def time_wait_and_close(dut):
     """TIME_WAIT expires after TIME_WAIT_TIME, and CLOSED stops every timer."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=100, time_wait=500, keepalive_idle=200, delack_time=100)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, time_wait=500, keepalive_idle=200, delack_time=100)
     await bench.establish(0, 1, rtt=5)
     start = await bench.set_state(0, TIME_WAIT)
     await bench.segment(0)
@@ -662,7 +667,7 @@ async def random_traffic(dut):
 async def ack_meets_order_end(dut):
     """An order that ends near an ACK of the same session, in the same cycle or close behind it."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=100, rto_max=1000)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, rto_max=1000)
     session = 3 % bench.sessions
     await bench.establish(session, 0xFFFFFF00, rtt=5)
     rtos = lambda: len(bench.take({("rto", 0)}, session))  # noqa: E731
@@ -734,7 +739,7 @@ async def delayed_ack_holds_deadline(dut):
 async def use_chosen_again(dut):
     """A state write or a refusal in any cycle around a segment's action still starts the right use."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=60, rto_max=400, keepalive_idle=80, keepalive_interval=50,
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=60, rto_max=400, keepalive_idle=80, keepalive_interval=50,
                       keepalive_count=2)
     session = 5 % bench.sessions
     for offset in range(SEG_ACTION_CYCLES + 4):
@@ -776,7 +781,7 @@ async def use_chosen_again(dut):
 async def rto_into_zero_window(dut):
     """An RTO expiry into a zero window probes, backs off and never gives up; an open window counts retries again."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=60, rto_max=400, retry_limit=2)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=60, rto_max=400, retry_limit=2)
     session = 0
     await bench.establish(session, 500, rtt=5)
     await bench.send(session, 100)
@@ -798,7 +803,7 @@ async def rto_into_zero_window(dut):
 async def ack_clears_backoff(dut):
     """An ACK that leaves nothing outstanding clears the backoff and the retry count."""
     bench = Bench(dut)
-    await bench.start(rto_min=50, rto_initial=60, rto_max=1000, retry_limit=3)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=60, rto_max=1000, retry_limit=3)
     session = 2 % bench.sessions
     await bench.establish(session, 64, rtt=5)
     await bench.send(session, 10)
@@ -845,15 +850,19 @@ async def shortest_delays(dut):
     bench.log("shortest delays")
 
 
-# The two long tests run as items of their own, so that pytest can run them in parallel
-LONG_TESTS = ["rto_one_second", "random_traffic"]
-DIRECTED_TESTS = ["tick_rate", "rto_backoff_and_give_up", "rtt_estimate_and_karn", "many_rtos_in_one_tick",
-                  "all_sessions_at_once", "zero_window_probe", "keepalive", "delayed_ack", "time_wait_and_close",
-                  "reset_in_mid_run", "ack_meets_order_end", "delayed_ack_holds_deadline", "use_chosen_again",
-                  "rto_into_zero_window", "ack_clears_backoff", "shortest_delays"]
+# Tests run in groups of similar length, so that pytest can run them in parallel
+GROUPS = {
+    "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
+               "delayed_ack_holds_deadline", "shortest_delays"],
+    "transmit": ["rto_backoff_and_give_up", "rtt_estimate_and_karn", "zero_window_probe", "keepalive",
+                 "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
+                 "ack_clears_backoff"],
+    "rto_one_second": ["rto_one_second"],
+    "random_traffic": ["random_traffic"],
+}
 
 
-@pytest.mark.parametrize("group", ["directed", *LONG_TESTS])
+@pytest.mark.parametrize("group", list(GROUPS))
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_timer_wheel_runner(build, group):
     from sim import DV, LARGE, RTL, SMALL, run
@@ -868,6 +877,6 @@ def test_timer_wheel_runner(build, group):
         test_dir=here,
         build_name=f"core/timer_wheel_{build}",
         parameters={"SESSION_WIDTH": params["SESSION_WIDTH"]},
-        testcase=DIRECTED_TESTS if group == "directed" else group,
+        testcase=GROUPS[group] if len(GROUPS[group]) > 1 else group,
         extra_env={"TW_SESSION_WIDTH": str(params["SESSION_WIDTH"])},
     )
