@@ -103,7 +103,10 @@ module coa_timer_wheel #(
     localparam [1:0] KIND_ACK = 2'd1;
     localparam [1:0] KIND_SEGMENT = 2'd2;
 
-    integer k;
+    integer source;
+    integer cancel;
+    integer hit;
+    integer timer;
 
     // Tick
     reg [16:0] phase_reg;
@@ -371,11 +374,11 @@ module coa_timer_wheel #(
     assign report_value[2]   = rtx_ack_value;
 
     always @(posedge clk) begin
-        for (k = 0; k < SOURCES; k = k + 1) begin
-            cancel_session_reg[k] <= report_session[k];
-            cancel_value_reg[k]   <= report_value[k];
-            cancel_target_reg[k]  <= ack_target[report_session[k]];
-            cancel_drop_reg[k]    <= seg_ack && seg_session == report_session[k];
+        for (source = 0; source < SOURCES; source = source + 1) begin
+            cancel_session_reg[source] <= report_session[source];
+            cancel_value_reg[source]   <= report_value[source];
+            cancel_target_reg[source]  <= ack_target[report_session[source]];
+            cancel_drop_reg[source]    <= seg_ack && seg_session == report_session[source];
         end
     end
 
@@ -389,10 +392,10 @@ module coa_timer_wheel #(
 
     // A delayed-ACK arm of the same session in either cycle keeps the ACK pending
     always @* begin
-        for (k = 0; k < SOURCES; k = k + 1) begin
-            cancel_ahead = cancel_value_reg[k] - cancel_target_reg[k];
-            cancel_now[k] = cancel_valid_reg[k] && !cancel_drop_reg[k] && !cancel_ahead[31] &&
-                !(seg_ack && seg_session == cancel_session_reg[k]);
+        for (cancel = 0; cancel < SOURCES; cancel = cancel + 1) begin
+            cancel_ahead = cancel_value_reg[cancel] - cancel_target_reg[cancel];
+            cancel_now[cancel] = cancel_valid_reg[cancel] && !cancel_drop_reg[cancel] && !cancel_ahead[31] &&
+                !(seg_ack && seg_session == cancel_session_reg[cancel]);
         end
     end
 
@@ -401,9 +404,9 @@ module coa_timer_wheel #(
 
     always @* begin
         cancel_hit = {SESSIONS{1'b0}};
-        for (k = 0; k < SOURCES; k = k + 1) begin
-            if (cancel_now[k]) begin
-                cancel_hit[cancel_session_reg[k]] = 1'b1;
+        for (hit = 0; hit < SOURCES; hit = hit + 1) begin
+            if (cancel_now[hit]) begin
+                cancel_hit[cancel_session_reg[hit]] = 1'b1;
             end
         end
     end
@@ -451,10 +454,10 @@ module coa_timer_wheel #(
     always @* begin
         visit_found = 1'b0;
         visit_index = {TIMER_WIDTH{1'b0}};
-        for (k = TIMERS - 1; k >= 0; k = k - 1) begin
-            if (visit_reg[k]) begin
+        for (timer = TIMERS - 1; timer >= 0; timer = timer - 1) begin
+            if (visit_reg[timer]) begin
                 visit_found = 1'b1;
-                visit_index = k[TIMER_WIDTH-1:0];
+                visit_index = timer[TIMER_WIDTH-1:0];
             end
         end
     end

@@ -157,10 +157,7 @@ module coa_toe #(
     wire                   tmr_st_fin_sent;
 
     wire [31:0]            rtx_st_snd_wnd;
-    // Read by the timer wheel once it takes it
-    /* verilator lint_off UNUSEDSIGNAL */
     wire                   tmr_st_wnd_zero;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // SND.NXT writes from launch
     wire          nxt_wr_valid;
@@ -725,6 +722,7 @@ module coa_toe #(
         .st_credit             (tmr_st_credit),
         .st_eff_mss            (tmr_st_eff_mss),
         .st_fin_sent           (tmr_st_fin_sent),
+        .st_wnd_zero           (tmr_st_wnd_zero),
         .init_valid            (init_valid),
         .init_session          (init_session),
         .state_wr_valid        (state_wr_valid),
