@@ -143,7 +143,7 @@ def main():
             next_id += 1
         print(f"draw: {unit}: {len(picks)} rows from {lines[unit]} lines")
     with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
