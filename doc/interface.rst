@@ -77,7 +77,9 @@ Ports
      - in (tready out)
      - 32, 4, 1, 1, 1, 1
      - MAC receive, FCS removed. ``tuser`` on the last beat marks a bad
-       frame. ``tready`` is low during reset and in the first cycle after
+       frame. As from a 10GBASE-R MAC, a frame has at least 15 beats
+       (60 bytes, padding included) and the first beats of two frames are
+       at least 16 cycles apart. ``tready`` is low during reset and in the first cycle after
        it, and high at every other time.
    * - ``s_trig_valid``, ``s_trig_ready``
      - in, out
@@ -753,7 +755,13 @@ included) and a refusal for credit. An SND.NXT write and an ACK of the
 same session in one cycle are combined, so an ACK that empties the flight
 while an order ends leaves the RTO running for the new order. The first
 probe interval is the current RTO. The probe interval doubles with the
-RTO backoff and returns to the RTO when the probe condition ends.
+RTO backoff and returns to the RTO when the probe condition ends. A
+retransmission-timer expiry that finds the peer's window zero sends a
+probe, doubles the RTO (up to ``RTO_MAX``) and takes precedence over the
+retry limit. A refusal for credit marks the probe due until a segment of
+the session finds the credit at or above the effective MSS. A use chosen
+again after a state write or a refusal can start its timer up to 1 us
+late. Every timer delay is at least 1 us.
 FIN_WAIT_2 has no timer, so a peer that never sends its FIN leaves the
 session in FIN_WAIT_2 until you abort it.
 
