@@ -1,12 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed twice against the requirements, once before
-design work and once more later. Each finding below is a concrete case
+The architecture was reviewed three times against the requirements: once
+before design work, once more later, and a third time for loss recovery,
+the timers and control. Each finding below is a concrete case
 that breaks the unreviewed plan. The table
 gives the fix that the design carries and the test, assertion or model run
-that covers it. A row whose cover belongs to a part that is not built yet
-says so.
+that covers it.
 
 First review
 ------------
@@ -40,8 +40,8 @@ First review
      - serious
      - The builder discards a segment still being read when SND.UNA passes
        its start, and restarts at SND.UNA.
-     - Retransmission is not built yet. The rule is in the unit contracts
-       and the test is planned with the retransmit builder.
+     - Unit test ``ack_during_read`` (retransmit builder, new orders
+       written into the freed words); top test ``ack_during_go_back``.
    * - 4
      - A template word is rewritten without its descriptor, and later
        orders carry the old sum.
@@ -76,8 +76,8 @@ First review
        sequence number as data.
      - serious
      - A FIN-sent bit ends data at SND.NXT - 1.
-     - Retransmission is not built yet. The FIN-sent bit exists in the
-       session table and the test is planned with the retransmit builder.
+     - Unit test ``syn_and_fin`` (retransmit builder); top test
+       ``fin_then_rto``.
    * - 9
      - Cycle 2 chains an add, a subtract and a compare with SRAM data,
        about 3.3 ns against 3103 ps.
@@ -89,13 +89,17 @@ First review
      - Counters in a single-port RAM collide on consecutive increments.
      - serious
      - A 1R1W RAM with a queue per source.
-     - Counters are not built yet.
+     - Unit tests ``test_three_sources_consecutive``,
+       ``test_same_counter_two_sources`` and ``test_forwarding_distances``
+       (control counters); top test ``test_counters_consecutive_and_clear``.
    * - 11
      - The timer wheel in a single-port RAM cannot re-arm fourteen RTOs in
        one tick and loses arms made during a visit.
      - serious
      - Slot bitmaps and deadlines in flops.
-     - The timer wheel is not built yet.
+     - Unit tests ``many_rtos_in_one_tick`` and ``all_sessions_at_once``
+       (timer wheel) with the ``timer_kept`` assertion; top test
+       ``rtos_on_one_tick``.
    * - 12
      - One checksum accumulator needs seventeen adds before beat 12 for an
        in-order template with eight fields.
@@ -127,7 +131,8 @@ First review
        order.
      - minor
      - The FIN is requested after the data before it is resent.
-     - Retransmission is not built yet.
+     - Unit test ``syn_and_fin`` (retransmit builder, the FIN is held while
+       a data frame of its session waits); top test ``fin_then_rto``.
    * - 17
      - With the host stream stalled, a segment dropped for FIFO space also
        loses its ACK and window.
@@ -160,8 +165,9 @@ Second review
      - serious
      - The probe timer runs whenever nothing is outstanding and the credit
        is below the effective MSS, or after a refusal for credit.
-     - The timer wheel is not built yet. The rule is part of the timer
-       design and its test is planned with it.
+     - Unit test ``zero_window_probe`` (timer wheel); top test
+       ``lost_window_update`` (a 1000-byte peer buffer, fifteen 64-byte
+       orders and the window update lost).
    * - S3
      - A template write during the sum leaves the old word's sum marked
        valid.
@@ -181,9 +187,8 @@ Second review
      - serious
      - The FIN takes one byte of credit: launch advances SND.NXT for it only
        when the credit is at least 1.
-     - Close is not built yet. Unit test ``test_fin_waits_for_credit``
-       (launch) shows that a FIN request waits for a credit of 1; the
-       top-level case is planned with close.
+     - Unit test ``test_fin_waits_for_credit`` (launch); top test
+       ``test_close_into_zero_window``.
    * - S6
      - A reopen on the same ports meets a peer that still holds the old
        connection and answers the SYN with an ACK of an old number.
@@ -216,7 +221,7 @@ are faults found in the landed design.
      - serious
      - The wheel combines a same-cycle SND.NXT write and ACK of one
        session before it chooses the timer's use.
-     - COVER_T1
+     - Unit test ``ack_meets_order_end`` (timer wheel, the order end swept from 3 cycles before to 15 after the ACK).
    * - T2
      - An SND.NXT write, an ACK and a firing of three sessions in one
        cycle need three table reads and three RTO state reads through one
@@ -224,14 +229,14 @@ are faults found in the landed design.
      - serious
      - RTO, backoff, retry count, sample and the use flags are per-session
        flops, so every event updates its own session in one cycle.
-     - COVER_T2
+     - Unit tests ``random_traffic`` and ``all_sessions_at_once`` (timer wheel) with the ``timer_kept`` assertion.
    * - T3
      - A visited timer is restarted by an ACK between its deadline read
        and its firing, and fires anyway: a spurious go-back.
      - serious
      - A write to a timer of the session while the firing pipeline holds
        it cancels the firing, and the timer is visited again.
-     - COVER_T3
+     - Unit tests ``use_chosen_again`` and ``random_traffic`` (timer wheel) with the ``expiry_due`` assertion.
    * - T4
      - The peer acknowledges part of the flight with window 0. The go-back
        resends bytes outside the window, and the retry count resets a live
@@ -239,7 +244,7 @@ are faults found in the landed design.
      - serious
      - Resent data ends at SND.UNA + SND.WND. With a zero window the
        expiry sends a probe and does not count a retry.
-     - COVER_T4
+     - Unit tests ``peer_window`` (retransmit builder) and ``rto_into_zero_window`` (timer wheel) with the ``segment_in_window`` and ``zero_window_no_retry`` assertions; top test ``zero_window_with_data_outstanding``.
    * - T5
      - After 2^31 acknowledged bytes without a fast retransmit, the
        recovery point compares as ahead of SND.UNA and every later fast
@@ -263,7 +268,7 @@ are faults found in the landed design.
        each time, so no ACK is sent.
      - serious
      - A segment that arrives while an ACK is pending keeps the deadline.
-     - COVER_T7
+     - Unit test ``delayed_ack_holds_deadline`` (timer wheel); top test ``delayed_ack``.
    * - T8
      - The peer's window update is read in the cycle it is written, so the
        probe is not started, and a close into a zero window never sends
@@ -271,27 +276,27 @@ are faults found in the landed design.
      - serious
      - The timer's use is chosen again from the state as written by each
        event.
-     - COVER_T8
+     - Unit test ``use_chosen_again`` (timer wheel); top tests ``lost_window_update`` and ``test_close_into_zero_window``.
    * - T9
      - A retransmitted SYN is timed, so SRTT starts near 1 s and every
        loss then waits 1 s.
      - serious
      - Every expiry of the retransmission timer drops the running sample.
-     - COVER_T9
+     - Unit tests ``rtt_estimate_and_karn`` and ``rto_backoff_and_give_up`` (timer wheel).
    * - T10
      - The SYN-ACK arrives while the state is still SYN_SENT, so neither
        keepalive nor probe starts on a quiet session.
      - minor
      - A state write to ESTABLISHED or CLOSE_WAIT chooses the timer's use
        again.
-     - COVER_T10
+     - Unit test ``use_chosen_again`` (timer wheel) with the ``idle_state_timer`` assertion.
    * - T11
      - RTO_MAX written as 0, or keepalive and TIME_WAIT times of 2^31 or
        more, give timers that are due at once.
      - minor
      - RTO registers are clamped to 50 to 1,000,000 us, the long times are
        31 bits, and every deadline is at least 1 us ahead.
-     - Unit test of the timer registers (control); COVER_T11
+     - Unit test of the timer registers (control); unit test ``shortest_delays`` (timer wheel); top test ``test_register_read_write``.
    * - T12
      - A go-back segment built before a normal close leaves inside the
        next connection of the session.
@@ -303,32 +308,32 @@ are faults found in the landed design.
      - Truncating and flooring the RTT divisions give RTOs 22 us apart.
      - minor
      - The specification fixes arithmetic shifts and the widths.
-     - COVER_T13
+     - Unit test ``rtt_estimate_and_karn`` (timer wheel) against an independent fixed-point model; model self-tests ``test_sender_model``.
    * - T14
      - 64 expiries in one microsecond, refusals and segments exceed one
        counter increment per cycle and overflow a small queue.
      - minor
      - Expiry counts are one pending bit per session, and every other
        source has a queue for its worst burst.
-     - COVER_T14
+     - Unit tests ``test_worst_bursts`` and ``test_three_sources_consecutive`` (control counters) with the queue overflow assertion.
    * - T15
      - ``SESSION_EVENTS`` holds a random value after reset and raises
        ``irq`` when events are enabled.
      - minor
      - Reset clears the session events and the last error.
-     - COVER_T15
+     - Top test ``test_reset_keeps_counters_and_clears_status``; unit test ``test_reset_values`` (control).
    * - T16
      - With a sped-up tick a slot's visit cannot finish in one
        microsecond.
      - minor
      - A visit always completes, so timers fire late but none is lost.
-     - COVER_T16
+     - Unit tests ``tick_rate`` and ``random_traffic`` (timer wheel, run at 24 cycles per microsecond) with the ``timer_kept`` assertion.
    * - T17
      - A counter clear or a write of 1 to a sticky bit meets an event of
        the same counter or bit.
      - minor
      - The outcomes are stated in the specification.
-     - COVER_T17
+     - Unit tests ``test_counter_clear_meets_increment`` and ``test_error_status_and_irq`` (control).
    * - T18
      - A FIN retransmitted by the peer in TIME_WAIT does not restart the
        TIME_WAIT time, as RFC 9293 asks.
@@ -343,14 +348,14 @@ are faults found in the landed design.
      - serious
      - Launch's SND.NXT writes are forwarded into the parser's checks.
      - Unit tests ``test_nxt_forwarding`` and
-       ``test_nxt_forwarding_random`` (receive parser); COVER_T19
+       ``test_nxt_forwarding_random`` (receive parser); top test ``test_ack_right_after_order_end``.
    * - T20
      - Triggers on one template every few cycles hold a host write to
        that template, and the configuration port with it, for ever.
      - serious
      - Once a write waits, new triggers on its template are refused with
        ``REFUSED_TEMPLATE`` until it lands.
-     - Unit tests of the held write (launch and template store); COVER_T20
+     - Unit tests of the held write (launch and template store); top test ``test_template_write_not_starved``.
    * - T21
      - The receive FIFO stopped counting a packet once the host started
        to read it, so 34 packets were taken against a limit of 32.
@@ -363,4 +368,4 @@ are faults found in the landed design.
        331,000 cells with the hierarchy kept.
      - minor
      - Each reader has a port with only the fields it reads.
-     - COVER_T22
+     - ``make -C syn netlist TOP=coa_session_table`` (the table alone, hierarchy kept): 331,107 cells with the wide ports, 216,872 with the narrow ones.
