@@ -456,7 +456,8 @@ def test_syn_sent_syn_ack_options():
 def test_in_order_overlap_and_out_of_order():
     e = established()
     out = e.receive(peer_frame(e, 5001, 1001, m.ACK, payload=b"abcd"))
-    assert out.delivered == b"abcd" and out.ack and e.sessions[0].rcv_nxt == 5005
+    # New in-order data without FIN waits for the delayed ACK
+    assert out.delivered == b"abcd" and out.ack_delayed and not out.ack and e.sessions[0].rcv_nxt == 5005
     out = e.receive(peer_frame(e, 5003, 1001, m.ACK, payload=b"cdefg"))
     assert out.delivered == b"efg" and e.sessions[0].rcv_nxt == 5008
     out = e.receive(peer_frame(e, 5010, 1001, m.ACK, payload=b"zz"))
