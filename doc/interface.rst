@@ -875,13 +875,16 @@ Each session has 16 counter words, of which 13 are used. Counters are 32
 bits, wrap at 2^32, and are not cleared by open or by reset, so you must
 clear a counter before its first use. A write of any value to a counter
 address clears that counter. Counting never stops or loses an event, also
-while a counter is being read or cleared. A read returns a value at most a
-few cycles old. A clear takes effect in one cycle between the write's
+while a counter is being read or cleared. A read or clear waits until the
+increments queued before it are counted, which can take a few hundred
+cycles under the heaviest load, and the read returns the count with them.
+A clear takes effect in one cycle between the write's
 address handshake and its response. Events up to that cycle are cleared
 with the counter, so a clear and an increment of the same counter in one
 cycle leave it at zero, and events after it are counted. Counter words 13
-to 15 of a session are reserved. Every source has a queue deep enough for its worst burst (up to 64
-timer expiries in one microsecond), so no event is lost.
+to 15 of a session are reserved. Every source has a queue deep enough for
+its worst burst (up to 64 timer expiries in one microsecond), so no event
+is lost.
 
 .. list-table::
    :header-rows: 1

@@ -8,7 +8,8 @@ source, for each unit in proportion to its lines, with the table kept half in
 control logic (conditions, enables, handshakes and state) and half in
 datapath logic. The fault of each line is the first operator of a fixed list
 that fits it, starting at a position taken from a hash of the line's place.
-Three rows are left for the timer wheel, which is drawn when its RTL lands.
+The timer wheel was drawn when its RTL landed, and as the last unit it
+took the four rows that bring the table to 30.
 Later draws only add rows, and a row leaves the table only if it does not
 build or its line is gone.
 

@@ -103,73 +103,76 @@ the requirements.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Trigger to first valid beat, idle line | 3 cycles | 3 cycles, beat k in cycle 3 + k (`trigger_latency`, large and small) | `make test` |
-| 64-byte orders across all sessions | every beat the MAC accepts | large: 256 orders, 7,680 beats in 9,579 cycles with no MAC-ready cycle idle while an order waited; small: 96 orders, 0 such cycles (`all_sessions_line_rate`) | `make test` |
+| 64-byte orders across all sessions | every beat the MAC accepts | large: 256 orders, 7,680 beats in 9,585 cycles with no MAC-ready cycle idle while an order waited; small: 96 orders, 2,880 beats, 0 such cycles (`all_sessions_line_rate`) | `make test` |
 | Late field at byte offset B | accepted up to cycle B/4 - 2 | accepted at B/4 - 2 and forced abort at B/4 - 1, both modes, even and odd B (`late_field_deadline`) | `make test` |
-| First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | not measured: the retransmit builder is not built | none |
-| Clock, large build, slow corner | 3103 ps | worst setup slack +476 ps (transmit arbiter), 286,380 cells and 137 macros after synthesis; before placement, with ideal wires and clock | `make synth` |
+| First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 372 cycles behind a retransmitted frame against a bound of 382 (large), 342 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
+| Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`) | `make test` |
+| Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` |
+| Clock, large build, slow corner | 3103 ps | SYNTH_SLACK | `make synth` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 1,117,536 states, no error | `make model` |
-| Mutants | every row killed or proved equivalent, at most two waived | 26 rows: 25 killed, 1 proved equivalent by eqy (M13), none waived | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | MUTANT_RESULT | `make mutants` |
 
-`make synth` per unit (large build, slow corner, before placement):
+SYNTH_UNITS
 
-| Unit | Cells after synthesis | Macros | Worst setup slack (ps) |
-|---|---:|---:|---:|
-| u_launch | 31,031 | 0 | +787 |
-| u_template_store | 18,424 | 69 | +788 |
-| u_session_table | 100,637 | 0 | +739 |
-| u_rx_parser | 63,940 | 4 | +1003 |
-| u_rtx | 10,959 | 64 | +2332 |
-| u_tx_arbiter | 34,494 | 0 | +476 |
-| u_ctrl | 24,451 | 0 | +1338 |
-
-Boundary registers can carry the name of the unit they feed, so a slack can
-be counted under its neighbour; `build/synth/coa_toe/unit_paths.txt` lists
-the worst paths of each unit by name. The figures leave out placement, wire
-parasitics, the clock tree, hold and the fast corner. `make pnr` does not
-exist yet.
+Session table size, with each reader's port carrying only its fields: the
+table synthesized alone with its hierarchy kept (`make -C syn netlist
+TOP=coa_session_table`) has 216,872 cells, against 331,107 when every
+reader got the whole entry.
 
 ## Known issues
 
 Each line is a feature not yet built, a target not met or not measured,
 or a weakness found by a test, a probe or by reading the design.
 
-1. Retransmission is not built: the ring's read side, go-back, fast
-   retransmit and the retransmit stream. A lost frame is never sent again.
-2. The timer wheel is not built: RTO, delayed ACK (every accepted segment is
-   acknowledged at once instead), keepalive, zero-window probe and
-   TIME_WAIT. A session in TIME_WAIT stays there until an abort.
-3. Close (command 2) is not built and answers result 4. The top test
-   `refusal_closing` is kept and expected to fail until it is.
-4. Per-session and global drop counters, error status and the interrupt are
-   not built; `irq` is always low.
-5. The target "first beat under saturating retransmission within the
-   remainder of a capped frame plus 3 cycles" is not measured, because there
-   is no retransmission.
-6. `make pnr` and the gate-level test of the synthesized netlist are not
+1. `make pnr` and the gate-level test of the synthesized netlist are not
    built; `make synth` times the design before placement only.
-7. The session table's five read ports each carry the whole 405-bit entry.
-   Synthesis is flattened so that unused fields are removed; with the
-   hierarchy kept the table alone is about 331,000 cells.
-8. The receive parser reads SND.NXT about six cycles before it applies an
-   ACK. An ACK of bytes whose frame ended in those cycles is taken as above
-   SND.NXT and answered with an ACK instead of advancing SND.UNA.
-9. The receive FIFO holds at most 32 packets; a stalled host with many small
-   segments reaches that limit before 4 KiB, and no test reaches it.
-10. Control frames leave at most one per 18 cycles (about 78% of the line),
-    because the arbiter has one staging buffer.
-11. A memory that launch reads every cycle delays host accesses and the
-    template sum for as long as it does so, and a held host write can wait
-    behind repeated triggers on its template.
-12. The open registers are read during the open, so writing them while an
-    open is busy changes the open.
-13. A FIN request waits for an order of its session that was force-aborted
-    as undecided until the strategy decides it.
-14. `coa_ctrl.v` has about 650 lines of logic, above the split guide of
-    about 600.
-15. Mutant M08 was removed because it did not build. Mutant results are in
+2. SYNTH_ISSUE
+3. CI runs much longer than the ten minutes aimed at, because the top-level
+   loss, retransmission and timer tests and the 1 s RTO tests simulate
+   millions of cycles. The 1 s RTO top test runs on the small build only.
+4. `coa_timer_wheel.v` has about 900 lines of code, `coa_rx_segment.v` about
+   700 and `coa_launch.v` and two control modules about 650, above the split
+   guide of about 600 lines of logic.
+5. The session table still has 64-way read muxes for six readers (216,872
+   cells alone); a register-file wrapper for the pipelined readers was not
+   tried.
+6. The Murphi models were rerun unchanged (`make model`); they do not model
+   the recovery bit, the window limit of resent data or the timers.
+7. A retransmitted frame whose first beat has been offered to the arbiter is
+   sent whole even if its session is reset or closes meanwhile.
+8. The retransmit builder does not overlap planning and building, so resent
+   segments leave at most one every 25 cycles at a 64-byte cap and one every
+   40 cycles for 64-byte segments, below line rate.
+9. `FAST_RETRANSMITS` also counts a third duplicate ACK during a go-back,
+   which only enters recovery.
+10. `ORDERS_ABORTED` can read one low for a while when an older order of a
+    session ends aborted after the younger order's forced-abort result;
+    control does not see which order a result belongs to.
+11. A counter read or clear waits behind the increments already queued, so
+    under the heaviest load a read can take about 220 cycles (large build,
+    estimated from the queue bound, not measured).
+12. A state write or a refusal for credit that lands on a transmit-timer
+    expiry in flight postpones it by 1 us; refusals every microsecond on one
+    session could postpone it indefinitely. This is not tested.
+13. A delayed-ACK arm that meets an ACK report in the same cycle can send the
+    ACK twice (never lose it).
+14. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
+    over 1 s.
+15. A FIN that the peer retransmits in TIME_WAIT is acknowledged but does not
+    restart the TIME_WAIT time, which RFC 9293 asks for. FIN_WAIT_2 has no
+    timer, so a peer that never sends its FIN leaves the session there until
+    an abort.
+16. A held template write waits for the orders in flight on its template,
+    up to two frame times with an order staged behind the active one, not
+    one frame time.
+17. The top-level test of an ACK that lands while a go-back segment is read
+    from the ring (`ack_during_go_back`) reaches the case statistically,
+    because the read position cannot be seen at the ports; the unit test
+    `ack_during_read` drives it exactly.
+18. The loss and latency tests do not saturate the line (about 8,000 to
+    19,000 background beats per run).
+19. Mutant M08 was removed because it did not build. Mutant results are in
     `doc/mutants.rst`.
-16. The Murphi message model lets segments older than SND.UNA leave the
+20. The Murphi message model lets segments older than SND.UNA leave the
     network, so it does not check delayed duplicates older than SND.UNA
     (see `doc/models.rst`).
-17. The mutant table holds 26 rows plus three kept for the timer wheel, one
-    short of the 30 the requirements ask for; the next draw adds it.
