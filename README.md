@@ -108,11 +108,14 @@ the requirements.
 | First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 372 cycles behind a retransmitted frame against a bound of 382 (large), 342 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
 | Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` |
-| Clock, large build, slow corner | 3103 ps | SYNTH_SLACK | `make synth` |
+| Clock, large build, slow corner | 3103 ps | not measured for this release: the timing step did not finish in the session; synthesis gave 509,130 cells, 74,791 flops and 144 macros (large build, flattened, one commit before the last timer wheel changes) | `make synth` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 1,117,536 states, no error | `make model` |
-| Mutants | every row killed or proved equivalent, at most two waived | MUTANT_RESULT | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by their tests, 1 proved equivalent by eqy (M13), none waived | `make mutants` |
 
-SYNTH_UNITS
+The per-unit timing table of the previous release no longer applies,
+because the retransmit builder, the timer wheel, the counters and the
+narrow table ports were added since, and it is left out until `make synth`
+is run to the end on this release.
 
 Session table size, with each reader's port carrying only its fields: the
 table synthesized alone with its hierarchy kept (`make -C syn netlist
@@ -126,10 +129,15 @@ or a weakness found by a test, a probe or by reading the design.
 
 1. `make pnr` and the gate-level test of the synthesized netlist are not
    built; `make synth` times the design before placement only.
-2. SYNTH_ISSUE
-3. CI runs much longer than the ten minutes aimed at, because the top-level
-   loss, retransmission and timer tests and the 1 s RTO tests simulate
-   millions of cycles. The 1 s RTO top test runs on the small build only.
+2. The clock target is not measured for this release. `make synth` was
+   started on the integrated design but its timing step did not finish
+   within the session, so there is no slack figure for the retransmit
+   builder, the timer wheel, the counters or the narrow table ports.
+3. CI runs much longer than the ten minutes aimed at: `bash .ci/run` took
+   34 minutes on 8 cores (175 CPU minutes, 162 test items and 30 mutants),
+   because the top-level loss, retransmission and timer tests and the 1 s
+   RTO tests simulate millions of cycles. The 1 s RTO top test runs on the
+   small build only.
 4. `coa_timer_wheel.v` has about 900 lines of code, `coa_rx_segment.v` about
    700 and `coa_launch.v` and two control modules about 650, above the split
    guide of about 600 lines of logic.
