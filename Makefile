@@ -8,7 +8,7 @@ LIBDIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILDS  := large small
 JOBS    ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants clean
 
 all: lint elab test mutants
 
@@ -42,6 +42,9 @@ model:
 
 synth:
 	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py

@@ -21,7 +21,7 @@ LEFS       := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 
-.PHONY: synth netlist timing clean
+.PHONY: synth netlist timing pnr clean
 
 synth: timing
 
@@ -46,5 +46,28 @@ timing: $(OUT)/netlist.v sta.tcl
 	  openroad -no_init -no_splash -exit sta.tcl 2>&1 | grep --line-buffered -v STA-1212 | tee $(OUT)/sta.log
 	@cat $(OUT)/summary.txt
 
+# Layout of each unit at the small size, one flow run at a time
+PNR_BUILD := $(abspath $(BUILD)/../pnr)
+PNR_UNITS ?= coa_session_table coa_template_store coa_launch coa_rtx coa_timer_wheel \
+             coa_tx_arbiter coa_rx_parser coa_ctrl
+PNR_PARAMS_coa_session_table  := SESSION_WIDTH 2 RING_WIDTH 12
+PNR_PARAMS_coa_template_store := SESSION_WIDTH 2 TEMPLATE_WIDTH 3
+PNR_PARAMS_coa_launch         := SESSION_WIDTH 2 TEMPLATE_WIDTH 3 RING_WIDTH 12
+PNR_PARAMS_coa_rtx            := SESSION_WIDTH 2 RING_WIDTH 12
+PNR_PARAMS_coa_timer_wheel    := SESSION_WIDTH 2
+PNR_PARAMS_coa_tx_arbiter     := SESSION_WIDTH 2
+PNR_PARAMS_coa_rx_parser      := SESSION_WIDTH 2 RING_WIDTH 12
+PNR_PARAMS_coa_ctrl           := SESSION_WIDTH 2 TEMPLATE_WIDTH 3 RING_WIDTH 12
+
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit).done)
+	python3 pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
+
+$(PNR_BUILD)/%.done: $(SOURCES) pnr/config.mk pnr/constraint.sdc
+	@mkdir -p $(PNR_BUILD)
+	@echo "pnr: $*, small build"
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_BUILD) \
+	  DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" finish 2>&1 | tee $(PNR_BUILD)/$*.log
+	touch $@
+
 clean:
-	rm -rf $(BUILD)
+	rm -rf $(BUILD) $(PNR_BUILD)
