@@ -346,3 +346,25 @@ class DelayedAck:
         """An engine frame carrying the acknowledgment cancels the pending ACK."""
         self.pending = False
         self.full_segments = 0
+
+
+class TimeWait:
+    """TIME_WAIT of one session after RFC 9293.
+
+    It starts when the peer's FIN moves the session into TIME_WAIT, and every FIN that the peer sends
+    again is acknowledged and starts the time again. fin() takes the cycle in which a FIN took effect
+    and returns the frame it draws.
+    """
+
+    def __init__(self, wait_us):
+        self.wait_us = max(wait_us, 1)
+        self.start = None
+
+    def fin(self, cycle):
+        self.start = cycle
+        return "ack"
+
+    def expiry_window(self, tick, slack_cycles=0):
+        """Cycles (earliest, latest) in which the session becomes CLOSED, counted from cycle 0."""
+        earliest, latest = tick.window(self.wait_us, slack_cycles)
+        return self.start + earliest, None if latest is None else self.start + latest
