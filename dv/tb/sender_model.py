@@ -368,3 +368,73 @@ class TimeWait:
         """Cycles (earliest, latest) in which the session becomes CLOSED, counted from cycle 0."""
         earliest, latest = tick.window(self.wait_us, slack_cycles)
         return self.start + earliest, None if latest is None else self.start + latest
+
+
+@dataclass
+class GoBackSpan:
+    """A go-back seen on the line: the start of its first resent segment and of its last (None until seen)."""
+
+    start: int
+    end: int = None
+
+    def state(self, cycle, before, after):
+        """"in", "out" or "near" for an event in cycle, where near means within before cycles ahead of the
+        last segment's start or after cycles behind it, because the go-back's end is not seen exactly."""
+        if cycle < self.start:
+            return "out"
+        if self.end is None or cycle < self.end - before:
+            return "in"
+        return "near" if cycle <= self.end + after else "out"
+
+
+def fast_retransmits(snd_una, snd_nxt, snd_wnd, wl1, wl2, writes, segments, spans, near=(300, 20)):
+    """Replay one session's SND.NXT writes and received segments and classify every third duplicate ACK.
+
+    writes are (cycle, new SND.NXT), segments (cycle in which the segment takes effect, Segment) with an
+    unscaled window, spans the session's GoBackSpan list. A write is seen by a segment that takes effect
+    in a later cycle. Returns (cycle, outcome) for each duplicate ACK that brings the count to 3 outside
+    recovery: "fast" when a fast retransmit is taken and counted, "go-back" when it only enters recovery
+    during a go-back, and "either" when it lies within near of a go-back's end.
+    """
+    # A write in the cycle a segment takes effect counts as later
+    events = [(cycle, 2, value) for cycle, value in writes] + [(cycle, 1, seg) for cycle, seg in segments]
+    events.sort(key=lambda e: (e[0], e[1]))
+    dup = 0
+    recover = None
+    out = []
+    for cycle, kind, item in events:
+        if kind == 2:
+            snd_nxt = item
+            continue
+        seg = item
+        if not seg.flags & ACK or seg.flags & (RST | SYN):
+            continue
+        una_before = snd_una
+        if seq_diff(seg.ack, snd_una) > 0 and seq_diff(seg.ack, snd_nxt) <= 0:
+            snd_una = seg.ack
+            dup = 0
+            if recover is not None and seq_diff(snd_una, recover) >= 0:
+                recover = None
+        elif seq_diff(seg.ack, snd_nxt) > 0:
+            continue
+        same = seg.window == snd_wnd
+        if seq_diff(seg.ack, una_before) >= 0 and seq_diff(seg.ack, snd_nxt) <= 0 and \
+                (seq_diff(seg.seq, wl1) > 0 or (seg.seq == wl1 and seq_diff(seg.ack, wl2) >= 0)):
+            snd_wnd = seg.window
+            wl1 = seg.seq
+            wl2 = seg.ack
+        if seg.payload or seg.flags & FIN or seg.ack != una_before or not same or una_before == snd_nxt:
+            continue
+        if dup == 3:
+            continue
+        dup += 1
+        if dup == 3 and recover is None:
+            recover = snd_nxt
+            states = {span.state(cycle, *near) for span in spans}
+            if "in" in states:
+                out.append((cycle, "go-back"))
+            elif "near" in states:
+                out.append((cycle, "either"))
+            else:
+                out.append((cycle, "fast"))
+    return out

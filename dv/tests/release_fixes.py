@@ -68,14 +68,19 @@ class Schedule:
     def _attach(self):
         if self._tick not in self.env.monitors:
             self.env.monitors.append(self._tick)
+        # End an idle fast-forward, which does not call the monitors
+        self.env.wake.set()
 
     def _tick(self, cycle):
-        for action in self.items.pop(cycle, []):
-            action(cycle)
+        for due in sorted(c for c in self.items if c <= cycle):
+            if due < cycle:
+                raise AssertionError(f"an action scheduled for cycle {due} ran in cycle {cycle}")
+            for action in self.items.pop(due):
+                action(cycle)
         self.watchers = [w for w in self.watchers if not w(cycle)]
         if not self.items and not self.watchers:
             # Rebind the list so the loop that calls this monitor is not disturbed
-            self.env.monitors = [f for f in self.env.monitors if f is not self._tick]
+            self.env.monitors = [f for f in self.env.monitors if f != self._tick]
 
 
 def peer_frame(env, conn, flags, seq=None, ack=None, window=None, payload=b""):
@@ -412,13 +417,21 @@ class Refusals:
         self.orders = []
         self.running = True
         self.next = env.cycle + 1
+        self.phase = None
+        self.paused = False
 
     def watch(self, cycle):
         if not self.running:
             return True
         env = self.env
-        dense = any(start <= cycle <= end for start, end in self.dense)
-        if env.strategy.idle() and (dense or cycle >= self.next):
+        if self.paused:
+            return False
+        if self.phase is not None:
+            # Locked to a tick of a whole number of cycles, at one phase of it
+            due = cycle % self.period == self.phase
+        else:
+            due = cycle >= self.next or any(start <= cycle <= end for start, end in self.dense)
+        if env.strategy.idle() and due:
             self.orders.append(env.order(self.session, self.template, decision=COMMIT, decision_cycle=4))
             self.next = cycle + self.period
         return False
@@ -446,33 +459,100 @@ async def expiry_under_refusals(env, refusals, what, session, kinds, start, us, 
     return item
 
 
+async def refusals_at_every_phase(env, conn, schedule, per_us, faults):
+    """With a microsecond of per_us cycles, lock one refusal a microsecond to each phase of the tick in turn
+    while the RTO and then the probe are due. Returns the cycles past each deadline."""
+    refusals = Refusals(env, 0, 0)
+    refusals.period = per_us
+    schedule.watch(refusals.watch)
+    late = {}
+    for phase in range(per_us):
+        refusals.paused = True
+        env.peer.to_engine.loss = 1.0
+        order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+        faults += env.check_orders()
+        if order.final.code != m.COMMITTED:
+            regs = await env.session_registers(0)
+            faults.append(f"phase {phase}: the order that fills the window ended {order.final}, session"
+                          f" registers {regs}, peer window {conn.window}")
+            env.log(faults[-1])
+            break
+        refusals.phase = phase
+        refusals.paused = False
+        resend = await expiry_under_refusals(env, refusals, f"RTO at phase {phase}", 0, ("retransmit",),
+                                             order.frame.end_cycle, 50, faults)
+        env.peer.to_engine.loss = 0.0
+        if resend is None:
+            break
+        late[("RTO", phase)] = resend.cycle - order.frame.end_cycle - env.tick.cycles(50)
+        await env.wait_until(lambda: conn.rcv_nxt == env.sessions[0].next_seq, 2000, "the peer's data", step=4)
+
+        # An ACK of everything with a zero window starts the probe at the RTO
+        env.peer.set_window(conn, 0, cycle=env.cycle)
+        await env.wait_until(lambda: env.rx.idle() and not env.peer.outbox, 2000, "the zero-window ACK", step=4)
+        acked = env.rx.sent[-1].end_cycle + 11
+        probe = await expiry_under_refusals(env, refusals, f"probe at phase {phase}", 0, ("probe",), acked, 50,
+                                            faults)
+        if probe is None:
+            break
+        late[("probe", phase)] = probe.cycle - acked - env.tick.cycles(50)
+        refusals.paused = True
+        await env.wait_for(lambda: env.strategy.idle(), 200, "the last refusal")
+        env.peer.set_window(conn, 64, cycle=env.cycle)
+        await env.wait_until(lambda: env.rx.idle() and not env.peer.outbox, 2000, "the window update", step=4)
+        await env.cycles(20)
+    refusals.running = False
+    await env.cycles(50)
+    faults += refusals.faults()
+    env.log(f"cycles past the deadline with a {per_us}-cycle microsecond, by use and phase: {late}")
+    env.log(f"{len(refusals.orders)} refusals in all with the sped-up tick")
+
+
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def timer_under_refusals(dut):
-    """Refusals for credit every microsecond, and back to back around each deadline, while the RTO and then
-    the zero-window probe of the session are due: both expire within the specification's bound."""
+    """Refusals for credit every microsecond while the RTO and then the zero-window probe of the session are
+    due: with a sped-up tick one refusal a microsecond at each phase of it in turn, and with the 1 us tick one
+    a microsecond and back to back around each deadline. Every expiry keeps the specification's bound."""
     rng = random.Random(SEED + 3)
-    env = await setup(dut, SEED + 3, timers=FAST_RTO, fast=False,
+    per_us = 20
+    # Set the fast tick before any timer runs: lowering the modulus below the phase ticks in every cycle
+    timers = dict(FAST_RTO, tick_increment=64, tick_modulus=64 * per_us)
+    env = await setup(dut, SEED + 3, timers=timers, fast=False,
                       peer=lambda s: PeerOptions(isn=rng.getrandbits(32), window=64))
     await env.write_template(0, 0, message(rng, 64))
     conn = connection(env)
     info = env.sessions[0]
+    schedule = Schedule(env)
+    faults = []
+    await refusals_at_every_phase(env, conn, schedule, per_us, faults)
+
+    # Let an expiry that the refusals held back go, and take the ACK of everything with the window open
+    env.peer.to_engine.loss = 0.0
+    env.peer.set_window(conn, 64, cycle=env.cycle)
+    await env.wait_until(lambda: conn.rcv_nxt == info.next_seq, env.tick.cycles(1000), "the peer's data", step=16)
+    await env.sleep(400)
+    env.peer.ack_now(conn, cycle=env.cycle)
+    await env.sleep(400)
+
+    # Back to the 1 us tick; the RTO runs from the order's last beat and triggers are refused all along
+    await env.configure_timers(tick_increment=64, tick_modulus=20625)
     env.peer.to_engine.loss = 1.0
     order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
-    faults = env.check_orders()
+    faults += env.check_orders()
     regs = await env.session_registers(0)
     if regs["credit"] != 0:
         faults.append(f"credit {regs['credit']} after filling the peer's window, expected 0")
-
-    # The RTO runs from the order's last beat; refuse triggers all along
+    if order.final.code != m.COMMITTED:
+        env.finish("timer_under_refusals", extra=faults + [f"the order that fills the window ended {order.final}"],
+                   peer=False, allowed=WINDOW_WARNINGS + LOSS_WARNINGS)
     refusals = Refusals(env, 0, 0)
-    schedule = Schedule(env)
     schedule.watch(refusals.watch)
     resend = await expiry_under_refusals(env, refusals, "RTO", 0, ("retransmit",), order.frame.end_cycle, 50, faults)
 
     # An ACK of everything with a zero window leaves nothing outstanding and starts the probe at the RTO
     env.peer.to_engine.loss = 0.0
     if resend is not None:
-        await env.wait_until(lambda: conn.rcv_nxt == m.seq_add(info.first_seq, 64), 5000, "the peer's data", step=4)
+        await env.wait_until(lambda: conn.rcv_nxt == info.next_seq, 5000, "the peer's data", step=4)
     env.peer.set_window(conn, 0, cycle=env.cycle)
     await env.wait_until(lambda: env.rx.idle() and not env.peer.outbox, 5000, "the zero-window ACK", step=4)
     acked = env.rx.sent[-1].end_cycle + 11
@@ -480,12 +560,14 @@ async def timer_under_refusals(dut):
     if regs["snd_una"] != info.next_seq:
         faults.append(f"SND.UNA {regs['snd_una']:08x} after the ACK, expected {info.next_seq:08x}")
     probe = await expiry_under_refusals(env, refusals, "zero-window probe", 0, ("probe",), acked, 50, faults)
+
+    # The probe interval doubles while the window stays closed
     if probe is not None:
         await expiry_under_refusals(env, refusals, "second probe", 0, ("probe",), probe.cycle, 100, faults)
     refusals.running = False
     await env.cycles(50)
     faults += refusals.faults()
-    env.log(f"{len(refusals.orders)} refusals in all")
+    env.log(f"{len(refusals.orders)} refusals in all with the 1 us tick")
     env.finish("timer_under_refusals", extra=faults, peer=False, allowed=WINDOW_WARNINGS + LOSS_WARNINGS)
 
 
@@ -500,74 +582,101 @@ def peer_data(env, conn, data, cycle):
     return frame
 
 
-async def delayed_ack_round(env, schedule, rng, variant, offset, delay):
-    """Send new in-order data so that it takes effect offset cycles from a frame that carries RCV.NXT.
+async def delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead):
+    """Send new in-order data so that it takes effect offset cycles from the start of a frame carrying RCV.NXT.
 
-    With variant "order" the frame is an order triggered in cycle 0; with "ack" it is the immediate ACK of an
-    old segment whose last beat is 25 cycles before cycle 0. Returns the faults of the round.
+    The frame is an order triggered in cycle zero ("order"), the immediate ACK of an old segment that takes
+    effect in cycle zero ("ack"), or the delayed ACK of an earlier small segment that takes effect in cycle
+    zero ("delack"). lead is the cycles from zero to that frame's first beat, measured once. Returns the
+    faults of the round and (data effect - frame start, frame carries the data, frames acknowledging it).
     """
     conn = connection(env)
-    model = sm.DelayedAck(delay, env.sessions[0].mss)
-    zero = env.cycle + 80
-    data = message(rng, rng.randrange(8, 40))
-    old = conn.snd_nxt
-    frame = peer_data(env, conn, data, env.cycle)
-    received = conn.snd_nxt
+    # Cycle zero sits at one phase of the whole-cycle microsecond, so timer frames keep their lead
+    zero = env.cycle + 200
+    zero += -zero % per_us
     sent = []
     if variant == "order":
         schedule.at(zero - 1, lambda c: env.order(0, 0, decision=COMMIT, decision_cycle=4))
-    else:
-        stale = peer_frame(env, conn, m.ACK | m.PSH, seq=m.seq_add(old, -6), payload=bytes(6))
+    elif variant == "ack":
+        stale = peer_frame(env, conn, m.ACK | m.PSH, seq=m.seq_add(conn.snd_nxt, -6), payload=bytes(6))
         schedule.at(zero - 26, lambda c: sent.append(inject(env, stale, "old data")))
+    else:
+        first = peer_data(env, conn, message(rng, 8), env.cycle)
+        schedule.at(zero - 27, lambda c: sent.append(inject(env, first, "first data")))
+    data = message(rng, 8)
+    frame = peer_data(env, conn, data, env.cycle)
+    received = conn.snd_nxt
     beats = (len(frame) + 3) // 4
-    schedule.at(zero + offset - 11 - (beats - 1) - 1, lambda c: sent.append(inject(env, frame, "new data")))
-    await env.wait_for(lambda: len(sent) == (1 if variant == "order" else 2) and env.rx.idle(), 500, "the data")
+    start = zero + lead + offset - 11 - (beats - 1)
+    # Receive frames start at least 16 cycles apart
+    if variant != "order" and start < zero - 26 + 16:
+        start = zero - 26 + 16
+    schedule.at(start - 1, lambda c: sent.append(inject(env, frame, "new data")))
+    await env.wait_for(lambda: len(sent) == (1 if variant == "order" else 2) and env.rx.idle(), 2000, "the data")
     effect = sent[-1].end_cycle + 11
-    if model.arrive(len(data), True) != "delay":
-        raise AssertionError("the model does not delay the ACK of a small in-order segment")
-    await env.sleep(env.tick.cycles(delay + 10))
+    await env.sleep(env.tick.cycles(30))
     await env.wait_for(lambda: env.mac.current is None, 2000, "a quiet line")
 
-    # Every frame of the round that acknowledges the new data
-    frames = env.engine_segments(0, None, zero - 40)
-    carrying = [s for s in frames if s.ack == received]
-    pure = [s for s in carrying if s.kind == "ack"]
-    faults = []
-    carrier = [s for s in frames if s.cycle >= zero - 40 and (s.kind == "order" if variant == "order" else s.kind == "ack")]
+    # The frame that meets the data, and every frame that acknowledges the data
+    frames = env.engine_segments(0, None, zero - 60)
+    kind = "order" if variant == "order" else "ack"
+    carrier = [s for s in frames if s.kind == kind]
     if not carrier:
-        return [f"{variant} at {offset}: no frame to meet the data"], None
-    first = carrier[0]
-    if first.ack == received:
+        return [f"{variant} at {offset}: no {kind} frame to meet the data"], None
+    first_frame = carrier[0]
+    carrying = [s for s in frames if s.ack == received]
+
+    # The model: the data arms the delayed ACK, and a frame carrying its acknowledgment cancels it
+    model = sm.DelayedAck(env.timers["delack_time"], env.sessions[0].mss)
+    if model.arrive(len(data), True) != "delay":
+        raise AssertionError("the model does not delay the ACK of a small in-order segment")
+    if first_frame.ack == received:
         model.sent()
-    expected = 1 if model.pending else 0
-    if len(pure) != expected or len(carrying) != 1:
-        faults.append(f"{variant} at {offset}: data took effect in cycle {effect}, the {first.kind} frame from cycle"
-                      f" {first.cycle} acknowledges {'it' if first.ack == received else 'the bytes before it'},"
-                      f" then {len(pure) - (first in pure)} more ACKs of it; the model expects"
-                      f" {expected + (first.ack == received) - (first in pure)} frames in all after the"
-                      f" {first.kind}")
-    return faults, (effect - first.cycle, first.ack == received, len(carrying))
+    expected = (1 if model.pending else 0) + int(first_frame.ack == received)
+    faults = []
+    if len(carrying) != expected:
+        shown = [(s.kind, s.cycle - effect) for s in carrying]
+        faults.append(f"{variant} at {offset}: data took effect in cycle {effect}, the {kind} frame from cycle"
+                      f" {first_frame.cycle} {'carries' if first_frame.ack == received else 'does not carry'} its"
+                      f" acknowledgment, and {len(carrying)} frames acknowledge it (kind, cycles after the data:"
+                      f" {shown}); the model expects {expected}")
+    return faults, (effect - first_frame.cycle, first_frame.ack == received, len(carrying))
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
 async def delayed_ack_meets_report(dut):
-    """New in-order data swept across the cycles in which an order or an ACK carrying RCV.NXT is sent: exactly
-    one frame acknowledges the data, either that frame or the delayed ACK."""
+    """New in-order data swept across the cycles in which an order, an immediate ACK or a delayed ACK carrying
+    RCV.NXT is sent: exactly one frame acknowledges the data, either that frame or the delayed ACK."""
     rng = random.Random(SEED + 4)
-    delay = 20
-    env = await setup(dut, SEED + 4, timers={"delack_time": delay}, pacing=False)
-    env.peer.rto_cycles = env.tick.cycles(20 * delay)
+    per_us = 40
+    # A microsecond of a whole number of cycles keeps timer frames at one phase; set it before any timer runs
+    timers = {"delack_time": 5, "tick_increment": 64, "tick_modulus": 64 * per_us}
+    env = await setup(dut, SEED + 4, timers=timers, pacing=False)
+    env.peer.rto_cycles = env.tick.cycles(400)
     await env.write_template(0, 0, message(rng, 64))
     schedule = Schedule(env)
     faults = []
-    seen = []
-    for variant, offsets in (("order", range(-10, 46)), ("ack", range(0, 40))):
+    rounds = 0
+    for variant, offsets in (("order", range(-45, 8)), ("ack", range(-20, 40)), ("delack", range(-40, 10))):
+        # Measure the frame's lead over cycle zero once, with the data well behind the frame
+        _, outcome = await delayed_ack_round(env, schedule, rng, variant, 400, per_us, 0)
+        lead = 400 - outcome[0]
+        env.log(f"{variant}: the frame starts {lead} cycles after cycle zero")
+        seen = set()
         for offset in offsets:
-            round_faults, outcome = await delayed_ack_round(env, schedule, rng, variant, offset, delay)
+            round_faults, outcome = await delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead)
+            if outcome is None:
+                faults += round_faults
+                continue
+            # Offsets that the receive spacing moves to the same cycle are counted once
+            if outcome[0] in seen:
+                continue
+            seen.add(outcome[0])
+            rounds += 1
             faults += round_faults
-            seen.append((variant, offset, outcome))
             env.log(f"{variant} at {offset}: (data effect - frame start, frame carries the data, frames"
                     f" acknowledging it) = {outcome}{' FAULT' if round_faults else ''}")
-    faults += env.check_orders()
-    env.log(f"{len(seen)} rounds, {len(faults)} faults")
+    # The orders' acknowledgments depend on where the data fell, so only their results are checked here
+    faults += [f"order at t0 {o.t0}: {o.final}" for o in env.orders if o.final is None or o.final.code != m.COMMITTED]
+    env.log(f"{rounds} rounds, {len(faults)} faults")
     env.finish("delayed_ack_meets_report", extra=faults, peer=False, allowed=LOSS_WARNINGS)

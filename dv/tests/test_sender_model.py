@@ -266,3 +266,47 @@ def test_fault_link_drop_hook_and_hold_time():
     assert link.push(b"a", 0) == []
     assert link.flush(5) == []
     assert link.flush(10) == [b"a"]
+
+
+def dup_ack(ack, window=65535, seq=5000):
+    """A bare segment of the peer for the duplicate-ACK model."""
+    return m.Segment(dst_mac=0, src_mac=0, src_ip=0, dst_ip=0, sport=0, dport=0, seq=seq, ack=ack, flags=m.ACK,
+                     window=window, payload=b"")
+
+
+def replay(segments, spans=(), writes=((0, 1500),)):
+    return sm.fast_retransmits(1000, 1000, 65535, 5000, 1000, list(writes), segments, list(spans))
+
+
+def test_third_duplicate_takes_one_fast_retransmit():
+    segments = [(100 + 20 * k, dup_ack(1000)) for k in range(5)]
+    assert replay(segments) == [(140, "fast")]
+
+
+def test_no_second_fast_retransmit_before_the_recovery_point():
+    partial = [(200, dup_ack(1200))]
+    again = [(300 + 20 * k, dup_ack(1200)) for k in range(3)]
+    first = [(100 + 20 * k, dup_ack(1000)) for k in range(3)]
+    assert replay(first + partial + again) == [(140, "fast")]
+    # An ACK at the recovery point ends recovery, so three more duplicates take another one
+    full = [(200, dup_ack(1500))]
+    writes = ((0, 1500), (250, 1700))
+    again = [(300 + 20 * k, dup_ack(1500)) for k in range(3)]
+    assert replay(first + full + again, writes=writes) == [(140, "fast"), (340, "fast")]
+
+
+def test_third_duplicate_during_a_go_back_only_enters_recovery():
+    segments = [(100 + 20 * k, dup_ack(1000)) for k in range(3)]
+    assert replay(segments, spans=[sm.GoBackSpan(50)]) == [(140, "go-back")]
+    assert replay(segments, spans=[sm.GoBackSpan(50, 1000)]) == [(140, "go-back")]
+    assert replay(segments, spans=[sm.GoBackSpan(50, 300)]) == [(140, "either")]
+    assert replay(segments, spans=[sm.GoBackSpan(50, 100)]) == [(140, "fast")]
+
+
+def test_duplicates_need_the_same_window_and_data_outstanding():
+    changed = [(100, dup_ack(1000)), (120, dup_ack(1000, window=1000)), (140, dup_ack(1000, window=1000))]
+    assert replay(changed) == []
+    # A write in the cycle a segment takes effect is not seen by it
+    idle = [(100 + 20 * k, dup_ack(1000)) for k in range(3)]
+    assert replay(idle, writes=((140, 1500),)) == []
+    assert replay(idle, writes=((99, 1500),)) == [(140, "fast")]
