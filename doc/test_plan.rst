@@ -100,6 +100,17 @@ Top level
    * - Loss
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
        ``ack_loss_only``
+   * - Release fixes (small build)
+     - ``resend_reset_sweep`` (an RST and a host abort swept across every
+       beat of a fast retransmit), ``resend_back_to_back_<cap>_<mss>``
+       (idle MAC-ready cycles between go-back frames over a full ring, caps
+       64, 128 and 1518, MSS 64 and 1460), ``timer_under_refusals``
+       (refusals for credit every microsecond at each phase of the tick
+       while the RTO and the probe are due), ``delayed_ack_meets_report``
+       (new data swept across orders, immediate ACKs and delayed ACKs
+       carrying RCV.NXT), ``counters_against_model`` (every read of
+       ``FAST_RETRANSMITS`` and ``ORDERS_ABORTED`` in a random run with
+       go-backs, fast retransmits and order races), ``time_wait_fin_again``
    * - Timers
      - ``tick_rate``, ``rto_give_up``, ``rto_one_second`` (small build),
        ``zero_window_probe``, ``zero_window_with_data_outstanding``,

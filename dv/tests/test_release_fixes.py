@@ -17,8 +17,8 @@ from sim import SMALL, run, sim_sources  # noqa: E402
 KNOWN_ISSUES = {
     "resend_reset_sweep": "a resend already on the line is sent whole after its session is reset",
     "resend_back_to_back": "the retransmit builder leaves idle MAC-ready cycles between resent frames",
-    "timer_under_refusals": "refusals for credit postpone a transmit-timer expiry in flight",
-    "delayed_ack_meets_report": "a delayed-ACK arm meeting an ACK report in one cycle sends the ACK twice",
+    "timer_under_refusals": "refusals for credit hold a transmit-timer expiry back without bound and stop the"
+                            " probe interval from doubling",
     "counters_against_model": "FAST_RETRANSMITS counts a third duplicate ACK during a go-back,"
                               " and ORDERS_ABORTED reads low after a younger order's forced abort",
     "time_wait_fin_again": "a FIN retransmitted in TIME_WAIT does not restart the TIME_WAIT time",
@@ -30,8 +30,9 @@ CASES.update({f"resend_back_to_back_{cap}_{mss}": "resend_back_to_back"
               for cap in (64, 128, 1518) for mss in (64, 1460)})
 # Full-size segments already leave back to back; this case guards the fix
 CASES["resend_back_to_back_1518_1460"] = None
-CASES.update({name: name for name in ("timer_under_refusals", "delayed_ack_meets_report", "counters_against_model",
-                                      "time_wait_fin_again")})
+CASES.update({name: name for name in ("timer_under_refusals", "counters_against_model", "time_wait_fin_again")})
+# The delayed-ACK race of the timer wheel does not reach the ports, so this case passes and guards the fix
+CASES["delayed_ack_meets_report"] = None
 
 
 class CaseFailed(AssertionError):
