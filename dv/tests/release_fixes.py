@@ -848,7 +848,7 @@ class CounterRun:
         await env.wait_for(lambda: first.final is not None, 20000, "the first order of the race")
         # Read once the first result has surely been counted and while the second order is still open
         await env.cycles(30)
-        value, low, high = await self.read(session, COUNTER_ABORTED, "race")
+        await self.read(session, COUNTER_ABORTED, "race")
         if second.forced is not None and first.final.cycle > second.forced.cycle and second.final is None:
             self.reached["race read"] += 1
         await wait_orders(env, [second])
