@@ -8,7 +8,7 @@ LIBDIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILDS  := large small
 JOBS    ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr gate mutants clean
 
 all: lint elab test mutants
 
@@ -45,6 +45,14 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# Synthesize the small build and run its netlist in Icarus with the ASAP7 cell models
+GATE_BUILD  := $(abspath $(BUILD))/gate
+GATE_PARAMS := SESSION_WIDTH=2 TEMPLATE_WIDTH=3 RING_WIDTH=12
+
+gate:
+	$(MAKE) -C syn netlist BUILD=$(GATE_BUILD) PARAMS="$(GATE_PARAMS)"
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py $(GATE_BUILD)/coa_toe/netlist.v
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
