@@ -91,9 +91,14 @@ Yosys look for latches, combinational loops, undriven and multiply driven
 nets on both builds, `make test` runs the unit and top-level cocotb tests
 with pytest, and `make mutants` runs every row of the mutant table against
 its test. `bash .ci/run` installs what these need and runs them. Outside CI,
-`make model` runs the Murphi protocol models (Debian package rumur), and
+`make model` runs the Murphi protocol models (Debian package rumur),
 `make synth` synthesizes the large build for ASAP7 with Yosys and times it
-in OpenROAD's OpenSTA after pre-placement buffering.
+in OpenROAD's OpenSTA after pre-placement buffering, and `make gate`
+synthesizes the small build and simulates its netlist in Icarus Verilog
+with the ASAP7 RVT cell models of the OpenROAD flow (`FLOW_HOME`) and the
+macro models in `dv/models`. It runs a reset from X, after which every
+valid, ready, last and user bit and `irq` must be 0 or 1 in every cycle,
+and orders on two sessions through the top-level environment and tshark.
 
 ## Measured results
 
@@ -109,7 +114,7 @@ the requirements.
 | Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` |
 | Clock, large build, slow corner | 3103 ps | not measured for this release: the timing step did not finish in the session; synthesis gave 509,130 cells, 74,791 flops and 144 macros (large build, flattened, one commit before the last timer wheel changes) | `make synth` |
-| Protocol models | no error | order pipeline: 100,524 states, message model: 1,117,536 states, no error | `make model` |
+| Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by their tests, 1 proved equivalent by eqy (M13), none waived | `make mutants` |
 
 The per-unit timing table of the previous release no longer applies,
@@ -127,8 +132,8 @@ reader got the whole entry.
 Each line is a feature not yet built, a target not met or not measured,
 or a weakness found by a test, a probe or by reading the design.
 
-1. `make pnr` and the gate-level test of the synthesized netlist are not
-   built; `make synth` times the design before placement only.
+1. `make pnr` is not built; `make synth` times the design before placement
+   only.
 2. The clock target is not measured for this release. `make synth` was
    started on the integrated design but its timing step did not finish
    within the session, so there is no slack figure for the retransmit
@@ -144,8 +149,8 @@ or a weakness found by a test, a probe or by reading the design.
 5. The session table still has 64-way read muxes for six readers (216,872
    cells alone); a register-file wrapper for the pipelined readers was not
    tried.
-6. The Murphi models were rerun unchanged (`make model`); they do not model
-   the recovery bit, the window limit of resent data or the timers.
+6. The Murphi models do not model the timers as time, and the message
+   model was cut down to run within five minutes (see `doc/models.rst`).
 7. A retransmitted frame whose first beat has been offered to the arbiter is
    sent whole even if its session is reset or closes meanwhile.
 8. The retransmit builder does not overlap planning and building, so resent
@@ -181,6 +186,15 @@ or a weakness found by a test, a probe or by reading the design.
     19,000 background beats per run).
 19. Mutant M08 was removed because it did not build. Mutant results are in
     `doc/mutants.rst`.
-20. The Murphi message model lets segments older than SND.UNA leave the
-    network, so it does not check delayed duplicates older than SND.UNA
-    (see `doc/models.rst`).
+20. The Murphi message model keeps segments and ACKs in the network only
+    up to 2 bytes behind SND.UNA, so older delayed duplicates are not
+    checked (see `doc/models.rst`).
+21. `make gate` fails. After a reset from X, `m_axis_tx_tlast`,
+    `m_axis_tx_tuser` and `m_axis_host_tlast` stay X while their valid is
+    low, because the launch output register and the host output buffer
+    load them without reset. In the order test the netlist drives X on
+    `m_axis_tx_tvalid` 3 cycles after the first trigger. The X reaches the
+    launch output valid through the session table's read muxes from
+    fields that are not reset (the effective MSS of sessions not opened is
+    in its cone), and it stays when all four sessions are opened, so its
+    source is not yet found.
