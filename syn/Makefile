@@ -59,14 +59,18 @@ PNR_PARAMS_coa_tx_arbiter     := SESSION_WIDTH 2
 PNR_PARAMS_coa_rx_parser      := SESSION_WIDTH 2 RING_WIDTH 12
 PNR_PARAMS_coa_ctrl           := SESSION_WIDTH 2 TEMPLATE_WIDTH 3 RING_WIDTH 12
 
+PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_BUILD) \
+                DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)"
+
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit).done)
 	python3 pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
 
 $(PNR_BUILD)/%.done: $(SOURCES) pnr/config.mk pnr/constraint.sdc
 	@mkdir -p $(PNR_BUILD)
 	@echo "pnr: $*, small build"
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_BUILD) \
-	  DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" finish 2>&1 | tee $(PNR_BUILD)/$*.log
+	$(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) finish 2>&1 | tee $(PNR_BUILD)/$*.log
+	$(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl \
+	  RUN_LOG_NAME_STEM=coa_corners 2>&1 | tee -a $(PNR_BUILD)/$*.log
 	touch $@
 
 clean:

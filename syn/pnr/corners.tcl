@@ -1,0 +1,25 @@
+# Sign-off timing of a finished layout at each corner
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# Use the extracted parasitics of the routed layout
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+    error "corners: $spef is missing"
+}
+read_spef $spef
+
+# Report setup and hold worst slack and total negative slack per corner
+set report [open $::env(REPORTS_DIR)/coa_corners.rpt w]
+foreach corner $::env(CORNERS) {
+    set scene [sta::find_scene $corner]
+    foreach {check min_max} {setup max hold min} {
+        set worst [sta::worst_slack_scene $scene $min_max]
+        set total [sta::total_negative_slack_scene_cmd $scene $min_max]
+        puts $report [format "corner %s %s wns %.2f tns %.2f" $corner $check $worst $total]
+    }
+}
+close $report
+puts "corners: written $::env(REPORTS_DIR)/coa_corners.rpt"
