@@ -900,7 +900,9 @@ is lost.
      - final results ``COMMITTED``
    * - ``0x08``
      - ``ORDERS_ABORTED``
-     - final results ``ABORTED`` of orders without a forced abort
+     - final results ``ABORTED`` of orders without a forced abort. Each
+       result is counted by its own order's history, so the count is exact
+       at every read, also while another order of the session is forced
    * - ``0x0C``
      - ``ORDERS_FORCED``
      - forced-abort results (codes 8 to 14)

@@ -303,6 +303,11 @@ block's trigger, field, decision and result ports.
      - the two order slots, for control's open and close waits
    * - ``field_drop``, ``decision_drop``
      - pulses for a field or decision with no open order
+   * - ``m_result_order_forced``
+     - with every result, set when the result's own order had a forced
+       abort, on the forced result itself and on that order's final
+       ``ABORTED``, never on a refusal or ``COMMITTED``. It goes to control
+       only and is not a port of the block
    * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
      - pulse in the cycle of the ``nxt_wr_*`` write of an order end, with
        the acknowledgment number the frame carried (RCV.NXT as read at
@@ -933,8 +938,10 @@ Ports besides those of the other units' contracts:
    * - ``seg_valid``, ``seg_session``, ``seg_dup``, ``seg_delivered``
      - counted in ``SEGMENTS_RECEIVED``, ``DUP_ACKS`` and
        ``BYTES_DELIVERED``
-   * - ``result_length``
-     - with ``result_*``, counted in ``BYTES_COMMITTED``
+   * - ``result_length``, ``result_order_forced``
+     - with ``result_*``, counted in ``BYTES_COMMITTED``, and launch's
+       ``m_result_order_forced``, which keeps a final ``ABORTED`` out of
+       ``ORDERS_ABORTED``
    * - ``fin_req_*``
      - one FIN request at a time, held until ``fin_req_ready`` unless the
        session is reset; it then falls in the cycle of the ``reset_valid``
@@ -1058,11 +1065,11 @@ cycles plus the entries then held (at most 5 x 5 x 3 increments) and the
 pending timer bits (2 x 2^SESSION_WIDTH), however busy the sources are.
 
 ``ORDERS_ABORTED`` leaves out final ``ABORTED`` results of orders that had
-a forced abort. Control keeps a count per session of forced aborts whose
-order has not yet had its final result, and an ``ABORTED`` result
-decrements it instead of counting. While two orders of one session are in
-flight, the older aborted without a forced abort and the younger forced,
-the counter is one low until the younger order's final result.
+a forced abort. Launch marks every result of such an order with
+``result_order_forced``, so each final result is counted from its own
+order alone and the counter is exact at every read, also when an older
+order of the session ends aborted after the younger order's forced
+abort.
 
 The global drop counters, ``FIELD_DROPS`` and ``DECISION_DROPS`` are
 flops that count in the cycle of their pulse. The error and event bits

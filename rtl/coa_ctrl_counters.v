@@ -11,6 +11,7 @@ module coa_ctrl_counters #(
     input wire [              3:0] result_code,
     input wire [SESSION_WIDTH-1:0] result_session,
     input wire [              8:0] result_length,
+    input wire                     result_order_forced,
     input wire                     field_drop,
     input wire                     decision_drop,
 
@@ -110,7 +111,6 @@ module coa_ctrl_counters #(
     reg [5:0] error_status_reg;
     reg [5*SESSIONS-1:0] session_events_reg;
     reg [4*SESSIONS-1:0] last_error_reg;
-    reg [2*SESSIONS-1:0] forced_count_reg;
     reg [31:0] field_drops_reg;
     reg [31:0] decision_drops_reg;
     reg [32*DROP_REASONS-1:0] drop_counts_reg;
@@ -167,7 +167,6 @@ module coa_ctrl_counters #(
     wire decision_event = decision_drop && events_on;
 
     // Turn each source event into a counter mask
-    wire [3:0] forced_now = {2'd0, forced_count_reg[2*result_session+:2]};
     wire result_forced = result_code >= RESULT_FORCED_DEADLINE &&
         result_code <= RESULT_FORCED_RESET;
     wire result_refused = result_code >= RESULT_REFUSED_STATE &&
@@ -181,7 +180,7 @@ module coa_ctrl_counters #(
         result_mask = {COUNTS{1'b0}};
         result_mask[COUNT_ORDERS_LAUNCHED] = result_committed || result_aborted;
         result_mask[COUNT_ORDERS_COMMITTED] = result_committed;
-        result_mask[COUNT_ORDERS_ABORTED] = result_aborted && forced_now == 4'd0;
+        result_mask[COUNT_ORDERS_ABORTED] = result_aborted && !result_order_forced;
         result_mask[COUNT_ORDERS_FORCED] = result_forced;
         result_mask[COUNT_ORDERS_REFUSED] = result_refused;
         result_mask[COUNT_BYTES_COMMITTED] = result_committed && result_length != 9'd0;
@@ -481,18 +480,6 @@ module coa_ctrl_counters #(
         history1_data_reg <= wr_data_reg;
         history2_addr_reg <= history1_addr_reg;
         history2_data_reg <= history1_data_reg;
-    end
-
-    // Count orders per session that still owe the final result of a forced abort
-    always @(posedge clk) begin
-        if (result_event && result_forced && forced_now != 4'd3) begin
-            forced_count_reg[2*result_session+:2] <= forced_now[1:0] + 2'd1;
-        end else if (result_event && result_aborted && forced_now != 4'd0) begin
-            forced_count_reg[2*result_session+:2] <= forced_now[1:0] - 2'd1;
-        end
-        if (rst) begin
-            forced_count_reg <= {(2 * SESSIONS) {1'b0}};
-        end
     end
 
     // Host access to flops answers in the next cycle

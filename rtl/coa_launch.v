@@ -26,6 +26,7 @@ module coa_launch #(
     output wire [                   SESSION_WIDTH-1:0] m_result_session,
     output wire [                                31:0] m_result_seq,
     output wire [                                 8:0] m_result_length,
+    output wire                                        m_result_order_forced,
     output wire [                                31:0] m_order_tdata,
     output wire [                                 3:0] m_order_tkeep,
     output wire                                        m_order_tvalid,
@@ -694,6 +695,7 @@ module coa_launch #(
     reg     [4*SW-1:0] push_session;
     reg     [   127:0] push_seq;
     reg     [    35:0] push_length;
+    reg     [     3:0] push_forced;
     reg                order_slot;
     integer            p;
 
@@ -714,6 +716,9 @@ module coa_launch #(
             push_seq[64*p+32+:32] = push_seq[64*p+:32];
             push_length[18*p+:9] = slot_length_reg[order_slot];
             push_length[18*p+9+:9] = slot_length_reg[order_slot];
+            push_forced[2*p] = 1'b1;
+            push_forced[2*p+1] = !refuse_now[order_slot] &&
+                (slot_forced_reg[order_slot] || forced_now[order_slot]);
         end
     end
 
@@ -725,19 +730,21 @@ module coa_launch #(
     coa_launch_results #(
         .SESSION_WIDTH(SESSION_WIDTH)
     ) u_results (
-        .clk             (clk),
-        .rst             (rst),
-        .push_valid      (push_valid),
-        .push_code       (push_code),
-        .push_session    (push_session),
-        .push_seq        (push_seq),
-        .push_length     (push_length),
-        .m_result_valid  (m_result_valid),
-        .m_result_code   (m_result_code),
-        .m_result_session(m_result_session),
-        .m_result_seq    (m_result_seq),
-        .m_result_length (m_result_length),
-        .overflow        (result_overflow)
+        .clk                  (clk),
+        .rst                  (rst),
+        .push_valid           (push_valid),
+        .push_code            (push_code),
+        .push_session         (push_session),
+        .push_seq             (push_seq),
+        .push_length          (push_length),
+        .push_forced          (push_forced),
+        .m_result_valid       (m_result_valid),
+        .m_result_code        (m_result_code),
+        .m_result_session     (m_result_session),
+        .m_result_seq         (m_result_seq),
+        .m_result_length      (m_result_length),
+        .m_result_order_forced(m_result_order_forced),
+        .overflow             (result_overflow)
     );
 
     // Report waiting and in-flight orders

@@ -10,17 +10,19 @@ module coa_launch_results #(
     input  wire [4*SESSION_WIDTH-1:0] push_session,
     input  wire [           4*32-1:0] push_seq,
     input  wire [            4*9-1:0] push_length,
+    input  wire [                3:0] push_forced,
     output wire                       m_result_valid,
     output wire [                3:0] m_result_code,
     output wire [  SESSION_WIDTH-1:0] m_result_session,
     output wire [               31:0] m_result_seq,
     output wire [                8:0] m_result_length,
+    output wire                       m_result_order_forced,
     output reg                        overflow
 );
 
     localparam DEPTH = 4;
     localparam COUNT_W = 3;
-    localparam ENTRY_W = 4 + SESSION_WIDTH + 32 + 9;
+    localparam ENTRY_W = 1 + 4 + SESSION_WIDTH + 32 + 9;
 
     reg     [ENTRY_W-1:0] entry_reg  [0:DEPTH-1];
     reg     [ENTRY_W-1:0] entry_next [0:DEPTH-1];
@@ -33,14 +35,15 @@ module coa_launch_results #(
     reg                   taken;
     reg                   valid_reg;
     integer               i;
-    integer               j, p;
-    integer               k;
+    integer j, p;
+    integer k;
 
     // Rank the pushes behind the entries that stay
     always @* begin
         base = (count_reg != {COUNT_W{1'b0}}) ? count_reg - 1'b1 : count_reg;
         for (j = 0; j < 4; j = j + 1) begin
             candidate[j] = {
+                push_forced[j],
                 push_code[4*j+:4],
                 push_session[SESSION_WIDTH*j+:SESSION_WIDTH],
                 push_seq[32*j+:32],
@@ -89,10 +92,11 @@ module coa_launch_results #(
         end
     end
 
-    assign m_result_valid   = valid_reg;
-    assign m_result_code    = entry_reg[0][ENTRY_W-1-:4];
-    assign m_result_session = entry_reg[0][41+:SESSION_WIDTH];
-    assign m_result_seq     = entry_reg[0][9+:32];
-    assign m_result_length  = entry_reg[0][8:0];
+    assign m_result_valid        = valid_reg;
+    assign m_result_code         = entry_reg[0][ENTRY_W-2-:4];
+    assign m_result_session      = entry_reg[0][41+:SESSION_WIDTH];
+    assign m_result_seq          = entry_reg[0][9+:32];
+    assign m_result_length       = entry_reg[0][8:0];
+    assign m_result_order_forced = entry_reg[0][ENTRY_W-1];
 
 endmodule

@@ -383,6 +383,7 @@ module coa_toe #(
     wire [SW-1:0] result_session;
     wire [31:0]   result_seq;
     wire [8:0]    result_length;
+    wire          result_order_forced;
 
     assign m_result_valid   = result_valid;
     assign m_result_code    = result_code;
@@ -568,6 +569,7 @@ module coa_toe #(
         .m_result_session (result_session),
         .m_result_seq     (result_seq),
         .m_result_length  (result_length),
+        .m_result_order_forced(result_order_forced),
         .m_order_tdata    (order_tdata),
         .m_order_tkeep    (order_tkeep),
         .m_order_tvalid   (order_tvalid),
@@ -968,6 +970,7 @@ module coa_toe #(
         .seg_dup            (seg_dup),
         .seg_delivered      (seg_delivered),
         .result_length      (result_length),
+        .result_order_forced(result_order_forced),
         .st_rd_session      (ctrl_st_session),
         .st_state           (ctrl_st_state),
         .st_closing         (ctrl_st_closing),

@@ -214,7 +214,8 @@ def expected_open(config):
 
 
 # Inputs driven by the stimulus list, idle at zero
-SOURCE_PORTS = ["result_valid", "result_code", "result_session", "result_length", "seg_valid",
+SOURCE_PORTS = ["result_valid", "result_code", "result_session", "result_length", "result_order_forced",
+                "seg_valid",
                 "seg_session", "seg_dup", "seg_delivered", "rtx_sent_valid", "rtx_sent_session",
                 "rtx_fast_valid", "rtx_fast_session", "rto_valid", "rto_session", "expire_valid",
                 "expire_session", "expire_code", "drop_valid", "drop_reason", "drop_session_valid",
@@ -288,7 +289,7 @@ class Harness:
                      "seg_valid", "seg_session", "seg_dup", "seg_delivered", "rtx_sent_valid",
                      "rtx_sent_session", "rtx_fast_valid", "rtx_fast_session", "rto_valid",
                      "rto_session", "expire_valid", "expire_session", "expire_code",
-                     "result_length", "time_now",
+                     "result_length", "result_order_forced", "time_now",
                      "drop_session_valid", "drop_session", "fin_req_ready", "fin_done_valid",
                      "fin_done_session", "inflight_valid", "inflight_session", "field_drop",
                      "decision_drop", "result_valid", "result_code", "result_session",
@@ -1546,13 +1547,12 @@ class CounterModel:
         self.harness = harness
         self.events = {}
         self.clears = {}
-        self.forced = {}
         self.mark = len(harness.applied)
 
     def sync(self):
         """Take in every stimulus cycle applied since the last call."""
         for cycle, values in self.harness.applied[self.mark:]:
-            count_stimulus(self, cycle, values, self.forced)
+            count_stimulus(self, cycle, values)
         self.mark = len(self.harness.applied)
 
     def add(self, key, cycle, amount=1):
@@ -1575,7 +1575,7 @@ class CounterModel:
         return low, high
 
 
-def count_stimulus(model, cycle, values, forced):
+def count_stimulus(model, cycle, values):
     """Add the counter increments of one applied stimulus cycle to the model."""
     if values.get("result_valid"):
         session = values["result_session"]
@@ -1586,12 +1586,10 @@ def count_stimulus(model, cycle, values, forced):
             model.add((session, BYTES_COMMITTED), cycle, values["result_length"])
         elif code == 1:
             model.add((session, ORDERS_LAUNCHED), cycle)
-            if not forced.get(session):
+            if not values.get("result_order_forced"):
                 model.add((session, ORDERS_ABORTED), cycle)
-            forced[session] = False
         elif 8 <= code <= 14:
             model.add((session, ORDERS_FORCED), cycle)
-            forced[session] = True
         elif 2 <= code <= 6:
             model.add((session, ORDERS_REFUSED), cycle)
     if values.get("seg_valid"):
@@ -1641,15 +1639,16 @@ class SourceGenerator:
             rng = self.rng
             kind = rng.random()
             if kind < 0.4:
-                plan += [(0, rng.randint(1, 256))]
+                plan += [(0, rng.randint(1, 256), 0)]
             elif kind < 0.6:
-                plan += [(1, rng.randint(1, 256))]
+                plan += [(1, rng.randint(1, 256), 0)]
             elif kind < 0.8:
-                plan += [(rng.randint(8, 14), 64), (1, 64)]
+                plan += [(rng.randint(8, 14), 64, 1), (1, 64, 1)]
             else:
-                plan += [(rng.randint(2, 6), rng.randint(0, 256))]
-        code, length = plan.pop(0)
-        return {"result_valid": 1, "result_code": code, "result_session": session, "result_length": length}
+                plan += [(rng.randint(2, 6), rng.randint(0, 256), 0)]
+        code, length, forced = plan.pop(0)
+        return {"result_valid": 1, "result_code": code, "result_session": session, "result_length": length,
+                "result_order_forced": forced}
 
     def spaced(self, source, spacing):
         """Segments and frames are at least 14 or 15 cycles apart on the line."""

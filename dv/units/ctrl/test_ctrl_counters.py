@@ -18,7 +18,7 @@ BYTES_COMMITTED, SEGMENTS_RETRANSMITTED, RTO_TIMEOUTS, FAST_RETRANSMITS = 5, 6, 
 DUP_ACKS, SEGMENTS_RECEIVED, BYTES_DELIVERED, SEGMENTS_DROPPED = 9, 10, 11, 12
 EXPIRE_RTX_GIVE_UP = 2
 
-INPUTS = ["result_valid", "result_code", "result_session", "result_length", "field_drop",
+INPUTS = ["result_valid", "result_code", "result_session", "result_length", "result_order_forced", "field_drop",
           "decision_drop", "seg_valid", "seg_session", "seg_dup", "seg_delivered", "drop_valid",
           "drop_reason", "drop_session_valid", "drop_session", "rtx_sent_valid", "rtx_sent_session",
           "rtx_fast_valid", "rtx_fast_session", "rto_valid", "rto_session", "expire_valid",
@@ -63,7 +63,7 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
-            for name in INPUTS[:23]:
+            for name in INPUTS[:24]:
                 getattr(dut, name).value = 0
             if self.stimulus:
                 for name, value in self.stimulus.pop(0).items():
@@ -201,6 +201,41 @@ async def test_clear_then_count(dut):
     dut._log.info("clears checked")
 
 
+@cocotb.test(**WATCHDOG)
+async def test_aborted_exact_at_every_read(dut):
+    """Two orders of one session end in every order of forced and plain aborts; read after each result."""
+    bench = Bench(dut)
+    await bench.start()
+    session = bench.sessions - 1
+    counters = [ORDERS_LAUNCHED, ORDERS_ABORTED, ORDERS_FORCED]
+    for index in counters:
+        await bench.clear(session, index)
+
+    # Each case lists (code, order forced) in result order; 9 is FORCED_RANGE, 1 is ABORTED
+    cases = {
+        "younger forced, older ends after it": [(9, 1), (1, 0), (1, 1)],
+        "older forced, younger aborted plainly": [(9, 1), (1, 1), (1, 0)],
+        "plain abort between two forced orders": [(9, 1), (9, 1), (1, 0), (1, 1), (1, 1)],
+    }
+    for name, results in cases.items():
+        for code, order_forced in results:
+            bench.stimulus.append({"result_valid": 1, "result_code": code, "result_session": session,
+                                   "result_order_forced": order_forced})
+            if code == 1:
+                bench.add(session, ORDERS_LAUNCHED)
+                if not order_forced:
+                    bench.add(session, ORDERS_ABORTED)
+            else:
+                bench.add(session, ORDERS_FORCED)
+            await bench.idle(12)
+            for index in counters:
+                value = await bench.read(session, index)
+                assert value == bench.expect[(session, index)], \
+                    f"{name}: counter {index} reads {value} after result {code}, expected " \
+                    f"{bench.expect[(session, index)]}"
+        dut._log.info("%s: counters exact after each of %d results", name, len(results))
+
+
 def worst_results(rng, cycles):
     """Results at the fastest rates the launch can give, with their counter increments."""
     plan = [None] * cycles
@@ -240,7 +275,6 @@ async def test_worst_bursts(dut):
 
     cycles = 3000
     results = worst_results(rng, cycles)
-    forced = {}
     owing = []
     plan = [{} for _ in range(cycles)]
     for cycle, result in enumerate(results):
@@ -248,24 +282,25 @@ async def test_worst_bursts(dut):
             continue
         code, length = result
         session = rng.choice(watched)
+        order_forced = 0
         if code == 1 and owing:
             session = owing.pop(0)
+            order_forced = 1
         elif code >= 8:
             owing.append(session)
-        plan[cycle].update(result_valid=1, result_code=code, result_session=session, result_length=length)
+            order_forced = 1
+        plan[cycle].update(result_valid=1, result_code=code, result_session=session, result_length=length,
+                           result_order_forced=order_forced)
         if code == 0:
             bench.add(session, ORDERS_LAUNCHED)
             bench.add(session, ORDERS_COMMITTED)
             bench.add(session, BYTES_COMMITTED, length)
         elif code == 1:
             bench.add(session, ORDERS_LAUNCHED)
-            if forced.get(session, 0):
-                forced[session] -= 1
-            else:
+            if not order_forced:
                 bench.add(session, ORDERS_ABORTED)
         elif code >= 8:
             bench.add(session, ORDERS_FORCED)
-            forced[session] = forced.get(session, 0) + 1
         else:
             bench.add(session, ORDERS_REFUSED)
 

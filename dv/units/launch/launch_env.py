@@ -284,7 +284,8 @@ class Env:
                      "s_decision_commit", "s_decision_abort", "reset_valid", "reset_session",
                      "m_order_tvalid", "m_order_tready", "m_order_tdata", "m_order_tkeep",
                      "m_order_tlast", "m_order_tuser", "m_result_valid", "m_result_code",
-                     "m_result_session", "m_result_seq", "m_result_length", "nxt_wr_valid",
+                     "m_result_session", "m_result_seq", "m_result_length", "m_result_order_forced",
+                     "nxt_wr_valid",
                      "nxt_wr_session", "nxt_wr_value", "nxt_wr_fin", "tap_valid", "tap_session",
                      "tap_seq", "tap_data", "tap_keep", "tap_first", "tap_last", "tap_commit",
                      "field_drop", "decision_drop", "fin_done_valid", "fin_done_session",
@@ -615,13 +616,15 @@ def evaluate(env):
     pushes.sort(key=lambda p: (p[0], p[1], p[2]))
     expected_results = []
     next_free = 0
-    for cycle, _, _, code, order in pushes:
+    for cycle, _, kind, code, order in pushes:
         out = max(cycle + 1, next_free)
         next_free = out + 1
         template = order_template(env, order)
-        expected_results.append((out, code, order.session, order.seq, template.length))
-    observed = [(r["cycle"], r["m_result_code"], r["m_result_session"], r["m_result_seq"], r["m_result_length"])
-                for r in records if r["m_result_valid"]]
+        # Mark every result of an order that had a forced abort, the forced result included
+        order_forced = int(kind == 0 or (code == ABORTED and order.forced is not None))
+        expected_results.append((out, code, order.session, order.seq, template.length, order_forced))
+    observed = [(r["cycle"], r["m_result_code"], r["m_result_session"], r["m_result_seq"], r["m_result_length"],
+                 r["m_result_order_forced"]) for r in records if r["m_result_valid"]]
     for index, (want, got) in enumerate(zip(expected_results, observed)):
         assert want == got, f"result {index}: got {got}, expected {want}"
     assert len(expected_results) == len(observed), \

@@ -228,6 +228,23 @@ async def test_session_reset(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def test_forced_flag_across_orders(dut):
+    """An older aborted order ends after the younger order's forced abort; each result names its own order."""
+    env = await setup(dut, 12)
+    # Hold the MAC so the older order's cut beat waits while the younger one is forced
+    env.add(OrderScript(0, 0, decision=(4, "abort"), stalls=range(3, 40)))
+    env.add(OrderScript(0, 0, fields=[(3, 50, 0x1)], decision=(6, "abort"), gap=0))
+    await env.run_until_idle()
+    orders = evaluate(env)
+    older, younger = orders
+    seen = [(r["m_result_code"], r["m_result_seq"], r["m_result_order_forced"])
+            for r in env.records if r["m_result_valid"]]
+    expected = [(FORCED_RANGE, younger.seq, 1), (ABORTED, older.seq, 0), (ABORTED, younger.seq, 1)]
+    assert seen == expected, f"results {seen}, expected {expected}"
+    dut._log.info("results in order %s", [(code, flag) for code, _, flag in seen])
+
+
+@cocotb.test(**WATCHDOG)
 async def test_reset_sweep(dut):
     """Session reset in every cycle from the trigger to after the last transfer, last beat held."""
     env = await setup(dut, 24)
