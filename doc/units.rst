@@ -1052,9 +1052,11 @@ entries of the 5 available:
      - 2
      - 3
 
-Event inputs are ignored in reset and in the first cycle after it. Every
-source is reset in the same cycles, so a valid in those cycles cannot be an
-event, and taking it would count from state that reset has not reached.
+The event inputs must be low in the first cycle after reset, when the
+queues are not ready yet. Every source is reset in the same cycles and
+drives its valid from a register, so it cannot report an event before the
+second cycle. The bound checker asserts this, and the unit takes every
+event after that.
 
 A host read or clear of a session counter is placed in the pipeline after
 the increments that were queued or pending when it was accepted, and ahead

@@ -145,27 +145,6 @@ module coa_ctrl_counters #(
     reg [ADDR_WIDTH-1:0] history2_addr_reg;
     reg [31:0] history2_data_reg;
 
-    // Ignore event inputs in reset and in the first cycle after it. Every source is reset in the
-    // same cycles, so a valid there comes from state that reset has not reached yet.
-    reg started_reg;
-    wire events_on = started_reg && !rst;
-
-    always @(posedge clk) begin
-        started_reg <= 1'b1;
-        if (rst) begin
-            started_reg <= 1'b0;
-        end
-    end
-
-    wire result_event = result_valid && events_on;
-    wire seg_event = seg_valid && events_on;
-    wire drop_event = drop_valid && events_on;
-    wire rtx_sent_event = rtx_sent_valid && events_on;
-    wire rtx_fast_event = rtx_fast_valid && events_on;
-    wire rto_event = rto_valid && events_on;
-    wire field_event = field_drop && events_on;
-    wire decision_event = decision_drop && events_on;
-
     // Turn each source event into a counter mask
     wire result_forced = result_code >= RESULT_FORCED_DEADLINE &&
         result_code <= RESULT_FORCED_RESET;
@@ -197,12 +176,12 @@ module coa_ctrl_counters #(
     wire [COUNTS-1:0] rtx_fast_mask = single_one << COUNT_FAST_RETRANSMITS;
 
     wire [QUEUES-1:0] push;
-    assign push[QUEUE_RESULT] = result_event && |result_mask;
-    assign push[QUEUE_SEGMENT] = seg_event;
-    assign push[QUEUE_DROP] = drop_event && drop_session_valid;
-    assign push[QUEUE_RTX_SENT] = rtx_sent_event;
-    assign push[QUEUE_RTX_FAST] = rtx_fast_event;
-    wire give_up_push = expire_valid && events_on && expire_code == EXPIRE_RTX_GIVE_UP;
+    assign push[QUEUE_RESULT] = result_valid && |result_mask;
+    assign push[QUEUE_SEGMENT] = seg_valid;
+    assign push[QUEUE_DROP] = drop_valid && drop_session_valid;
+    assign push[QUEUE_RTX_SENT] = rtx_sent_valid;
+    assign push[QUEUE_RTX_FAST] = rtx_fast_valid;
+    wire give_up_push = expire_valid && expire_code == EXPIRE_RTX_GIVE_UP;
 
     wire [QUEUES*QW-1:0] push_data = {
         {11'd1, rtx_fast_mask, rtx_fast_session},
@@ -338,7 +317,7 @@ module coa_ctrl_counters #(
         session_one << timer_pick : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] give_up_taken = timer_taken && timer_pick_give_up ?
         session_one << timer_pick : {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] rto_set = rto_event ? session_one << rto_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] rto_set = rto_valid ? session_one << rto_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] give_up_set = give_up_push ? session_one << expire_session :
         {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] rto_pending_next = rto_pending_reg & ~rto_taken | rto_set;
@@ -546,18 +525,18 @@ module coa_ctrl_counters #(
     // Count global drops, a clear winning over an increment in the same cycle
     wire clear_field = host_flop_write && region_global && global_offset == ADDR_FIELD_DROPS;
     wire clear_decision = host_flop_write && region_global && global_offset == ADDR_DECISION_DROPS;
-    wire drop_counted = drop_event && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
+    wire drop_counted = drop_valid && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
     wire [3:0] drop_slot = drop_reason - 4'd1;
 
     always @(posedge clk) begin
         if (clear_field) begin
             field_drops_reg <= 32'd0;
-        end else if (field_event) begin
+        end else if (field_drop) begin
             field_drops_reg <= field_drops_reg + 32'd1;
         end
         if (clear_decision) begin
             decision_drops_reg <= 32'd0;
-        end else if (decision_event) begin
+        end else if (decision_drop) begin
             decision_drops_reg <= decision_drops_reg + 32'd1;
         end
         for (i = 0; i < DROP_REASONS; i = i + 1) begin
@@ -582,9 +561,9 @@ module coa_ctrl_counters #(
         error_set[ERROR_RTX_GIVE_UP] = note_valid && note_last_error == LAST_ERROR_RTX_GIVE_UP;
         error_set[ERROR_KEEPALIVE_GIVE_UP] = note_valid && note_last_error == LAST_ERROR_KEEPALIVE;
         error_set[ERROR_RST_RECEIVED] = note_valid && note_last_error == LAST_ERROR_RST;
-        error_set[ERROR_FIFO_DROP] = drop_event && drop_reason == DROP_FIFO_FULL;
-        error_set[ERROR_FORCED_ABORT] = result_event && result_forced;
-        error_set[ERROR_STRATEGY_DROP] = field_event || decision_event;
+        error_set[ERROR_FIFO_DROP] = drop_valid && drop_reason == DROP_FIFO_FULL;
+        error_set[ERROR_FORCED_ABORT] = result_valid && result_forced;
+        error_set[ERROR_STRATEGY_DROP] = field_drop || decision_drop;
     end
 
     wire clear_errors = host_flop_write && region_global && global_offset == ADDR_ERROR_STATUS;

@@ -56,14 +56,6 @@ module coa_ctrl_checker #(
     input wire                                    busy
 );
 
-    // Check nothing before the first reset edge. The flag starts clear, so the first edge is not
-    // checked against the random initial rst and state.
-    reg reset_seen_reg = 1'b0;
-
-    always @(posedge clk) begin
-        if (rst) reset_seen_reg <= 1'b1;
-    end
-
     `include "coa_defs.vh"
 
     localparam [1:0] RESP_EXOKAY = 2'b01;
@@ -71,70 +63,68 @@ module coa_ctrl_checker #(
 
     // Ready low in reset and in the first cycle after it
     property ready_low_after_reset;
-        @(posedge clk) disable iff (!reset_seen_reg) $past(
-            rst
-        ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready;
+        @(posedge clk) rst |=> !s_axil_awready && !s_axil_wready && !s_axil_arready;
     endproperty
     assert property (ready_low_after_reset)
     else $error("coa_ctrl: AXI4-Lite ready high in reset or the cycle after it");
 
     // Master holds address and data until accepted
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
         s_axil_awaddr
     ))
     else $error("coa_ctrl: AW changed before its handshake");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
         s_axil_wdata
     ) && $stable(
         s_axil_wstrb
     ))
     else $error("coa_ctrl: W changed before its handshake");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
         s_axil_araddr
     ))
     else $error("coa_ctrl: AR changed before its handshake");
 
     // Responses held until taken
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
         s_axil_bresp
     ))
     else $error("coa_ctrl: B response dropped before bready");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
         s_axil_rdata
     ) && $stable(
         s_axil_rresp
     ))
     else $error("coa_ctrl: R response dropped before rready");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s_axil_bvalid |-> s_axil_bresp != RESP_EXOKAY && s_axil_bresp != RESP_DECERR)
     else $error("coa_ctrl: B response code other than OKAY or SLVERR");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s_axil_rvalid |-> s_axil_rresp != RESP_EXOKAY && s_axil_rresp != RESP_DECERR)
     else $error("coa_ctrl: R response code other than OKAY or SLVERR");
 
     // One transaction at a time
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         !(s_axil_arready && (s_axil_awready || s_axil_wready)))
     else $error("coa_ctrl: read and write accepted together");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) !(s_axil_bvalid && s_axil_rvalid))
+    assert property (@(posedge clk) disable iff (rst) !(s_axil_bvalid && s_axil_rvalid))
     else $error("coa_ctrl: read and write responses together");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) s_axil_awready == s_axil_wready)
+    assert property (@(posedge clk) disable iff (rst) s_axil_awready == s_axil_wready)
     else $error("coa_ctrl: AW and W accepted apart");
 
     // Unit requests held until accepted
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         hdr_wr_valid && !hdr_wr_ready |=> hdr_wr_valid && $stable(
         hdr_wr_addr
     ) && $stable(
         hdr_wr_data
     ))
     else $error("coa_ctrl: header write dropped before ready");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         tpl_valid && !tpl_ready |=> tpl_valid && $stable(
         tpl_addr
     ) && $stable(
@@ -145,16 +135,16 @@ module coa_ctrl_checker #(
         tpl_wdata
     ))
     else $error("coa_ctrl: template request dropped before ready");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         ring_valid && !ring_ready |=> ring_valid && $stable(
         ring_addr
     ))
     else $error("coa_ctrl: ring request dropped before ready");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) !(tpl_valid && ring_valid))
+    assert property (@(posedge clk) disable iff (rst) !(tpl_valid && ring_valid))
     else $error("coa_ctrl: template and ring requests together");
 
     // FIN request held until taken or cancelled by a session reset
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         fin_req_valid && !fin_req_ready |=>
             (fin_req_valid && $stable(
         fin_req_session
@@ -164,7 +154,7 @@ module coa_ctrl_checker #(
     else $error("coa_ctrl: FIN request dropped without a session reset");
 
     // RST request in the cycle after its session reset
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         req_valid && req_type == REQUEST_RST |-> $past(
         reset_valid
     ) && $past(
@@ -173,7 +163,7 @@ module coa_ctrl_checker #(
     else $error("coa_ctrl: RST request without a session reset before it");
 
     // FIN request after the state write that sends it
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         req_valid && req_type == REQUEST_FIN |->
             $past(
         state_wr_valid
@@ -187,23 +177,23 @@ module coa_ctrl_checker #(
     else $error("coa_ctrl: FIN request without its state change");
 
     // Never a state write beside the init of the same session
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         !(state_wr_valid && init_valid && state_wr_session == init_session))
     else $error("coa_ctrl: state write and init of one session in one cycle");
 
     // Session reset comes with its CLOSED state write
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         reset_valid |-> state_wr_valid && state_wr_state == STATE_CLOSED && reset_session == state_wr_session)
     else $error("coa_ctrl: session reset without its CLOSED state write");
 
     // Lookup key disabled only when a session closes
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         cam_wr_valid && !cam_wr_enable |->
             state_wr_valid && state_wr_state == STATE_CLOSED && cam_wr_session == state_wr_session)
     else $error("coa_ctrl: lookup key disabled without a close");
 
     // Open writes happen only while busy
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         init_valid || hdr_wr_valid || (cam_wr_valid && cam_wr_enable) |-> busy)
     else $error("coa_ctrl: open write while not busy");
 

@@ -23,28 +23,20 @@ module coa_ctrl_cmd_checker #(
     input wire [(1<<SESSION_WIDTH)-1:0] fin_pending
 );
 
-    // Check nothing before the first reset edge. The flag starts clear, so the first edge is not
-    // checked against the random initial rst and state.
-    reg reset_seen_reg = 1'b0;
-
-    always @(posedge clk) begin
-        if (rst) reset_seen_reg <= 1'b1;
-    end
-
     `include "coa_defs.vh"
 
     // Expiries and finished FINs are never lost
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         expire_valid |-> !expire_pending[expire_session] ||
             (take_expire && expire_pick == expire_session))
     else $error("coa_ctrl_cmd: second timer expiry of a session before the first was applied");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) fin_done_valid |-> fin_queue_ready)
+    assert property (@(posedge clk) disable iff (rst) fin_done_valid |-> fin_queue_ready)
     else $error("coa_ctrl_cmd: FIN done queue full");
 
     // One table port owner and state change per cycle
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) owner_reg <= 3'd5)
+    assert property (@(posedge clk) disable iff (rst) owner_reg <= 3'd5)
     else $error("coa_ctrl_cmd: unknown table port owner");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) state_wr_valid |-> $past(
+    assert property (@(posedge clk) disable iff (rst) state_wr_valid |-> $past(
         owner_reg
     ) != 3'd0 && $past(
         owner_reg
@@ -52,17 +44,17 @@ module coa_ctrl_cmd_checker #(
     else $error("coa_ctrl_cmd: state write without an owner that changes state");
 
     // A closed session never carries the closing flag
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         state_wr_valid && state_wr_state == STATE_CLOSED |-> !state_wr_closing)
     else $error("coa_ctrl_cmd: CLOSED written with the closing flag");
 
     // A session waits for launch or in the pending set, never both
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         fin_req_valid |-> !fin_pending[fin_req_session])
     else $error("coa_ctrl_cmd: FIN requested and still pending");
 
     // Commands start only when idle
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) command_start |-> !busy)
+    assert property (@(posedge clk) disable iff (rst) command_start |-> !busy)
     else $error("coa_ctrl_cmd: command started while busy");
 
 endmodule

@@ -6,6 +6,14 @@ module coa_ctrl_counters_checker #(
     input wire                          clk,
     input wire                          rst,
     input wire [                   4:0] push,
+    input wire                          result_valid,
+    input wire                          seg_valid,
+    input wire                          drop_valid,
+    input wire                          rtx_sent_valid,
+    input wire                          rtx_fast_valid,
+    input wire                          expire_valid,
+    input wire                          field_drop,
+    input wire                          decision_drop,
     input wire                          rto_valid,
     input wire [     SESSION_WIDTH-1:0] rto_session,
     input wire                          give_up_push,
@@ -28,16 +36,15 @@ module coa_ctrl_counters_checker #(
     input wire                          irq
 );
 
-    // Check nothing before the first reset edge. The flag starts clear, so the first edge is not
-    // checked against the random initial rst and state.
-    reg reset_seen_reg = 1'b0;
-
-    always @(posedge clk) begin
-        if (rst) reset_seen_reg <= 1'b1;
-    end
+    // Sources are reset with the counters, so none reports an event in the first cycle after reset
+    assert property (@(posedge clk) disable iff (rst) $past(
+        rst
+    ) |-> !(result_valid || seg_valid || drop_valid || rtx_sent_valid || rtx_fast_valid ||
+            rto_valid || expire_valid || field_drop || decision_drop))
+    else $error("coa_ctrl_counters: event in the first cycle after reset");
 
     // No counter queue overflows
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) (push & ~queue_ready) == 5'd0)
+    assert property (@(posedge clk) disable iff (rst) (push & ~queue_ready) == 5'd0)
     else
         $error(
             "coa_ctrl_counters: counter queue full, an increment is lost (push %b ready %b)",
@@ -46,11 +53,11 @@ module coa_ctrl_counters_checker #(
         );
 
     // A session's timer fires again only after its last expiry was counted
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         rto_valid |-> !rto_pending_reg[rto_session] ||
             (timer_taken && !timer_pick_give_up && timer_pick == rto_session))
     else $error("coa_ctrl_counters: RTO of a session while its last one is still pending");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         give_up_push |-> !give_up_pending_reg[expire_session] ||
             (timer_taken && timer_pick_give_up && timer_pick == expire_session))
     else $error("coa_ctrl_counters: give-up of a session while its last one is still pending");
@@ -65,26 +72,26 @@ module coa_ctrl_counters_checker #(
         else host_wait_reg <= host_wait_reg + 16'd1;
     end
 
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) host_wait_reg <= 16'(HOST_WAIT_BOUND))
+    assert property (@(posedge clk) disable iff (rst) host_wait_reg <= 16'(HOST_WAIT_BOUND))
     else $error("coa_ctrl_counters: host operation waited %0d cycles", host_wait_reg);
 
     // Host slot only when no increment is issued
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) !(host_issue && increment_issue))
+    assert property (@(posedge clk) disable iff (rst) !(host_issue && increment_issue))
     else $error("coa_ctrl_counters: host access and increment in one slot");
 
     // A response answers a request
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) host_done |-> host_valid)
+    assert property (@(posedge clk) disable iff (rst) host_done |-> host_valid)
     else $error("coa_ctrl_counters: host response without a request");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) host_done |=> !host_done)
+    assert property (@(posedge clk) disable iff (rst) host_done |=> !host_done)
     else $error("coa_ctrl_counters: host response longer than one cycle");
 
     // A host operation leaves the pipeline only for a waiting request
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s2_valid_reg && s2_op_reg != 2'd0 |-> host_valid)
     else $error("coa_ctrl_counters: host operation without a request");
 
     // An enabled error raises the interrupt two cycles later
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         (error_status_reg & error_enable) != 6'd0 ##1 (error_status_reg & error_enable) != 6'd0 |=> irq)
     else $error("coa_ctrl_counters: enabled error without irq");
 
@@ -96,6 +103,14 @@ bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .clk                (clk),
     .rst                (rst),
     .push               (push),
+    .result_valid       (result_valid),
+    .seg_valid          (seg_valid),
+    .drop_valid         (drop_valid),
+    .rtx_sent_valid     (rtx_sent_valid),
+    .rtx_fast_valid     (rtx_fast_valid),
+    .expire_valid       (expire_valid),
+    .field_drop         (field_drop),
+    .decision_drop      (decision_drop),
     .rto_valid          (rto_valid),
     .rto_session        (rto_session),
     .give_up_push       (give_up_push),

@@ -13,30 +13,22 @@ module coa_ctrl_regs_checker (
     input wire busy
 );
 
-    // Check nothing before the first reset edge. The flag starts clear, so the first edge is not
-    // checked against the random initial rst and state.
-    reg reset_seen_reg = 1'b0;
-
-    always @(posedge clk) begin
-        if (rst) reset_seen_reg <= 1'b1;
-    end
-
     // Requests held until answered
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         counter_valid && !counter_done |=> counter_valid)
     else $error("coa_ctrl_regs: counter request dropped before its answer");
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         status_request && !status_take |=> status_request)
     else $error("coa_ctrl_regs: status request dropped before the table port");
 
     // One unit request at a time
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) $onehot0(
+    assert property (@(posedge clk) disable iff (rst) $onehot0(
         {counter_valid, status_request, tpl_valid, ring_valid}
     ))
     else $error("coa_ctrl_regs: two unit requests at once");
 
     // A command is written only when the previous one is done
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) command_start |-> !busy)
+    assert property (@(posedge clk) disable iff (rst) command_start |-> !busy)
     else $error("coa_ctrl_regs: command written while busy");
 
 endmodule

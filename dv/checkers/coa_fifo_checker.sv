@@ -27,13 +27,8 @@ module coa_fifo_checker #(
 
     no_ready_in_reset :
     assert property (@(posedge clk) rst |-> !s_ready);
-    // Keep the last reset in a register that starts clear, because $past of the first edge
-    // returns the random initial value of rst
-    reg rst_seen_reg = 1'b0;
-    always @(posedge clk) rst_seen_reg <= rst;
-
     no_valid_after_reset :
-    assert property (@(posedge clk) rst_seen_reg |-> !m_valid);
+    assert property (@(posedge clk) rst |=> !m_valid);
     capacity :
     assert property (@(posedge clk) disable iff (rst) level_reg <= LEVEL_W'(DEPTH + 1));
     valid_means_held :

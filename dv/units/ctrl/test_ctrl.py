@@ -9,12 +9,13 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv"))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 OKAY = 0
 SLVERR = 2
@@ -267,20 +268,6 @@ class Harness:
         self.stimulus = []
         self.applied = []
 
-    async def settle_queues(self):
-        """Clear the queue output flags before the first edge.
-
-        The FIFO checker's $past(rst) has no earlier sample at the first edge, so a random
-        initial m_valid would fail it before reset is seen.
-        """
-        dut = self.dut
-        queues = [dut.u_cmd.u_fin_queue]
-        queues += [dut.u_counters.g_queue[index].u_queue for index in range(5)]
-        dut.clk.value = 0
-        for queue in queues:
-            queue.m_valid_reg.value = 0
-        await Timer(1, unit="ns")
-
     def drive_idle(self):
         dut = self.dut
         for name in ["s_axil_awvalid", "s_axil_wvalid", "s_axil_bready", "s_axil_arvalid",
@@ -302,9 +289,7 @@ class Harness:
     async def start(self, master=True):
         dut = self.dut
         self.drive_idle()
-        dut.rst.value = 1
-        await self.settle_queues()
-        cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
+        start_in_reset(dut)
         cocotb.start_soon(self.model())
         if master:
             logging.getLogger("cocotb.coa_ctrl.s_axil").setLevel(logging.WARNING)
@@ -1208,9 +1193,7 @@ async def test_access_first_cycle_after_reset(dut):
     """Hold a read and a write valid through reset and check the first cycles after it."""
     harness = Harness(dut, 15)
     harness.drive_idle()
-    dut.rst.value = 1
-    await harness.settle_queues()
-    cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
+    start_in_reset(dut)
     cocotb.start_soon(harness.model())
     for kind in ["read", "write"]:
         dut.rst.value = 1
@@ -1928,7 +1911,7 @@ def every_source(session, other, result_code, length):
 
 @cocotb.test(**WATCHDOG)
 async def test_sources_first_cycle_after_reset(dut):
-    """Pulse every source in the first two cycles after reset and clear a counter at once."""
+    """Pulse every source in the first two cycles a source can after reset and clear a counter at once."""
     harness = await setup(dut, 30)
     sessions = sorted({0, harness.sessions - 1})
     other = sessions[-1]
@@ -1938,11 +1921,13 @@ async def test_sources_first_cycle_after_reset(dut):
         await clear_counter(harness, model, key)
     dut._log.info("%d counters cleared before reset", len(keys))
 
-    # Queue a pulse of every source for the first and for the second cycle after reset
+    # Queue a pulse of every source for the second and third cycles after reset. Sources are reset
+    # with control, so the first cycle after reset carries no event. The sessions swap in the third
+    # cycle, because a timer fires a session again only after its last expiry was counted.
     dut.rst.value = 1
     harness.in_reset = True
     await harness.cycles(3)
-    harness.stimulus += [every_source(0, other, 0, 40), every_source(0, other, 0, 24)]
+    harness.stimulus += [{}, every_source(0, other, 0, 40), every_source(other, 0, 0, 24)]
     reset_cycle = harness.cycle
     first = harness.cycle + 1
     dut.rst.value = 0
@@ -1956,17 +1941,16 @@ async def test_sources_first_cycle_after_reset(dut):
     await clear_counter(harness, model, cleared)
     dut._log.info("clear of ORDERS_LAUNCHED answered in cycle %d, reset ended in cycle %d",
                   harness.cycle, first)
-    assert [cycle for cycle, _ in harness.applied if cycle >= first][:2] == [first, first + 1]
+    pulsed = [cycle for cycle, values in harness.applied if cycle >= first and values.get("result_valid")]
+    assert pulsed[:2] == [first + 1, first + 2], pulsed
 
-    # Drop the first cycle's pulses from the model, because control ignores them
-    harness.applied = [(cycle, values) for cycle, values in harness.applied if cycle != first]
     await harness.cycles(40)
     for key in keys:
         value = await check_counter(harness, model, key)
         if key != cleared:
             low, high = model.bounds(key, harness.cycle, harness.cycle)
             assert low == high == value, f"counter {key}: {value}, expected {low}"
-    dut._log.info("only the second cycle's pulses were counted on %d counters", len(keys))
+    dut._log.info("the pulses of both cycles were counted on %d counters", len(keys))
 
     # Count on after the clear
     harness.stimulus += [every_source(0, other, 2, 0)] + [{}] * 30

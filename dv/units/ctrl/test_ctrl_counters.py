@@ -6,11 +6,12 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv"))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 COUNTER_BASE = 0x020000
 ORDERS_LAUNCHED, ORDERS_COMMITTED, ORDERS_ABORTED, ORDERS_FORCED, ORDERS_REFUSED = range(5)
@@ -44,14 +45,7 @@ class Bench:
         dut = self.dut
         for name in INPUTS:
             getattr(dut, name).value = 0
-        dut.rst.value = 1
-
-        # Clear the queue output flags before the first edge, where the FIFO checker's $past has no sample
-        dut.clk.value = 0
-        for queue in range(5):
-            dut.g_queue[queue].u_queue.m_valid_reg.value = 0
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
+        start_in_reset(dut)
         cocotb.start_soon(self.drive())
         for _ in range(4):
             await RisingEdge(dut.clk)

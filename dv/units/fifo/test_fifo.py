@@ -8,16 +8,16 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
+from clock_reset import start_in_reset  # noqa: E402
+
 
 async def start(dut):
     """Start the clock and hold reset for a few cycles."""
-    cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
-    dut.rst.value = 1
+    start_in_reset(dut)
     dut.s_valid.value = 0
     dut.s_data.value = 0
     dut.m_ready.value = 0

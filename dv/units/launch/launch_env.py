@@ -3,9 +3,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+from clock_reset import start_in_reset
 from launch_model import (
     ABORTED, CLOSE_WAIT, COMMITTED, ESTABLISHED, FORCED_COUNT, FORCED_DEADLINE, FORCED_OVERLAP,
     FORCED_PAD, FORCED_RANGE, FORCED_RESET, FORCED_UNDECIDED, MASK32, REFUSED_CLOSING,
@@ -92,7 +92,7 @@ class Env:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        start_in_reset(dut, 10, "ns")
         for name in ("s_trig_valid", "s_field_valid", "s_decision_commit", "s_decision_abort",
                      "fin_req_valid", "reset_valid"):
             getattr(dut, name).value = 0

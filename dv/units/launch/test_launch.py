@@ -9,6 +9,7 @@ import cocotb
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1]))
 
 from launch_env import Env, HeldWrite, OrderScript, evaluate  # noqa: E402
 from launch_model import (  # noqa: E402

@@ -7,10 +7,11 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from clock_reset import start_clock  # noqa: E402
 
 CYCLES = 3000
 
@@ -26,7 +27,7 @@ def config():
 
 async def start(dut):
     """Start the clock and settle the inputs."""
-    cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
+    start_clock(dut)
     await FallingEdge(dut.clk)
 
 

@@ -8,10 +8,11 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 MASK32 = 0xFFFFFFFF
 PAYLOAD_BEAT = 13
@@ -112,8 +113,7 @@ class Bench:
         self.stats = {"orders": 0, "commits": 0, "aborts": 0, "reads": 0, "bytes_checked": 0, "merges": 0}
 
     async def start(self):
-        self.dut.rst.value = 1
-        cocotb.start_soon(Clock(self.dut.clk, 3103, unit="ps", period_high=1552).start())
+        start_in_reset(self.dut)
         self.idle()
         self.dut.host_valid.value = 0
         self.dut.host_addr.value = 0

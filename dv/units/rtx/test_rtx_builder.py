@@ -8,10 +8,11 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 MASK32 = 0xFFFFFFFF
 HEADER_BYTES = 54
@@ -177,8 +178,7 @@ class Env:
 
     async def start(self):
         dut = self.dut
-        dut.rst.value = 1
-        cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
+        start_in_reset(dut)
         for name in ("tap_valid", "tap_session", "tap_seq", "tap_data", "tap_keep", "tap_first", "tap_last",
                      "tap_commit", "host_valid", "host_addr", "rto_valid", "rto_session", "seg_valid",
                      "seg_session", "seg_una_en", "seg_una", "seg_dup_third", "init_valid", "init_session",

@@ -8,7 +8,6 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 from scapy.layers.inet import IP, TCP
 from scapy.layers.l2 import Ether
@@ -16,6 +15,8 @@ from scapy.packet import Raw
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 import rx_model as m  # noqa: E402
 
@@ -99,8 +100,7 @@ class Harness:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
-        dut.rst.value = 1
+        start_in_reset(dut)
         dut.s_axis_rx_tvalid.value = 0
         dut.s_axis_rx_tdata.value = 0
         dut.s_axis_rx_tkeep.value = 0

@@ -8,10 +8,11 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 MASK32 = 0xFFFFFFFF
 STATE_CLOSED = 0
@@ -156,7 +157,7 @@ class Bench:
         self.checked = 0
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 3103, unit="ps", period_high=1552).start())
+        start_in_reset(self.dut)
         self.drive(idle_writes())
         await self.reset()
 

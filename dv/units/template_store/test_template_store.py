@@ -7,10 +7,11 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 HEADER_BYTES = 54
 MAX_LENGTH = 256
@@ -581,8 +582,7 @@ class Bench:
         dut._log.info(
             "build: %d sessions, %d templates per session", self.sessions, self.templates
         )
-        cocotb.start_soon(Clock(dut.clk, 3103, unit="ps", period_high=1552).start())
-        dut.rst.value = 1
+        start_in_reset(dut)
         for agent in self.agents:
             agent.drive()
         await self.reset(4)

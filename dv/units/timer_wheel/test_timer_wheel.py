@@ -7,11 +7,12 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 from timer_model import DEFAULT_CONFIG, DEFS, MASK32, Table, TimerModel  # noqa: E402
 
@@ -74,7 +75,7 @@ class Bench:
         self.pending = []
 
     async def start(self, **config):
-        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps", period_high=PERIOD_PS // 2).start())
+        start_in_reset(self.dut, PERIOD_PS)
         for name, value in IDLE_INPUTS.items():
             getattr(self.dut, name).value = value
         self.configure(**config)

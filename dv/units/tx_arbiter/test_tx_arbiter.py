@@ -7,10 +7,11 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from clock_reset import start_in_reset  # noqa: E402
 
 # Request types and frame kinds
 REQUEST = {"ACK": 0, "SYN": 1, "FIN": 2, "RST": 3, "PROBE": 4, "KEEPALIVE": 5}
@@ -261,7 +262,7 @@ class Bench:
 
     async def start(self, clock=True):
         if clock:
-            cocotb.start_soon(Clock(self.dut.clk, 3103, unit="ps", period_high=1552).start())
+            start_in_reset(self.dut)
         self.idle_inputs()
         self.dut.rst.value = 1
         for _ in range(3):
