@@ -818,6 +818,35 @@ segment rules read the session entry 5 cycles after the segment's last
 beat, and every effect of the segment comes 11 cycles after that beat, in
 one cycle.
 
+``coa_rx_segment`` contains ``coa_rx_segment_decide``, which takes the
+entry and the segment fields at ``start``, forms the differences and
+sequence tests in two more stages and decides the segment from those
+registers. Its outputs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``test_*``, ``flag_rst``
+     - the registered tests and segment fields, valid with ``test_valid``
+       3 cycles after ``start``
+   * - ``decide_*``
+     - the decision, combinational from the ``test_*`` registers; it
+       assumes the SND.NXT checks pass and asks for them with
+       ``decide_check_syn`` (SEG.ACK = SND.NXT) or ``decide_check_ack``
+       (SEG.ACK <= SND.NXT)
+   * - ``snap_*``
+     - the entry fields held from ``start`` until the next ``start``;
+       ``snap_nxt`` and ``snap_fin_sent`` follow the ``nxt_wr_*`` writes of
+       the held session
+   * - ``live_nxt_hit``
+     - a ``nxt_wr_*`` write to the held session in this cycle
+
+``coa_rx_segment`` registers the decision, forms the right
+edge, makes the SND.NXT checks with the write of that cycle forwarded and
+writes every effect.
+
 .. list-table::
    :header-rows: 1
 

@@ -20,6 +20,7 @@ coa_tx_arbiter.v
 coa_rx_cam.v
 coa_rx_header.v
 coa_rx_fifo.v
+coa_rx_segment_decide.v
 coa_rx_segment.v
 coa_rx_parser.v
 coa_ctrl_regs.v

@@ -1065,9 +1065,11 @@ def test_rx_parser_runner(build):
 
     parameters = SMALL if build == "small" else LARGE
     sources = [RTL / f"{name}.v" for name in
-               ("coa_rx_parser", "coa_rx_header", "coa_rx_segment", "coa_rx_cam", "coa_rx_fifo", "coa_ram_1r1w")]
+               ("coa_rx_parser", "coa_rx_header", "coa_rx_segment_decide", "coa_rx_segment", "coa_rx_cam",
+                "coa_rx_fifo", "coa_ram_1r1w")]
     sources += sorted((DV / "models").glob("fakeregfile*.v"))
     sources.append(DV / "checkers" / "coa_rx_parser_checker.sv")
+    sources.append(DV / "checkers" / "coa_rx_segment_decide_checker.sv")
     run(
         top="coa_rx_parser",
         sources=sources,
