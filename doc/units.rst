@@ -255,8 +255,12 @@ payload sums to ``TCP_SUM``.
 Launch and checksum
 -------------------
 
-``coa_launch`` contains ``coa_csum``. Its ports to the strategy are the
-block's trigger, field, decision and result ports.
+``coa_launch`` holds the order slots, the launch check, the forced aborts
+and the loader. Its ports to the strategy are the block's trigger, field,
+decision and result ports. ``coa_launch_beat`` contains, for each of the two
+slots, the late-field unit (``coa_launch_fields``) and ``coa_csum``, and it
+builds the beat that the loader puts into the output register. Its
+contract is given below the launch table.
 
 .. list-table::
    :header-rows: 1
@@ -312,6 +316,36 @@ block's trigger, field, decision and result ports.
      - pulse in the cycle of the ``nxt_wr_*`` write of an order end, with
        the acknowledgment number the frame carried (RCV.NXT as read at
        its check); a FIN write has none
+
+``coa_launch_beat`` is combinational from its inputs to ``beat_data``
+except for the field registers and sums held per slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``slot_*_in``
+     - the fields of both slots (length, sequence, acknowledgment, window,
+       header sums, template sum, pad mode and offset, last-beat keep),
+       slot 1 in the upper half
+   * - ``free``
+     - clears a slot's late fields in the cycle the slot is freed
+   * - ``field_offset``, ``field_data``, ``field_offer``, ``field_write``
+     - a late field offered to at most one slot, and written there when
+       launch found no fault; ``field_write`` is a subset of
+       ``field_offer``
+   * - ``overlap``, ``full``
+     - per slot, the offered field overlaps a held one, or the slot
+       already holds 8 fields and the offset is new
+   * - ``load_slot``, ``load_beat``, ``load_carry``, ``src_data``,
+       ``natural_last``
+     - the beat being loaded, its template word and the two bytes carried
+       from the previous word
+   * - ``beat_data``
+     - the beat with the per-frame header fields, the merged late fields
+       and the pad word, and with the bytes past the message cleared on
+       the last beat
 
 Retransmission
 --------------

@@ -98,8 +98,6 @@ module coa_launch #(
     localparam [9:0] FIELD_SLACK = HEADER_BYTES - 4;
     localparam [BEAT_W-1:0] BEAT_DEADLINE_SLACK = 8'd3;
     localparam [BEAT_W-1:0] BEAT_IN_ORDER_LIMIT = 8'd9;
-    localparam [7:0] DATA_OFFSET = 8'h50;
-    localparam [7:0] ORDER_FLAGS = TCP_ACK | TCP_PSH;
 
     // Descriptor fields from the memory
     wire [LENGTH_W-1:0] desc_length = desc_rd_data[DESC_LENGTH_LSB+:DESC_LENGTH_W];
@@ -341,105 +339,38 @@ module coa_launch #(
     end
     wire [ 1:0] free_now = final_now | refuse_now;
 
-    // Keep checksums and late fields per slot
-    wire [15:0] ip_checksum                       [0:1];
-    wire [15:0] tcp_checksum                      [0:1];
-    wire [15:0] pad_word                          [0:1];
-    wire [31:0] field_merge                       [0:1];
-    wire [15:0] add_sum                           [0:1];
-    wire [15:0] sub_sum                           [0:1];
-    wire [ 1:0] add_carry;
-    wire [ 1:0] sub_carry;
+    // Keep checksums and late fields per slot and build the loaded beat
+    wire [31:0] beat_data;
 
-    genvar g;
-    generate
-        for (g = 0; g < 2; g = g + 1) begin : g_slot
-            coa_launch_fields u_fields (
-                .clk         (clk),
-                .rst         (rst),
-                .clear       (free_now[g]),
-                .field_offset(s_field_offset),
-                .field_data  (s_field_data),
-                .field_offer (field_active && target_slot == g),
-                .field_write (field_write && target_slot == g),
-                .overlap     (unit_overlap[g]),
-                .full        (unit_full[g]),
-                .merge_beat  (load_beat_reg),
-                .merge_data  (field_merge[g]),
-                .add_sum     (add_sum[g]),
-                .add_carry   (add_carry[g]),
-                .sub_sum     (sub_sum[g]),
-                .sub_carry   (sub_carry[g])
-            );
-
-            coa_csum u_csum (
-                .clk            (clk),
-                .length         (slot_length_reg[g]),
-                .seq            (slot_seq_reg[g]),
-                .ack            (slot_ack_reg[g]),
-                .window         (slot_window_reg[g]),
-                .ip_sum         (slot_ip_sum_reg[g]),
-                .tcp_sum        (slot_tcp_sum_reg[g]),
-                .template_sum   (slot_template_sum_reg[g]),
-                .pad_mode       (slot_pad_mode_reg[g]),
-                .field_add_sum  (add_sum[g]),
-                .field_add_carry(add_carry[g]),
-                .field_sub_sum  (sub_sum[g]),
-                .field_sub_carry(sub_carry[g]),
-                .ip_checksum    (ip_checksum[g]),
-                .tcp_checksum   (tcp_checksum[g]),
-                .pad_word       (pad_word[g])
-            );
-        end
-    endgenerate
-
-    // Build the loaded beat
-    function [15:0] net16;
-        input [15:0] value;
-        begin
-            net16 = {value[7:0], value[15:8]};
-        end
-    endfunction
-
-    wire    [15:0] total_length = 16'd40 + {7'd0, slot_length_reg[load_slot]};
-    wire    [31:0] load_seq = slot_seq_reg[load_slot];
-    wire    [31:0] load_ack = slot_ack_reg[load_slot];
-    wire    [ 8:1] load_pad = slot_pad_reg[load_slot][8:1];
-    reg     [31:0] beat_fields;
-    reg     [31:0] beat_data;
-    reg     [31:0] beat_mask;
-    integer        lane;
-
-    always @* begin
-        case (load_beat_reg)
-            BEAT_IP_LENGTH: beat_fields = {16'd0, net16(total_length)};
-            BEAT_IP_CHECKSUM: beat_fields = {16'd0, net16(ip_checksum[load_slot])};
-            BEAT_SEQ_HIGH: beat_fields = {net16(load_seq[31:16]), 16'd0};
-            BEAT_SEQ_LOW: beat_fields = {net16(load_ack[31:16]), net16(load_seq[15:0])};
-            BEAT_ACK_LOW: beat_fields = {ORDER_FLAGS, DATA_OFFSET, net16(load_ack[15:0])};
-            BEAT_TCP_CSUM:
-            beat_fields = {net16(tcp_checksum[load_slot]), net16(slot_window_reg[load_slot])};
-            default: beat_fields = 32'd0;
-        endcase
-
-        if (load_beat_reg < BEAT_PAYLOAD) begin
-            beat_data = src_data | beat_fields;
-        end else begin
-            beat_data = {src_data[15:0], load_carry_reg} | field_merge[load_slot];
-        end
-
-        // Fill the pad word
-        if (slot_pad_mode_reg[load_slot] && load_beat_reg == {1'b0, load_pad[8:2]}) begin
-            if (load_pad[1]) beat_data[31:16] = beat_data[31:16] | net16(pad_word[load_slot]);
-            else beat_data[15:0] = beat_data[15:0] | net16(pad_word[load_slot]);
-        end
-
-        // Clear bytes past the message
-        for (lane = 0; lane < 4; lane = lane + 1) begin
-            beat_mask[8*lane+:8] = (natural_last && !slot_last_keep_reg[load_slot][lane]) ? 8'h00 : 8'hFF;
-        end
-        beat_data = beat_data & beat_mask;
-    end
+    coa_launch_beat #(
+        .LENGTH_W(LENGTH_W)
+    ) u_beat (
+        .clk                 (clk),
+        .rst                 (rst),
+        .slot_length_in      ({slot_length_reg[1], slot_length_reg[0]}),
+        .slot_seq_in         ({slot_seq_reg[1], slot_seq_reg[0]}),
+        .slot_ack_in         ({slot_ack_reg[1], slot_ack_reg[0]}),
+        .slot_window_in      ({slot_window_reg[1], slot_window_reg[0]}),
+        .slot_ip_sum_in      ({slot_ip_sum_reg[1], slot_ip_sum_reg[0]}),
+        .slot_tcp_sum_in     ({slot_tcp_sum_reg[1], slot_tcp_sum_reg[0]}),
+        .slot_template_sum_in({slot_template_sum_reg[1], slot_template_sum_reg[0]}),
+        .slot_pad_mode_in    ({slot_pad_mode_reg[1], slot_pad_mode_reg[0]}),
+        .slot_pad_in         ({slot_pad_reg[1], slot_pad_reg[0]}),
+        .slot_last_keep_in   ({slot_last_keep_reg[1], slot_last_keep_reg[0]}),
+        .free                (free_now),
+        .field_offset        (s_field_offset),
+        .field_data          (s_field_data),
+        .field_offer         (field_active ? (2'b01 << target_slot) : 2'b00),
+        .field_write         (field_write ? (2'b01 << target_slot) : 2'b00),
+        .overlap             (unit_overlap),
+        .full                (unit_full),
+        .load_slot           (load_slot),
+        .load_beat           (load_beat_reg),
+        .load_carry          (load_carry_reg),
+        .src_data            (src_data),
+        .natural_last        (natural_last),
+        .beat_data           (beat_data)
+    );
 
     // Read header and message words ahead of the loader
     wire [1:0] slot_alloc = trig_fire ? (2'b01 << alloc_slot) : 2'b00;

@@ -8,6 +8,7 @@ coa_csum.v
 coa_launch_fields.v
 coa_launch_results.v
 coa_launch_reader.v
+coa_launch_beat.v
 coa_launch.v
 coa_rtx_pick.v
 coa_rtx_sched.v

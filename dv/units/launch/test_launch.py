@@ -579,8 +579,9 @@ def run_build(name, parameters):
     sys.path.insert(0, str(HERE.parents[1]))
     from sim import RTL, run
     sources = [RTL / "coa_csum.v", RTL / "coa_launch_fields.v", RTL / "coa_launch_results.v",
-               RTL / "coa_launch_reader.v", RTL / "coa_launch.v",
-               HERE.parents[1] / "checkers" / "coa_launch_checker.sv"]
+               RTL / "coa_launch_reader.v", RTL / "coa_launch_beat.v", RTL / "coa_launch.v",
+               HERE.parents[1] / "checkers" / "coa_launch_checker.sv",
+               HERE.parents[1] / "checkers" / "coa_launch_beat_checker.sv"]
     run("coa_launch", sources, "test_launch", f"launch/{name}", parameters=parameters, test_dir=HERE,
         extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])})
 
