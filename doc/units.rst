@@ -255,8 +255,12 @@ payload sums to ``TCP_SUM``.
 Launch and checksum
 -------------------
 
-``coa_launch`` contains ``coa_csum``. Its ports to the strategy are the
-block's trigger, field, decision and result ports.
+``coa_launch`` holds the order slots, the launch check, the forced aborts
+and the loader. Its ports to the strategy are the block's trigger, field,
+decision and result ports. ``coa_launch_beat`` contains, for each of the two
+slots, the late-field unit (``coa_launch_fields``) and ``coa_csum``, and it
+builds the beat that the loader puts into the output register. Its
+contract is given below the launch table.
 
 .. list-table::
    :header-rows: 1
@@ -303,10 +307,45 @@ block's trigger, field, decision and result ports.
      - the two order slots, for control's open and close waits
    * - ``field_drop``, ``decision_drop``
      - pulses for a field or decision with no open order
+   * - ``m_result_order_forced``
+     - with every result, set when the result's own order had a forced
+       abort, on the forced result itself and on that order's final
+       ``ABORTED``, never on a refusal or ``COMMITTED``. It goes to control
+       only and is not a port of the block
    * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
      - pulse in the cycle of the ``nxt_wr_*`` write of an order end, with
        the acknowledgment number the frame carried (RCV.NXT as read at
        its check); a FIN write has none
+
+``coa_launch_beat`` is combinational from its inputs to ``beat_data``
+except for the field registers and sums held per slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``slot_*_in``
+     - the fields of both slots (length, sequence, acknowledgment, window,
+       header sums, template sum, pad mode and offset, last-beat keep),
+       slot 1 in the upper half
+   * - ``free``
+     - clears a slot's late fields in the cycle the slot is freed
+   * - ``field_offset``, ``field_data``, ``field_offer``, ``field_write``
+     - a late field offered to at most one slot, and written there when
+       launch found no fault; ``field_write`` is a subset of
+       ``field_offer``
+   * - ``overlap``, ``full``
+     - per slot, the offered field overlaps a held one, or the slot
+       already holds 8 fields and the offset is new
+   * - ``load_slot``, ``load_beat``, ``load_carry``, ``src_data``,
+       ``natural_last``
+     - the beat being loaded, its template word and the two bytes carried
+       from the previous word
+   * - ``beat_data``
+     - the beat with the per-frame header fields, the merged late fields
+       and the pad word, and with the bytes past the message cleared on
+       the last beat
 
 Retransmission
 --------------
@@ -813,6 +852,35 @@ segment rules read the session entry 5 cycles after the segment's last
 beat, and every effect of the segment comes 11 cycles after that beat, in
 one cycle.
 
+``coa_rx_segment`` contains ``coa_rx_segment_decide``, which takes the
+entry and the segment fields at ``start``, forms the differences and
+sequence tests in two more stages and decides the segment from those
+registers. Its outputs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``test_*``, ``flag_rst``
+     - the registered tests and segment fields, valid with ``test_valid``
+       3 cycles after ``start``
+   * - ``decide_*``
+     - the decision, combinational from the ``test_*`` registers; it
+       assumes the SND.NXT checks pass and asks for them with
+       ``decide_check_syn`` (SEG.ACK = SND.NXT) or ``decide_check_ack``
+       (SEG.ACK <= SND.NXT)
+   * - ``snap_*``
+     - the entry fields held from ``start`` until the next ``start``;
+       ``snap_nxt`` and ``snap_fin_sent`` follow the ``nxt_wr_*`` writes of
+       the held session
+   * - ``live_nxt_hit``
+     - a ``nxt_wr_*`` write to the held session in this cycle
+
+``coa_rx_segment`` registers the decision, forms the right
+edge, makes the SND.NXT checks with the write of that cycle forwarded and
+writes every effect.
+
 .. list-table::
    :header-rows: 1
 
@@ -933,8 +1001,10 @@ Ports besides those of the other units' contracts:
    * - ``seg_valid``, ``seg_session``, ``seg_dup``, ``seg_delivered``
      - counted in ``SEGMENTS_RECEIVED``, ``DUP_ACKS`` and
        ``BYTES_DELIVERED``
-   * - ``result_length``
-     - with ``result_*``, counted in ``BYTES_COMMITTED``
+   * - ``result_length``, ``result_order_forced``
+     - with ``result_*``, counted in ``BYTES_COMMITTED``, and launch's
+       ``m_result_order_forced``, which keeps a final ``ABORTED`` out of
+       ``ORDERS_ABORTED``
    * - ``fin_req_*``
      - one FIN request at a time, held until ``fin_req_ready`` unless the
        session is reset; it then falls in the cycle of the ``reset_valid``
@@ -1045,9 +1115,11 @@ entries of the 5 available:
      - 2
      - 3
 
-Event inputs are ignored in reset and in the first cycle after it. Every
-source is reset in the same cycles, so a valid in those cycles cannot be an
-event, and taking it would count from state that reset has not reached.
+The event inputs must be low in the first cycle after reset, when the
+queues are not ready yet. Every source is reset in the same cycles and
+drives its valid from a register, so it cannot report an event before the
+second cycle. The bound checker asserts this, and the unit takes every
+event after that.
 
 A host read or clear of a session counter is placed in the pipeline after
 the increments that were queued or pending when it was accepted, and ahead
@@ -1058,11 +1130,11 @@ cycles plus the entries then held (at most 5 x 5 x 3 increments) and the
 pending timer bits (2 x 2^SESSION_WIDTH), however busy the sources are.
 
 ``ORDERS_ABORTED`` leaves out final ``ABORTED`` results of orders that had
-a forced abort. Control keeps a count per session of forced aborts whose
-order has not yet had its final result, and an ``ABORTED`` result
-decrements it instead of counting. While two orders of one session are in
-flight, the older aborted without a forced abort and the younger forced,
-the counter is one low until the younger order's final result.
+a forced abort. Launch marks every result of such an order with
+``result_order_forced``, so each final result is counted from its own
+order alone and the counter is exact at every read, also when an older
+order of the session ends aborted after the younger order's forced
+abort.
 
 The global drop counters, ``FIELD_DROPS`` and ``DECISION_DROPS`` are
 flops that count in the cycle of their pulse. The error and event bits

@@ -11,6 +11,7 @@ module coa_ctrl_counters #(
     input wire [              3:0] result_code,
     input wire [SESSION_WIDTH-1:0] result_session,
     input wire [              8:0] result_length,
+    input wire                     result_order_forced,
     input wire                     field_drop,
     input wire                     decision_drop,
 
@@ -110,7 +111,6 @@ module coa_ctrl_counters #(
     reg [5:0] error_status_reg;
     reg [5*SESSIONS-1:0] session_events_reg;
     reg [4*SESSIONS-1:0] last_error_reg;
-    reg [2*SESSIONS-1:0] forced_count_reg;
     reg [31:0] field_drops_reg;
     reg [31:0] decision_drops_reg;
     reg [32*DROP_REASONS-1:0] drop_counts_reg;
@@ -145,29 +145,7 @@ module coa_ctrl_counters #(
     reg [ADDR_WIDTH-1:0] history2_addr_reg;
     reg [31:0] history2_data_reg;
 
-    // Ignore event inputs in reset and in the first cycle after it. Every source is reset in the
-    // same cycles, so a valid there comes from state that reset has not reached yet.
-    reg started_reg;
-    wire events_on = started_reg && !rst;
-
-    always @(posedge clk) begin
-        started_reg <= 1'b1;
-        if (rst) begin
-            started_reg <= 1'b0;
-        end
-    end
-
-    wire result_event = result_valid && events_on;
-    wire seg_event = seg_valid && events_on;
-    wire drop_event = drop_valid && events_on;
-    wire rtx_sent_event = rtx_sent_valid && events_on;
-    wire rtx_fast_event = rtx_fast_valid && events_on;
-    wire rto_event = rto_valid && events_on;
-    wire field_event = field_drop && events_on;
-    wire decision_event = decision_drop && events_on;
-
     // Turn each source event into a counter mask
-    wire [3:0] forced_now = {2'd0, forced_count_reg[2*result_session+:2]};
     wire result_forced = result_code >= RESULT_FORCED_DEADLINE &&
         result_code <= RESULT_FORCED_RESET;
     wire result_refused = result_code >= RESULT_REFUSED_STATE &&
@@ -181,7 +159,7 @@ module coa_ctrl_counters #(
         result_mask = {COUNTS{1'b0}};
         result_mask[COUNT_ORDERS_LAUNCHED] = result_committed || result_aborted;
         result_mask[COUNT_ORDERS_COMMITTED] = result_committed;
-        result_mask[COUNT_ORDERS_ABORTED] = result_aborted && forced_now == 4'd0;
+        result_mask[COUNT_ORDERS_ABORTED] = result_aborted && !result_order_forced;
         result_mask[COUNT_ORDERS_FORCED] = result_forced;
         result_mask[COUNT_ORDERS_REFUSED] = result_refused;
         result_mask[COUNT_BYTES_COMMITTED] = result_committed && result_length != 9'd0;
@@ -198,12 +176,12 @@ module coa_ctrl_counters #(
     wire [COUNTS-1:0] rtx_fast_mask = single_one << COUNT_FAST_RETRANSMITS;
 
     wire [QUEUES-1:0] push;
-    assign push[QUEUE_RESULT] = result_event && |result_mask;
-    assign push[QUEUE_SEGMENT] = seg_event;
-    assign push[QUEUE_DROP] = drop_event && drop_session_valid;
-    assign push[QUEUE_RTX_SENT] = rtx_sent_event;
-    assign push[QUEUE_RTX_FAST] = rtx_fast_event;
-    wire give_up_push = expire_valid && events_on && expire_code == EXPIRE_RTX_GIVE_UP;
+    assign push[QUEUE_RESULT] = result_valid && |result_mask;
+    assign push[QUEUE_SEGMENT] = seg_valid;
+    assign push[QUEUE_DROP] = drop_valid && drop_session_valid;
+    assign push[QUEUE_RTX_SENT] = rtx_sent_valid;
+    assign push[QUEUE_RTX_FAST] = rtx_fast_valid;
+    wire give_up_push = expire_valid && expire_code == EXPIRE_RTX_GIVE_UP;
 
     wire [QUEUES*QW-1:0] push_data = {
         {11'd1, rtx_fast_mask, rtx_fast_session},
@@ -339,7 +317,7 @@ module coa_ctrl_counters #(
         session_one << timer_pick : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] give_up_taken = timer_taken && timer_pick_give_up ?
         session_one << timer_pick : {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] rto_set = rto_event ? session_one << rto_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] rto_set = rto_valid ? session_one << rto_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] give_up_set = give_up_push ? session_one << expire_session :
         {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] rto_pending_next = rto_pending_reg & ~rto_taken | rto_set;
@@ -483,18 +461,6 @@ module coa_ctrl_counters #(
         history2_data_reg <= history1_data_reg;
     end
 
-    // Count orders per session that still owe the final result of a forced abort
-    always @(posedge clk) begin
-        if (result_event && result_forced && forced_now != 4'd3) begin
-            forced_count_reg[2*result_session+:2] <= forced_now[1:0] + 2'd1;
-        end else if (result_event && result_aborted && forced_now != 4'd0) begin
-            forced_count_reg[2*result_session+:2] <= forced_now[1:0] - 2'd1;
-        end
-        if (rst) begin
-            forced_count_reg <= {(2 * SESSIONS) {1'b0}};
-        end
-    end
-
     // Host access to flops answers in the next cycle
     wire host_flop_write = host_accept && host_write;
     wire host_pipe_done = s2_valid_reg && s2_op_reg != OP_INCREMENT;
@@ -559,18 +525,18 @@ module coa_ctrl_counters #(
     // Count global drops, a clear winning over an increment in the same cycle
     wire clear_field = host_flop_write && region_global && global_offset == ADDR_FIELD_DROPS;
     wire clear_decision = host_flop_write && region_global && global_offset == ADDR_DECISION_DROPS;
-    wire drop_counted = drop_event && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
+    wire drop_counted = drop_valid && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
     wire [3:0] drop_slot = drop_reason - 4'd1;
 
     always @(posedge clk) begin
         if (clear_field) begin
             field_drops_reg <= 32'd0;
-        end else if (field_event) begin
+        end else if (field_drop) begin
             field_drops_reg <= field_drops_reg + 32'd1;
         end
         if (clear_decision) begin
             decision_drops_reg <= 32'd0;
-        end else if (decision_event) begin
+        end else if (decision_drop) begin
             decision_drops_reg <= decision_drops_reg + 32'd1;
         end
         for (i = 0; i < DROP_REASONS; i = i + 1) begin
@@ -595,9 +561,9 @@ module coa_ctrl_counters #(
         error_set[ERROR_RTX_GIVE_UP] = note_valid && note_last_error == LAST_ERROR_RTX_GIVE_UP;
         error_set[ERROR_KEEPALIVE_GIVE_UP] = note_valid && note_last_error == LAST_ERROR_KEEPALIVE;
         error_set[ERROR_RST_RECEIVED] = note_valid && note_last_error == LAST_ERROR_RST;
-        error_set[ERROR_FIFO_DROP] = drop_event && drop_reason == DROP_FIFO_FULL;
-        error_set[ERROR_FORCED_ABORT] = result_event && result_forced;
-        error_set[ERROR_STRATEGY_DROP] = field_event || decision_event;
+        error_set[ERROR_FIFO_DROP] = drop_valid && drop_reason == DROP_FIFO_FULL;
+        error_set[ERROR_FORCED_ABORT] = result_valid && result_forced;
+        error_set[ERROR_STRATEGY_DROP] = field_drop || decision_drop;
     end
 
     wire clear_errors = host_flop_write && region_global && global_offset == ADDR_ERROR_STATUS;

@@ -8,6 +8,7 @@ coa_csum.v
 coa_launch_fields.v
 coa_launch_results.v
 coa_launch_reader.v
+coa_launch_beat.v
 coa_launch.v
 coa_rtx_pick.v
 coa_rtx_sched.v
@@ -20,6 +21,7 @@ coa_tx_arbiter.v
 coa_rx_cam.v
 coa_rx_header.v
 coa_rx_fifo.v
+coa_rx_segment_decide.v
 coa_rx_segment.v
 coa_rx_parser.v
 coa_ctrl_regs.v

@@ -9,6 +9,7 @@ import cocotb
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1]))
 
 from launch_env import Env, HeldWrite, OrderScript, evaluate  # noqa: E402
 from launch_model import (  # noqa: E402
@@ -225,6 +226,23 @@ async def test_session_reset(dut):
     outcome = [(order.refused, order.forced[0] if order.forced else None) for order in orders]
     assert outcome == [(None, FORCED_RESET), (REFUSED_STATE, None), (None, FORCED_RESET), (None, None)], outcome
     dut._log.info("session reset outcomes %s", outcome)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_forced_flag_across_orders(dut):
+    """An older aborted order ends after the younger order's forced abort; each result names its own order."""
+    env = await setup(dut, 12)
+    # Hold the MAC so the older order's cut beat waits while the younger one is forced
+    env.add(OrderScript(0, 0, decision=(4, "abort"), stalls=range(3, 40)))
+    env.add(OrderScript(0, 0, fields=[(3, 50, 0x1)], decision=(6, "abort"), gap=0))
+    await env.run_until_idle()
+    orders = evaluate(env)
+    older, younger = orders
+    seen = [(r["m_result_code"], r["m_result_seq"], r["m_result_order_forced"])
+            for r in env.records if r["m_result_valid"]]
+    expected = [(FORCED_RANGE, younger.seq, 1), (ABORTED, older.seq, 0), (ABORTED, younger.seq, 1)]
+    assert seen == expected, f"results {seen}, expected {expected}"
+    dut._log.info("results in order %s", [(code, flag) for code, _, flag in seen])
 
 
 @cocotb.test(**WATCHDOG)
@@ -561,8 +579,9 @@ def run_build(name, parameters):
     sys.path.insert(0, str(HERE.parents[1]))
     from sim import RTL, run
     sources = [RTL / "coa_csum.v", RTL / "coa_launch_fields.v", RTL / "coa_launch_results.v",
-               RTL / "coa_launch_reader.v", RTL / "coa_launch.v",
-               HERE.parents[1] / "checkers" / "coa_launch_checker.sv"]
+               RTL / "coa_launch_reader.v", RTL / "coa_launch_beat.v", RTL / "coa_launch.v",
+               HERE.parents[1] / "checkers" / "coa_launch_checker.sv",
+               HERE.parents[1] / "checkers" / "coa_launch_beat_checker.sv"]
     run("coa_launch", sources, "test_launch", f"launch/{name}", parameters=parameters, test_dir=HERE,
         extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])})
 
