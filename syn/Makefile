@@ -59,8 +59,12 @@ PNR_PARAMS_coa_tx_arbiter     := SESSION_WIDTH 2
 PNR_PARAMS_coa_rx_parser      := SESSION_WIDTH 2 RING_WIDTH 12
 PNR_PARAMS_coa_ctrl           := SESSION_WIDTH 2 TEMPLATE_WIDTH 3 RING_WIDTH 12
 
+# The 166.6 um fakeram7_2048x39 sets the die of the units that hold one
+PNR_AREA_coa_template_store := DIE_AREA="0 0 200 200" CORE_AREA="2 2 198 198"
+PNR_AREA_coa_rtx            := DIE_AREA="0 0 240 240" CORE_AREA="2 2 238 238"
+
 PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_BUILD) \
-                DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)"
+                DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_AREA_$*)
 
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit).done)
 	python3 pnr_report.py $(PNR_BUILD) $(PNR_UNITS)

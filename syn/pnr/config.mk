@@ -29,7 +29,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Keep the platform's adder cells out, so that Yosys builds its own adders
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION  ?= 40
+# Size units with a tall RAM macro by an explicit die, the others by utilization
+ifeq ($(strip $(DIE_AREA)),)
+export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO   = 2 2
