@@ -628,7 +628,8 @@ In every other state except CLOSED:
   and answered with an immediate ACK. Its ACK and window are still
   processed.
 - Payload or FIN in CLOSE_WAIT, CLOSING, LAST_ACK or TIME_WAIT is not
-  delivered and draws an ACK.
+  delivered and draws an ACK. A FIN in TIME_WAIT also restarts the
+  TIME_WAIT time (see Closing a session).
 
 The receive FIFO holds 4 KiB of payload shared by all sessions, counted
 in 4-byte words per packet, and at most 32 packets. A packet is held from
@@ -704,9 +705,19 @@ most 2 us late while there are at least 160 cycles in a microsecond. A
 visit of a slot always completes, so with fewer cycles per microsecond
 (``TICK_MODULUS / TICK_INCREMENT`` below 160, as sped-up tests use)
 timers can expire later, but none is lost. Every deadline is at least one
-microsecond after the time it is set. A timer whose session is written
-(armed again, restarted or stopped) between its visit and its expiry does
-not expire in that visit.
+microsecond after the time it is set.
+
+An armed timer expires at most 2 us after its deadline (with at least
+160 cycles in a microsecond) whatever else happens to the session. Only arming the timer again, restarting it or
+stopping it moves its deadline, and each of these is listed below as an
+event that sets the timer. A state write, a refusal for credit, a
+duplicate ACK or a window update that leaves the timer running never
+postpones its expiry, however often it arrives. A timer that is armed
+again, restarted or stopped between its visit and its expiry does not
+expire in that visit and follows its new deadline. When a state write or
+a refusal for credit reaches a session in the same few cycles as an
+expiry of its transmit timer, the expiry is taken first and the write
+is applied after it.
 
 Each session has a transmit timer and an ACK timer. The transmit timer is
 used, in this order of precedence, for:
@@ -762,8 +773,10 @@ retry limit. A refusal for credit marks the probe due until a segment of
 the session finds the credit at or above the effective MSS. A use chosen
 again after a state write or a refusal can start its timer up to 1 us
 late. Every timer delay is at least 1 us.
-FIN_WAIT_2 has no timer, so a peer that never sends its FIN leaves the
-session in FIN_WAIT_2 until you abort it.
+
+FIN_WAIT_2 has no timer. A session whose peer never sends its FIN stays
+in FIN_WAIT_2 until you end it with a host abort (command 3), which
+sends an RST and closes the session.
 
 Retransmission timeout
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -809,6 +822,13 @@ carries a lower acknowledgment cancels nothing. An ACK already requested
 from the arbiter is sent even when an order carries the acknowledgment
 first. Segments that are out of order, old, or carry a FIN, and challenge
 ACKs, are answered at once as described in The receive path.
+
+A frame that leaves in the same cycle as the segment that arms or raises
+the pending ACK is compared with the RCV.NXT after that segment. If its
+acknowledgment reaches it, the pending ACK is cancelled, so the segment
+is acknowledged exactly once. A frame that leaves in the cycle before
+such a segment is compared with the RCV.NXT before it, and the segment
+then arms the ACK timer afresh for ``DELACK_TIME``.
 
 Closing a session
 -----------------
@@ -861,8 +881,11 @@ that has not been sent. The connection then follows RFC 9293:
      - RST accepted, host abort, retransmission or keepalive give-up
      - CLOSED
 
-A FIN received in TIME_WAIT is acknowledged again (it does not restart
-the TIME_WAIT time). Entering CLOSED for
+A FIN received in TIME_WAIT (the peer's retransmission of its FIN) is
+acknowledged again and restarts the TIME_WAIT time, so the session
+closes ``TIME_WAIT_TIME`` after the last FIN it received, as RFC 9293
+asks. This holds for every segment with FIN that passes the checks of
+The receive path and whose ACK is at most SND.NXT. Entering CLOSED for
 any reason disables the receive lookup key and stops every timer of the
 session. Only an RST accepted from the peer and a host abort force-abort
 in-flight orders and drop pending control frames; a give-up does the same
