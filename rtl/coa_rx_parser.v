@@ -101,7 +101,8 @@ module coa_rx_parser #(
     output wire                     seg_ack_delay,
     output wire                     seg_ack_full,
     output wire [             31:0] seg_rcv_nxt,
-    output wire [             10:0] seg_delivered
+    output wire [             10:0] seg_delivered,
+    output wire                     seg_fin
 );
 
     `include "coa_defs.vh"
@@ -364,6 +365,7 @@ module coa_rx_parser #(
         .seg_ack_full      (seg_ack_full),
         .seg_rcv_nxt       (seg_rcv_nxt),
         .seg_delivered     (seg_delivered),
+        .seg_fin           (seg_fin),
         .commit_valid      (commit_valid),
         .commit_session    (commit_session),
         .commit_bytes      (commit_bytes),

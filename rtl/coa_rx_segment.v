@@ -92,6 +92,7 @@ module coa_rx_segment #(
     output reg                     seg_ack_full,
     output reg [             31:0] seg_rcv_nxt,
     output reg [             10:0] seg_delivered,
+    output reg                     seg_fin,
 
     // Payload kept in the receive FIFO
     output reg                     commit_valid,
@@ -526,6 +527,7 @@ module coa_rx_segment #(
     reg          act_check_syn_reg;
     reg          act_check_ack_reg;
     reg          act_rst_reg;
+    reg          act_fin_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -572,6 +574,7 @@ module coa_rx_segment #(
         act_check_syn_reg <= decide_check_syn;
         act_check_ack_reg <= decide_check_ack;
         act_rst_reg <= flag_rst;
+        act_fin_reg <= flag_fin && decide_check_ack;
     end
 
     // Form both right edge terms
@@ -613,6 +616,7 @@ module coa_rx_segment #(
     reg          edge_check_syn_reg;
     reg          edge_check_ack_reg;
     reg          edge_rst_reg;
+    reg          edge_fin_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -660,6 +664,7 @@ module coa_rx_segment #(
         edge_check_syn_reg       <= act_check_syn_reg;
         edge_check_ack_reg       <= act_check_ack_reg;
         edge_rst_reg             <= act_rst_reg;
+        edge_fin_reg             <= act_fin_reg;
     end
 
     // Check SEG.ACK against SND.NXT with this cycle's write forwarded
@@ -702,6 +707,7 @@ module coa_rx_segment #(
             seg_dup_third         <= 1'b0;
             seg_ack_delay         <= 1'b0;
             seg_ack_full          <= 1'b0;
+            seg_fin               <= 1'b0;
             fin_event_pending_reg <= 1'b0;
         end else begin
             rx_wr_valid <= pass && any_write;
@@ -720,6 +726,7 @@ module coa_rx_segment #(
             seg_dup_third <= pass && dup_counted && edge_dup_two_reg;
             seg_ack_delay <= pass && edge_ack_delay_reg;
             seg_ack_full <= pass && edge_ack_delay_reg && edge_ack_full_reg;
+            seg_fin <= pass && edge_fin_reg;
 
             // Send a taken FIN one cycle after the FIN_ACKED event of the same segment
             ev_valid <= (pass && (any_event || edge_fin_event_reg)) || fin_event_pending_reg;

@@ -253,45 +253,51 @@ module coa_timer_rtt #(
     end
 
     // Start, end and drop samples
-    integer s;
+    integer v;
+
     always @(posedge clk) begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
+        for (v = 0; v < SESSIONS; v = v + 1) begin
             if (rst) begin
-                sample_valid_reg[s] <= 1'b0;
-            end else if (open_valid && open_session == s[SESSION_WIDTH-1:0]) begin
-                sample_valid_reg[s] <= 1'b1;
-            end else if (close_valid && close_session == s[SESSION_WIDTH-1:0]) begin
-                sample_valid_reg[s] <= 1'b0;
-            end else if (start_valid && start_session == s[SESSION_WIDTH-1:0] && !sample_valid_reg[s]) begin
-                sample_valid_reg[s] <= 1'b1;
-            end else if ((drop_valid && drop_session == s[SESSION_WIDTH-1:0]) ||
-                         (timeout_valid && timeout_session == s[SESSION_WIDTH-1:0]) ||
-                         (step_reg[1] && covered_now && session_reg == s[SESSION_WIDTH-1:0])) begin
-                sample_valid_reg[s] <= 1'b0;
+                sample_valid_reg[v] <= 1'b0;
+            end else if (open_valid && open_session == v[SESSION_WIDTH-1:0]) begin
+                sample_valid_reg[v] <= 1'b1;
+            end else if (close_valid && close_session == v[SESSION_WIDTH-1:0]) begin
+                sample_valid_reg[v] <= 1'b0;
+            end else if (start_valid && start_session == v[SESSION_WIDTH-1:0] && !sample_valid_reg[v]) begin
+                sample_valid_reg[v] <= 1'b1;
+            end else if ((drop_valid && drop_session == v[SESSION_WIDTH-1:0]) ||
+                         (timeout_valid && timeout_session == v[SESSION_WIDTH-1:0]) ||
+                         (step_reg[1] && covered_now && session_reg == v[SESSION_WIDTH-1:0])) begin
+                sample_valid_reg[v] <= 1'b0;
             end
         end
     end
 
     // Time the SYN from the open, and later samples from their SND.NXT write
+    integer t;
+
     always @(posedge clk) begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
-            if (open_valid && open_session == s[SESSION_WIDTH-1:0]) begin
-                sample_syn_reg[s]  <= 1'b1;
-                sample_time_mem[s] <= time_now;
-            end else if (start_valid && start_session == s[SESSION_WIDTH-1:0] && !sample_valid_reg[s]) begin
-                sample_syn_reg[s]  <= 1'b0;
-                sample_seq_mem[s]  <= start_seq;
-                sample_time_mem[s] <= time_now;
+        for (t = 0; t < SESSIONS; t = t + 1) begin
+            if (open_valid && open_session == t[SESSION_WIDTH-1:0]) begin
+                sample_syn_reg[t]  <= 1'b1;
+                sample_time_mem[t] <= time_now;
+            end else if (start_valid && start_session == t[SESSION_WIDTH-1:0] && !sample_valid_reg[t]) begin
+                sample_syn_reg[t]  <= 1'b0;
+                sample_seq_mem[t]  <= start_seq;
+                sample_time_mem[t] <= time_now;
             end
         end
     end
 
+    // Mark estimates known
+    integer e;
+
     always @(posedge clk) begin
-        for (s = 0; s < SESSIONS; s = s + 1) begin
-            if (rst || (open_valid && open_session == s[SESSION_WIDTH-1:0])) begin
-                estimate_valid_reg[s] <= 1'b0;
-            end else if (write_estimate && session_reg == s[SESSION_WIDTH-1:0]) begin
-                estimate_valid_reg[s] <= 1'b1;
+        for (e = 0; e < SESSIONS; e = e + 1) begin
+            if (rst || (open_valid && open_session == e[SESSION_WIDTH-1:0])) begin
+                estimate_valid_reg[e] <= 1'b0;
+            end else if (write_estimate && session_reg == e[SESSION_WIDTH-1:0]) begin
+                estimate_valid_reg[e] <= 1'b1;
             end
         end
     end

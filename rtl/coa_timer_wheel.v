@@ -51,6 +51,7 @@ module coa_timer_wheel #(
     input wire                     seg_ack_delay,
     input wire                     seg_ack_full,
     input wire [             31:0] seg_rcv_nxt,
+    input wire                     seg_fin,
 
     // Frames sent
     input wire                     rtx_sent_valid,
@@ -161,10 +162,10 @@ module coa_timer_wheel #(
     reg [SESSION_WIDTH-1:0] seg_session_reg;
     reg seg_refused_reg;
     reg seg_ack_now_reg;
+    reg seg_fin_reg;
 
     // ACK report stage
     reg [SOURCES-1:0] cancel_valid_reg;
-    reg [SOURCES-1:0] cancel_drop_reg;
     reg [SESSION_WIDTH-1:0] cancel_session_reg[0:SOURCES-1];
     reg [31:0] cancel_value_reg[0:SOURCES-1];
     reg [31:0] cancel_target_reg[0:SOURCES-1];
@@ -182,6 +183,8 @@ module coa_timer_wheel #(
     reg two_kill_reg;
     reg two_kill_all_reg;
     reg two_nxt_seen_reg;
+    reg two_state_later_reg;
+    reg two_refusal_later_reg;
     reg [2:0] two_mode_reg;
     reg [31:0] two_deadline_reg;
     reg two_ack_armed_reg;
@@ -204,6 +207,8 @@ module coa_timer_wheel #(
     reg three_kill_reg;
     reg three_kill_all_reg;
     reg three_nxt_seen_reg;
+    reg three_state_later_reg;
+    reg three_refusal_later_reg;
     reg three_rto_held_reg;
     reg [19:0] three_arm_reg;
     reg three_keep_reg;
@@ -302,25 +307,14 @@ module coa_timer_wheel #(
         check_deadline_reg     <= time_base + 32'd1 + time_carry;
     end
 
-    // Segments between their table read and their action
-    // A state write or a refusal in this window is not seen by the segment's decision, so it arms a
-    // re-evaluation even while another use is running.
-    wire one_segment_item = one_valid_reg && one_kind_reg == KIND_SEGMENT;
-    wire two_segment_item = two_valid_reg && two_kind_reg == KIND_SEGMENT;
-    wire three_segment_item = three_valid_reg && three_kind_reg == KIND_SEGMENT;
-    wire state_segment_busy = (one_segment_item && one_session_reg == state_wr_session) ||
-        (two_segment_item && two_session_reg == state_wr_session) ||
-        (three_segment_item && three_session_reg == state_wr_session);
-    wire result_segment_busy = (one_segment_item && one_session_reg == result_session) ||
-        (two_segment_item && two_session_reg == result_session) ||
-        (three_segment_item && three_session_reg == result_session);
-
     // Snooped state writes
+    // Only a stopped timer is armed here. A pipeline item of the session takes a write to a running
+    // timer after its own action, so the write never moves that timer's deadline.
     wire state_closed = state_wr_valid && state_wr_state == STATE_CLOSED;
     wire state_time_wait = state_wr_valid && state_wr_state == STATE_TIME_WAIT;
-    wire state_check = state_wr_valid && !state_closed && !state_time_wait &&
-        session_open[state_wr_session] &&
-        (tx_mode[state_wr_session] == MODE_NONE || state_segment_busy);
+    wire state_other = state_wr_valid && !state_closed && !state_time_wait;
+    wire state_check = state_other && session_open[state_wr_session] &&
+        tx_mode[state_wr_session] == MODE_NONE;
 
     // Arm the RTO when SND.NXT advances with nothing outstanding
     wire [2:0] nxt_mode = tx_mode[nxt_session_reg];
@@ -348,13 +342,14 @@ module coa_timer_wheel #(
     wire [2:0] result_mode = tx_mode[result_session];
     wire result_credit = result_valid && result_code == RESULT_REFUSED_CREDIT &&
         session_open[result_session];
-    wire result_check = result_credit &&
-        (result_mode == MODE_NONE || result_mode == MODE_KEEPALIVE || result_segment_busy);
+    wire result_check = result_credit && (result_mode == MODE_NONE || result_mode == MODE_KEEPALIVE);
 
     // Delayed ACK decision at the segment
+    // A cancel in the same cycle comes first, so the segment then arms the timer afresh.
     wire seg_ack = seg_valid && seg_ack_delay && session_open[seg_session];
-    wire seg_ack_now = delack_now_reg || (seg_ack_full && ack_full[seg_session]);
-    wire seg_ack_arm = seg_ack && !seg_ack_now && !ack_armed[seg_session];
+    wire seg_cancelled;
+    wire seg_ack_now = delack_now_reg || (seg_ack_full && ack_full[seg_session] && !seg_cancelled);
+    wire seg_ack_arm = seg_ack && !seg_ack_now && (!ack_armed[seg_session] || seg_cancelled);
 
     // Cancel a pending ACK when a frame acknowledges its target
     wire [SOURCES-1:0] report_valid = {rtx_ack_valid, arb_ack_valid, launch_ack_valid};
@@ -373,12 +368,13 @@ module coa_timer_wheel #(
     assign report_value[1]   = arb_ack_value;
     assign report_value[2]   = rtx_ack_value;
 
+    // Compare a report with the target of a segment in the same cycle
     always @(posedge clk) begin
         for (source = 0; source < SOURCES; source = source + 1) begin
             cancel_session_reg[source] <= report_session[source];
             cancel_value_reg[source]   <= report_value[source];
-            cancel_target_reg[source]  <= ack_target[report_session[source]];
-            cancel_drop_reg[source]    <= seg_ack && seg_session == report_session[source];
+            cancel_target_reg[source]  <= seg_ack && seg_session == report_session[source] ?
+                seg_rcv_nxt : ack_target[report_session[source]];
         end
     end
 
@@ -390,14 +386,18 @@ module coa_timer_wheel #(
         end
     end
 
-    // A delayed-ACK arm of the same session in either cycle keeps the ACK pending
+    // Cancel at or above the target
+    reg [SOURCES-1:0] cancel_seg;
+
     always @* begin
         for (cancel = 0; cancel < SOURCES; cancel = cancel + 1) begin
             cancel_ahead = cancel_value_reg[cancel] - cancel_target_reg[cancel];
-            cancel_now[cancel] = cancel_valid_reg[cancel] && !cancel_drop_reg[cancel] && !cancel_ahead[31] &&
-                !(seg_ack && seg_session == cancel_session_reg[cancel]);
+            cancel_now[cancel] = cancel_valid_reg[cancel] && !cancel_ahead[31];
+            cancel_seg[cancel] = cancel_now[cancel] && cancel_session_reg[cancel] == seg_session;
         end
     end
+
+    assign seg_cancelled = |cancel_seg;
 
     // Cancels of a pending ACK, by session
     reg [SESSIONS-1:0] cancel_hit;
@@ -417,23 +417,36 @@ module coa_timer_wheel #(
     wire [SESSIONS-1:0] init_hot = init_valid ? SESSION_ONE << init_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] state_hot = SESSION_ONE << state_wr_session;
     wire [SESSIONS-1:0] nxt_hot = nxt_arm ? SESSION_ONE << nxt_session_reg : {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] result_hot = result_credit ? SESSION_ONE << result_session : {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] seg_hot = seg_ack ? SESSION_ONE << seg_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] result_hot = result_check ? SESSION_ONE << result_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] seg_hot = seg_ack && seg_ack_now ? SESSION_ONE << seg_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] closed_state_hot = state_closed ? state_hot : {SESSIONS{1'b0}};
-    // Send a transmit item in flight back to the wheel on any state write or refusal, because its
-    // table read may come before the write.
-    wire [SESSIONS-1:0] tx_state_hot = state_wr_valid && !state_closed ? state_hot : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] tx_state_hot = state_time_wait || state_check ? state_hot : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] closed_hit = init_hot | closed_state_hot;
+
+    // Drop an item only when its timer is armed, restarted or stopped meanwhile
+    // A delayed-ACK segment that only raises the target rides along with an ACK expiry in flight,
+    // because the ACK is built after the segment's RCV.NXT write.
     wire [SESSIONS-1:0] tx_hit = closed_hit | tx_state_hot | nxt_hot | result_hot;
     wire [SESSIONS-1:0] ack_hit = closed_hit | seg_hot | cancel_hit;
 
-    // A segment item at stage three changes the transmit timer behind it
+    // A segment item at stage three that writes the transmit timer drops the item behind it
     wire three_segment = three_valid_reg && three_kind_reg == KIND_SEGMENT;
+    wire three_segment_write;
 
     wire one_tx_overtaken = tx_hit[one_session_reg] ||
-        (one_kind_reg == KIND_TX && three_segment && three_session_reg == one_session_reg);
+        (one_kind_reg == KIND_TX && three_segment_write && three_session_reg == one_session_reg);
     wire two_tx_overtaken = tx_hit[two_session_reg] ||
-        (two_kind_reg == KIND_TX && three_segment && three_session_reg == two_session_reg);
+        (two_kind_reg == KIND_TX && three_segment_write && three_session_reg == two_session_reg);
+
+    // Note state writes and refusals that an item's decision did not see
+    wire one_state_later = state_other && state_wr_session == one_session_reg;
+    wire two_state_later = state_other && state_wr_session == two_session_reg;
+    wire three_state_later = three_state_later_reg ||
+        (state_other && state_wr_session == three_session_reg);
+    wire one_refusal_later = result_credit && result_session == one_session_reg;
+    wire two_refusal_later = result_credit && result_session == two_session_reg;
+    wire three_refusal_later = three_refusal_later_reg ||
+        (result_credit && result_session == three_session_reg);
     wire one_overtaken = one_kind_reg == KIND_ACK ? ack_hit[one_session_reg] : one_tx_overtaken;
     wire two_overtaken = two_kind_reg == KIND_ACK ? ack_hit[two_session_reg] : two_tx_overtaken;
     wire three_overtaken = three_kind_reg == KIND_ACK ? ack_hit[three_session_reg] :
@@ -531,6 +544,8 @@ module coa_timer_wheel #(
         two_kill_reg       <= one_overtaken;
         two_kill_all_reg   <= one_closed;
         two_nxt_seen_reg   <= nxt_wr_valid && nxt_wr_session == one_session_reg;
+        two_state_later_reg   <= one_state_later;
+        two_refusal_later_reg <= one_refusal_later;
         two_mode_reg       <= tx_mode[one_session_reg];
         two_deadline_reg   <= one_deadline;
         two_ack_armed_reg  <= ack_armed[one_session_reg];
@@ -711,7 +726,12 @@ module coa_timer_wheel #(
                     act_retry_write = 1'b1;
                 end
 
-                if (two_mode_reg == MODE_TIME_WAIT || two_state_reg == STATE_TIME_WAIT) begin
+                if (two_state_reg == STATE_TIME_WAIT && seg_fin_reg) begin
+                    // Restart TIME_WAIT on a FIN sent again by the peer
+                    act_tx_write = 1'b1;
+                    act_mode     = MODE_TIME_WAIT;
+                    act_delay    = time_wait_delay_reg;
+                end else if (two_mode_reg == MODE_TIME_WAIT || two_state_reg == STATE_TIME_WAIT) begin
                     act_tx_write = 1'b0;
                 end else if (two_outstanding && two_state_reg != STATE_CLOSED) begin
                     // Restart the RTO on new ACKed data, or arm it if it is not running
@@ -753,6 +773,8 @@ module coa_timer_wheel #(
         three_kill_reg            <= two_kill_reg || two_overtaken;
         three_kill_all_reg        <= two_kill_all_reg || closed_hit[two_session_reg];
         three_nxt_seen_reg        <= two_nxt_seen_reg || two_nxt_now;
+        three_state_later_reg     <= two_state_later_reg || two_state_later;
+        three_refusal_later_reg   <= two_refusal_later_reg || two_refusal_later;
         three_rto_held_reg        <= two_mode_reg == MODE_RTO && !seg_una_en_reg;
         three_arm_reg             <= seg_una_en_reg || act_rto_write ? two_base_reg : two_rto_reg;
         three_keep_reg            <= act_keep;
@@ -795,6 +817,18 @@ module coa_timer_wheel #(
     wire [31:0] three_deadline = time_now_reg + three_delay;
     wire three_rto_write = three_live && three_rto_write_reg;
     wire three_retry_write = three_live && three_retry_write_reg;
+
+    // Apply a state write or refusal after the action
+    // The write arms a re-evaluation where it would have found the timer stopped, or for a refusal
+    // stopped or in keepalive, had it come after the action.
+    wire [2:0] three_mode_left = three_tx ? three_mode : tx_mode[three_session_reg];
+    wire three_left_stopped = three_mode_left == MODE_NONE;
+    wire three_left_idle = three_left_stopped || three_mode_left == MODE_KEEPALIVE;
+    wire three_recheck = three_live && !three_killed && three_kind_reg != KIND_ACK &&
+        session_open[three_session_reg] &&
+        ((three_state_later && three_left_stopped) || (three_refusal_later && three_left_idle));
+
+    assign three_segment_write = three_segment && (three_tx || three_recheck);
 
     assign nxt_rto_now = three_rto_write && three_session_reg == nxt_wr_session;
 
@@ -871,7 +905,7 @@ module coa_timer_wheel #(
                 end else if (nxt_arm && nxt_session_reg == INDEX) begin
                     tx_write_mode     = MODE_RTO;
                     tx_write_deadline = nxt_deadline;
-                end else if (check_hit) begin
+                end else if (check_hit || (three_recheck && three_hit)) begin
                     tx_write_mode     = MODE_CHECK;
                     tx_write_deadline = check_deadline_reg;
                 end else if (three_tx && three_hit) begin
@@ -937,17 +971,20 @@ module coa_timer_wheel #(
                 if (rst || init_hit || close_hit) begin
                     ack_armed_reg <= 1'b0;
                     ack_full_reg  <= 1'b0;
+                end else if ((seg_hit && seg_ack_now) || (three_live && three_ack_clear_reg && three_hit)) begin
+                    ack_armed_reg <= 1'b0;
+                    ack_full_reg  <= 1'b0;
                 end else if (seg_hit) begin
-                    ack_armed_reg <= !seg_ack_now;
-                    ack_full_reg  <= !seg_ack_now && (seg_ack_full || ack_full_reg);
-                end else if (cancel_hit[g] || (three_live && three_ack_clear_reg && three_hit)) begin
+                    ack_armed_reg <= 1'b1;
+                    ack_full_reg  <= seg_ack_full || (ack_full_reg && !cancel_hit[g]);
+                end else if (cancel_hit[g]) begin
                     ack_armed_reg <= 1'b0;
                     ack_full_reg  <= 1'b0;
                 end
             end
 
             always @(posedge clk) begin
-                if (seg_hit && !seg_ack_now && !ack_armed_reg) begin
+                if (seg_hit && !seg_ack_now && (!ack_armed_reg || cancel_hit[g])) begin
                     ack_deadline_reg <= delack_deadline_reg;
                 end
                 if (seg_hit) begin
@@ -979,6 +1016,7 @@ module coa_timer_wheel #(
             seg_una_en_reg  <= seg_una_en;
             seg_ack_now_reg <= seg_ack && seg_ack_now;
             seg_session_reg <= seg_session;
+            seg_fin_reg     <= seg_fin;
         end
     end
 

@@ -302,6 +302,7 @@ module coa_toe #(
     wire          seg_ack_full;
     wire [31:0]   seg_rcv_nxt;
     wire [10:0]   seg_delivered;
+    wire          seg_fin;
 
     // Held template writes
     wire              hold_valid;
@@ -738,6 +739,7 @@ module coa_toe #(
         .seg_ack_delay         (seg_ack_delay),
         .seg_ack_full          (seg_ack_full),
         .seg_rcv_nxt           (seg_rcv_nxt),
+        .seg_fin               (seg_fin),
         .rtx_sent_valid        (rtx_sent_valid),
         .rtx_sent_session      (rtx_sent_session),
         .launch_ack_valid      (launch_ack_valid),
@@ -900,6 +902,7 @@ module coa_toe #(
         .seg_ack_full       (seg_ack_full),
         .seg_rcv_nxt        (seg_rcv_nxt),
         .seg_delivered      (seg_delivered),
+        .seg_fin            (seg_fin),
         .ev_valid           (ev_valid),
         .ev_session         (ev_session),
         .ev_code            (ev_code),

@@ -38,13 +38,17 @@ FAST_TICK = {"tick_increment": 1, "tick_modulus": 24}
 SEG_RTT_CYCLES = 3
 SEG_ACTION_CYCLES = 12
 
+# An expiry leaves 4 cycles after its visit, and a state write or refusal in the 3 cycles before it
+# is applied after the expiry
+EXPIRY_WRITE_CYCLES = 3
+
 IDLE_INPUTS = {
     "table_wr_valid": 0, "table_wr_session": 0, "table_wr_state": 0, "table_wr_una": 0,
     "table_wr_nxt": 0, "table_wr_credit": 0, "table_wr_mss": 0, "table_wr_wnd_zero": 0,
     "init_valid": 0, "init_session": 0, "state_wr_valid": 0, "state_wr_session": 0,
     "state_wr_state": 0, "nxt_wr_valid": 0, "nxt_wr_session": 0, "nxt_wr_value": 0,
     "seg_valid": 0, "seg_session": 0, "seg_una_en": 0, "seg_una": 0, "seg_ack_delay": 0,
-    "seg_ack_full": 0, "seg_rcv_nxt": 0, "rtx_sent_valid": 0, "rtx_sent_session": 0,
+    "seg_ack_full": 0, "seg_rcv_nxt": 0, "seg_fin": 0, "rtx_sent_valid": 0, "rtx_sent_session": 0,
     "launch_ack_valid": 0, "launch_ack_session": 0, "launch_ack_value": 0,
     "arb_ack_valid": 0, "arb_ack_session": 0, "arb_ack_value": 0,
     "rtx_ack_valid": 0, "rtx_ack_session": 0, "rtx_ack_value": 0,
@@ -72,6 +76,7 @@ class Bench:
         self.last_seg_cycle = -SEG_SPACING
         self.cycle = 0
         self.pending = []
+        self.writes = []
 
     async def start(self, **config):
         cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps", period_high=PERIOD_PS // 2).start())
@@ -97,6 +102,7 @@ class Bench:
         self.outputs.clear()
         self.handled = 0
         self.pending.clear()
+        self.writes.clear()
 
     def now(self):
         return int(self.dut.time_now.value)
@@ -111,12 +117,14 @@ class Bench:
                 if not int(dut.any_valid.value) or int(dut.rst.value):
                     break
                 now = int(dut.time_before.value)
+                cycle = int(dut.cycle_count.value)
                 if int(dut.rto_valid.value):
-                    self.outputs.append(("rto", int(dut.rto_session.value), 0, now))
+                    self.outputs.append(("rto", int(dut.rto_session.value), 0, now, cycle))
                 if int(dut.req_valid.value):
-                    self.outputs.append(("req", int(dut.req_session.value), int(dut.req_type.value), now))
+                    self.outputs.append(("req", int(dut.req_session.value), int(dut.req_type.value), now, cycle))
                 if int(dut.expire_valid.value):
-                    self.outputs.append(("expire", int(dut.expire_session.value), int(dut.expire_code.value), now))
+                    self.outputs.append(("expire", int(dut.expire_session.value), int(dut.expire_code.value), now,
+                                         cycle))
                 await RisingEdge(dut.clk)
 
     def run_pending(self):
@@ -129,9 +137,12 @@ class Bench:
     def check(self):
         """Hand new expiries to the model in order, then look for missed ones."""
         while self.handled < len(self.outputs):
-            kind, session, code, now = self.outputs[self.handled]
+            kind, session, code, now, cycle = self.outputs[self.handled]
             self.handled += 1
-            self.model.expire(kind, session, code, now)
+            later = {w[2] for w in self.writes
+                     if w[1] == session and cycle - EXPIRY_WRITE_CYCLES <= w[0] < cycle}
+            self.model.expire(kind, session, code, now, later)
+        self.writes = [w for w in self.writes if w[0] >= int(self.dut.cycle_count.value) - 8]
         self.model.overdue(self.now())
 
     def take(self, kinds=None, session=None):
@@ -145,6 +156,7 @@ class Bench:
         self.check()
         self.run_pending()
         now = self.now()
+        self.drive_cycle = int(self.dut.cycle_count.value)
         for name, value in signals.items():
             getattr(self.dut, name).value = value
         if table is not None:
@@ -205,6 +217,8 @@ class Bench:
         self.table.state[session] = state
         now = await self.drive(table=session, state_wr_valid=1, state_wr_session=session, state_wr_state=state)
         self.model.state(session, state, now)
+        if state not in (CLOSED, TIME_WAIT):
+            self.writes.append((self.drive_cycle, session, "state"))
         return now
 
     async def send(self, session, length):
@@ -216,9 +230,10 @@ class Bench:
         return now
 
     async def segment(self, session, una=None, credit=None, ack_delay=False, ack_full=False, rcv_nxt=0,
-                      wnd_zero=None, send=None):
-        """A received segment: SND.UNA, credit and zero window as given, an optional delayed ACK, and
-        optionally an order of send bytes that ends in the same cycle."""
+                      wnd_zero=None, send=None, fin=False, report=None):
+        """A received segment: SND.UNA, credit and zero window as given, an optional delayed ACK, a FIN,
+        optionally an order of send bytes that ends in the same cycle, and optionally an ACK report
+        (source, value) of the session in the same cycle."""
         while self.cycle - self.last_seg_cycle < SEG_SPACING:
             await self.idle(1)
         una_en = una is not None and una != self.table.una[session]
@@ -230,7 +245,11 @@ class Bench:
             self.table.wnd_zero[session] = wnd_zero
         signals = {"seg_valid": 1, "seg_session": session, "seg_una_en": int(una_en),
                    "seg_una": una if una_en else 0, "seg_ack_delay": int(ack_delay),
-                   "seg_ack_full": int(ack_full), "seg_rcv_nxt": rcv_nxt}
+                   "seg_ack_full": int(ack_full), "seg_rcv_nxt": rcv_nxt, "seg_fin": int(fin)}
+        if report is not None:
+            source, value = report
+            signals.update({f"{source}_ack_valid": 1, f"{source}_ack_session": session,
+                            f"{source}_ack_value": value})
         if send is not None:
             self.table.nxt[session] = (self.table.nxt[session] + send) & MASK32
             signals.update(nxt_wr_valid=1, nxt_wr_session=session, nxt_wr_value=self.table.nxt[session])
@@ -238,15 +257,19 @@ class Bench:
         now = await self.drive(table=session, **signals)
         self.last_seg_cycle = start
         self.model.segment_ack(session, now, ack_delay, ack_full, rcv_nxt)
+        if report is not None:
+            self.model.ack_report(session, report[1])
         if send is not None:
             self.model.nxt(session, self.table.nxt[session], now)
         self.pending.append((start + SEG_RTT_CYCLES, lambda t: self.model.segment_rtt(session, t, una_en, una), True))
-        self.pending.append((start + SEG_ACTION_CYCLES, lambda t: self.model.segment_tx(session, t, una_en), False))
+        self.pending.append((start + SEG_ACTION_CYCLES, lambda t: self.model.segment_tx(session, t, una_en, fin),
+                             False))
         return now
 
     async def refuse(self, session):
         now = await self.drive(result_valid=1, result_session=session, result_code=REFUSED_CREDIT)
         self.model.refused(session, now)
+        self.writes.append((self.drive_cycle, session, "refused"))
         return now
 
     async def result(self, session, code):
@@ -850,13 +873,120 @@ async def shortest_delays(dut):
     bench.log("shortest delays")
 
 
+@cocotb.test(**watchdog(4_000_000))
+async def expiry_against_writes(dut):
+    """Refusals or state writes on one session every microsecond, at every phase of the tick, never hold
+    off its RTO or then its zero-window probe."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=60, rto_max=400)
+    session = 1 % bench.sessions
+    period = FAST_TICK["tick_modulus"] // FAST_TICK["tick_increment"]
+
+    async def align(phase):
+        start = bench.now()
+        while bench.now() == start:
+            await bench.idle(1)
+        await bench.idle(phase)
+
+    async def write_until(write, kind, phase):
+        """Write once a microsecond at the phase until the session's timer fires; the model fails an overdue one."""
+        seen = len(bench.take({kind}, session))
+        await align(phase)
+        while len(bench.take({kind}, session)) == seen:
+            if write == "refused":
+                await bench.refuse(session)
+            else:
+                await bench.set_state(session, ESTABLISHED)
+            await bench.idle(period - 1)
+        return bench.take({kind}, session)[-1][3]
+
+    for write in ("refused", "state"):
+        for phase in range(period):
+            await bench.establish(session, 1000 * phase, rtt=2)
+            sent = await bench.send(session, 100)
+            fired = await write_until(write, ("rto", 0), phase)
+            rto = fired - sent
+
+            # Empty the flight into a window below the MSS, and the probe follows
+            acked = await bench.segment(session, una=bench.table.nxt[session], credit=100)
+            probed = await write_until(write, ("req", REQUEST_PROBE), phase)
+            dut._log.info("%s every us at phase %d: RTO after %d us, probe %d us after the ACK",
+                          write, phase, rto, probed - acked)
+            await bench.set_state(session, CLOSED)
+    bench.log("expiries against writes")
+
+
+@cocotb.test(**watchdog(1_000_000))
+async def ack_report_meets_arm(dut):
+    """An ACK report in the cycle of the segment that arms or raises the delayed ACK is compared with that
+    segment's RCV.NXT, and one in the cycle before it leaves the segment a fresh delay."""
+    bench = Bench(dut)
+    await bench.start(rto_min=50, rto_initial=100, delack_time=40)
+    session = 1 % bench.sessions
+    await bench.establish(session, 1, rtt=5)
+    acks = lambda: len(bench.take({("req", REQUEST_ACK)}, session))  # noqa: E731
+
+    for source in ("launch", "arb", "rtx"):
+        # Arm and a report reaching the target in one cycle: the frame carried the ACK
+        base = acks()
+        await bench.segment(session, ack_delay=True, rcv_nxt=1000, report=(source, 1000))
+        await bench.wait_us(80)
+        assert acks() == base, f"{source}: ACK sent again after a frame carried it"
+
+        # The same with a report one below the target: exactly one ACK after the delay
+        start = await bench.segment(session, ack_delay=True, rcv_nxt=2000, report=(source, 1999))
+        await bench.wait_for(lambda: acks() == base + 1, 60, chunk=16)
+        assert 40 <= bench.take({("req", REQUEST_ACK)}, session)[-1][3] - start <= 43
+        await bench.wait_us(80)
+        assert acks() == base + 1
+
+        # A segment that raises a pending target, with a report reaching the new target
+        await bench.segment(session, ack_delay=True, rcv_nxt=3000)
+        await bench.wait_us(5, chunk=16)
+        await bench.segment(session, ack_delay=True, rcv_nxt=4000, report=(source, 4000))
+        await bench.wait_us(80)
+        assert acks() == base + 1, f"{source}: raised ACK sent after a frame carried it"
+
+        # A report in the cycle before a segment cancels the old target, and the segment gets its own delay
+        await bench.segment(session, ack_delay=True, rcv_nxt=5000)
+        await bench.wait_us(20, chunk=16)
+        await bench.idle(SEG_SPACING)
+        await bench.ack_report(source, session, 5000)
+        start = await bench.segment(session, ack_delay=True, rcv_nxt=6000)
+        await bench.wait_for(lambda: acks() == base + 2, 60, chunk=16)
+        assert 40 <= bench.take({("req", REQUEST_ACK)}, session)[-1][3] - start <= 43
+        await bench.wait_us(80)
+        assert acks() == base + 2
+        dut._log.info("%s report against a same-cycle arm: one ACK each", source)
+    bench.log("ACK report meets arm")
+
+
+@cocotb.test(**watchdog(1_000_000))
+async def time_wait_restart(dut):
+    """A FIN received in TIME_WAIT restarts the TIME_WAIT time, a segment without FIN does not."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, time_wait=300)
+    session = 3 % bench.sessions
+    await bench.establish(session, 5, rtt=5)
+    await bench.set_state(session, TIME_WAIT)
+    await bench.wait_us(100, chunk=16)
+    await bench.segment(session)
+    await bench.wait_us(100, chunk=16)
+    again = await bench.segment(session, fin=True)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_TIME_WAIT)}, session), 400)
+    closed = bench.take({("expire", EXPIRE_TIME_WAIT)}, session)[0][3]
+    bench.log(f"TIME_WAIT ended {closed - again} us after the FIN sent again")
+    assert 300 <= closed - again <= 303
+
+
 # Tests run in groups of similar length, so that pytest can run them in parallel
 GROUPS = {
     "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
-               "delayed_ack_holds_deadline", "shortest_delays"],
+               "delayed_ack_holds_deadline", "shortest_delays", "ack_report_meets_arm"],
     "transmit": ["rto_backoff_and_give_up", "rtt_estimate_and_karn", "zero_window_probe", "keepalive",
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
-                 "ack_clears_backoff"],
+                 "ack_clears_backoff", "time_wait_restart"],
+    "expiry_against_writes": ["expiry_against_writes"],
     "rto_one_second": ["rto_one_second"],
     "random_traffic": ["random_traffic"],
 }

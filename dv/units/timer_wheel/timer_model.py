@@ -161,8 +161,13 @@ class TimerModel:
         elif state == DEFS["STATE_TIME_WAIT"]:
             timer.mode = TIME_WAIT
             timer.deadline = now + delay(self.config["time_wait"])
-        elif timer.open and timer.mode == NONE:
-            # Re-evaluated in the next microsecond
+        else:
+            self.state_after(s, now)
+
+    def state_after(self, s, now):
+        """A state write that leaves a stopped timer re-evaluates it in the next microsecond."""
+        timer = self.timers[s]
+        if timer.open and timer.mode == NONE:
             self.start(s, self.use(s), now + 1)
 
     def nxt(self, s, value, now):
@@ -199,7 +204,7 @@ class TimerModel:
             timer.estimator.sample(now - sample["time"])
             timer.sample = None
 
-    def segment_tx(self, s, now, una_en):
+    def segment_tx(self, s, now, una_en, fin=False):
         """The transmit timer part, once the new RTO is known."""
         timer = self.timers[s]
         if not timer.open:
@@ -213,7 +218,11 @@ class TimerModel:
         if una_en or (timer.mode == RTO and not outstanding):
             timer.rto = base
             timer.retry = 0
-        if timer.mode == TIME_WAIT or state == DEFS["STATE_TIME_WAIT"]:
+        if state == DEFS["STATE_TIME_WAIT"] and fin:
+            # A FIN sent again by the peer restarts TIME_WAIT
+            timer.mode = TIME_WAIT
+            timer.deadline = now + delay(self.config["time_wait"])
+        elif timer.mode == TIME_WAIT or state == DEFS["STATE_TIME_WAIT"]:
             pass
         elif outstanding and state != DEFS["STATE_CLOSED"]:
             if una_en:
@@ -238,7 +247,12 @@ class TimerModel:
         if not timer.open:
             return
         timer.refused = True
-        if timer.mode in (NONE, KEEPALIVE):
+        self.refused_after(s, now)
+
+    def refused_after(self, s, now):
+        """A refusal that leaves a stopped timer or a keepalive re-evaluates it in the next microsecond."""
+        timer = self.timers[s]
+        if timer.open and timer.mode in (NONE, KEEPALIVE):
             self.start(s, self.use(s), now + 1)
 
     def rtx_sent(self, s):
@@ -257,8 +271,18 @@ class TimerModel:
         assert now <= deadline + self.tolerance, f"{what} at {now}, deadline {deadline} missed"
         self.checked += 1
 
-    def expire(self, kind, s, code, now):
-        """Apply one output of the unit; kind is rto, req or expire."""
+    def expire(self, kind, s, code, now, later=()):
+        """Apply one output of the unit; kind is rto, req or expire. A state write or refusal of the
+        session while the expiry was in flight (later) is applied again after it."""
+        self.expire_one(kind, s, code, now)
+        if kind == "req" and code == DEFS["REQUEST_ACK"]:
+            return
+        if "state" in later:
+            self.state_after(s, now)
+        if "refused" in later:
+            self.refused_after(s, now)
+
+    def expire_one(self, kind, s, code, now):
         timer = self.timers[s]
         high = max(self.config["rto_max"], 1)
         what = f"session {s} {kind} {code}"
