@@ -234,8 +234,10 @@ are faults found in the landed design.
      - A visited timer is restarted by an ACK between its deadline read
        and its firing, and fires anyway: a spurious go-back.
      - serious
-     - A write to a timer of the session while the firing pipeline holds
-       it cancels the firing, and the timer is visited again.
+     - A write that sets the timer of the session while the firing
+       pipeline holds it cancels the firing, and the timer is visited
+       again. A write that leaves the timer running is applied after the
+       firing (see T23).
      - Unit tests ``use_chosen_again`` and ``random_traffic`` (timer wheel) with the ``expiry_due`` assertion.
    * - T4
      - The peer acknowledges part of the flight with window 0. The go-back
@@ -369,3 +371,33 @@ are faults found in the landed design.
      - minor
      - Each reader has a port with only the fields it reads.
      - ``make -C syn netlist TOP=coa_session_table`` (the table alone, hierarchy kept): 331,107 cells with the wide ports, 216,872 with the narrow ones.
+   * - T23
+     - A state write or a refusal for credit in the three cycles of a
+       transmit-timer expiry cancelled the firing and put the timer 1 us
+       later. Refusals every microsecond at that phase held an RTO or a
+       probe off for ever.
+     - serious
+     - Only a write that sets the timer cancels a firing. A state write
+       or refusal is applied after the firing and arms a re-evaluation
+       only where the firing leaves the timer stopped (or in keepalive,
+       for a refusal).
+     - Unit test ``expiry_against_writes`` (timer wheel, every phase of
+       the tick) with the ``timer_live`` assertion.
+   * - T24
+     - A delayed-ACK arm and an ACK report of the session in the same
+       cycle: the report was not compared, so a frame that already
+       carried the acknowledgment was followed by a second ACK.
+     - minor
+     - A report is compared with the RCV.NXT of a segment in its cycle,
+       and one in the cycle before a segment cancels first, after which
+       the segment arms afresh.
+     - Unit test ``ack_report_meets_arm`` (timer wheel) with the
+       ``covered_arm_cancelled`` assertion.
+   * - T25
+     - A FIN retransmitted by the peer in TIME_WAIT was acknowledged but
+       did not restart the TIME_WAIT time (RFC 9293).
+     - minor
+     - The parser reports a FIN with ``seg_fin``, and the timer wheel
+       restarts a TIME_WAIT timer with it.
+     - Unit test ``time_wait_restart`` (timer wheel) with the
+       ``time_wait_after_fin`` assertion.

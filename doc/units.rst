@@ -535,8 +535,12 @@ Timer wheel
 
 ``coa_timer_wheel`` owns the microsecond tick, the per-session deadlines
 and wheel slots, RTT and RTO state, backoff and retry counts, the
-keepalive count and the delayed ACK state. The RTT estimator is its
-submodule ``coa_timer_rtt``.
+keepalive count and the delayed ACK state. It contains no logic of its
+own and connects five units: ``coa_timer_tick`` (tick and delays),
+``coa_timer_state`` (per-session timer state), ``coa_timer_slots`` (the
+wheel), ``coa_timer_expiry`` (the expiry pipeline) and ``coa_timer_rtt``
+(the RTT estimator). Each unit has its own bound checker, and
+``coa_timer_wheel_checker`` checks the properties that span them.
 
 .. list-table::
    :header-rows: 1
@@ -561,7 +565,8 @@ submodule ``coa_timer_rtt``.
      - snoop of launch's SND.NXT writes: arms the RTO if nothing was
        outstanding, starts an RTT sample if none is running
    * - ``seg_*``
-     - from the parser (see Receive parser), at least 16 cycles apart
+     - from the parser (see Receive parser), at least 16 cycles apart;
+       ``seg_fin`` restarts a TIME_WAIT timer
    * - ``rtx_sent_valid``, ``rtx_sent_session``
      - retransmission sent: drops the session's RTT sample
    * - ``launch_ack_*``, ``arb_ack_*``, ``rtx_ack_*``
@@ -582,50 +587,101 @@ submodule ``coa_timer_rtt``.
 
 At most one of ``rto_valid``, ``req_valid`` and ``expire_valid`` is high
 in a cycle, and none is ever raised for a session whose last state write
-was CLOSED.
+was CLOSED. Once visits keep up with the tick (see Wheel slots), an
+armed timer is never more than 2 us past its deadline, whatever other
+writes reach its session.
 
-Tick and wheel
-~~~~~~~~~~~~~~
+Tick and delays
+~~~~~~~~~~~~~~~
 
-The phase accumulator adds ``TICK_INCREMENT`` and subtracts
-``TICK_MODULUS`` in two parallel adders, so ``TIME_NOW`` advances by at
-most 1 per cycle and by exactly increment / modulus on average.
-Configuration changes take effect within 3 cycles.
+``coa_timer_tick`` adds ``TICK_INCREMENT`` to a phase accumulator and
+subtracts ``TICK_MODULUS`` in two parallel adders, so ``TIME_NOW``
+advances by at most 1 per cycle and by exactly increment / modulus on
+average. It registers the configuration as the other units use it: a
+delay of 0 is taken as 1 us, delays above 2^31 - 1 us are cut to that
+value because deadlines are compared modulo 2^32, ``RTO_MIN`` and
+``RTO_MAX`` of 0 are taken as 1, ``RTO_MIN`` is limited to ``RTO_MAX``,
+``RTO_INITIAL`` is clamped between them and a ``KEEPALIVE_COUNT`` of 0
+is taken as 1. Configuration changes take effect within 3 cycles.
 
-Each session has a transmit timer and an ACK timer, each a 32-bit
-deadline in flops with an armed flag. The wheel has 32 slots, each a
-bitmap of both timers of every session. Arming writes the deadline and
-sets the bit of the timer in slot ``deadline mod 32`` in one cycle, and any
-number of sources can arm different timers in the same cycle. When
-several sources write the transmit timer of one session in one cycle,
-the first of these wins: open, CLOSED, TIME_WAIT, an SND.NXT advance, a
-re-evaluation, the expiry pipeline. A delay of 0 is taken as 1 us, and
-delays above 2^31 - 1 us are cut to that value, because deadlines are
-compared modulo 2^32.
+It also prepares the deadlines of the arms that take a configured delay
+(open, TIME_WAIT, delayed ACK and re-evaluation) one cycle ahead, with a
+tick due at the same edge added as a carry, so a deadline counts from
+the time that the arm sees. Its checker asserts that ``TIME_NOW`` moves
+by at most 1 per cycle and that the delays as used stay in range.
 
-In the cycle after ``TIME_NOW`` advances, the wheel copies the slot of
-the new microsecond and then visits its set bits one per cycle, the
-transmit timers first and each kind in session order. Each visit clears
-the bit in the slot, and an arm of the same bit in that cycle wins. A
-visited timer goes through a three-stage pipeline (read the timer state
-and the session table, decide, act). A timer that is not due is put
-back in its slot. A due timer fires and is re-armed by the same
-pipeline, so a slot with many due timers is handled at one timer per
-cycle.
+Wheel slots
+~~~~~~~~~~~
+
+``coa_timer_slots`` holds 32 slots, each a bitmap of both timers of every
+session (ACK timers in the upper half). Any number of sources can set
+bits in one cycle: the transmit timer arms of every session, the delayed
+ACK arm of the segment and the timer that the expiry pipeline puts back.
+In the cycle after ``TIME_NOW`` passes the last visited microsecond, the
+unit copies the slot of the next microsecond and then hands out its set
+bits one per cycle on ``visit_take`` and ``visit_index``, the transmit
+timers first and each kind in session order. ``visit_hold`` (a finished
+segment taking the pipeline) holds the visit for a cycle. Each visit
+clears the bit in the slot, and an arm of the same bit in that cycle
+wins.
 
 A visit takes at most 2 x SESSIONS + 1 cycles, plus one cycle for each
 segment handled meanwhile. At the reset tick there are 322 cycles per
 microsecond, so every visit ends within its microsecond and a timer
 fires at most 1 us after its deadline. With a faster tick the visits fall
 behind ``TIME_NOW`` and catch up later. Timers then fire late, but none
-is lost or fires early.
+is lost or fires early. The checker asserts that visits never run ahead
+of ``TIME_NOW`` and take only set bits, lowest first.
 
-When another write reaches a timer of the same session while the
-pipeline handles it, the pipeline drops its action and visits that timer
-again 1 us later.
+Timer state
+~~~~~~~~~~~
 
-Transmit timer
-~~~~~~~~~~~~~~
+``coa_timer_state`` keeps, for each session, the open flag, the transmit
+timer (use, 32-bit deadline), RTO, retry count, probe interval,
+keepalive count, the refusal flag, and the ACK timer (armed flag,
+deadline, target and full-size flag). It decodes the snooped writes,
+applies the writes of the expiry pipeline and gives the pipeline a read
+port (``read_session`` and ``read_*``, a 64-way mux in the large build).
+Arming writes the deadline and sets the slot bit ``deadline mod 32`` in
+the same cycle. When several sources write the transmit timer of one
+session in one cycle, the first of these wins: open, CLOSED, TIME_WAIT,
+an SND.NXT advance, a re-evaluation, the expiry pipeline.
+
+A state write other than CLOSED or TIME_WAIT to a session with its
+transmit timer stopped, and a ``REFUSED_CREDIT`` result with the timer
+stopped or in keepalive, arm a re-evaluation 1 us later. A write that
+finds the timer running leaves it alone, so it never moves a deadline.
+
+It also reports, as SESSIONS-bit vectors, the writes that set a timer in
+this cycle and so drop a pipeline item of the session: ``closed_hit``
+(open or CLOSED), ``tx_hit`` (also TIME_WAIT, an SND.NXT arm and the
+re-evaluations above) and ``ack_hit`` (also an immediate ACK and a
+cancel). Its checker asserts that a closed session holds no timer and no
+refusal flag, and that a report at or above the RCV.NXT of a delayed-ACK
+segment in the same cycle leaves no ACK pending.
+
+Expiry pipeline
+~~~~~~~~~~~~~~~
+
+``coa_timer_expiry`` takes each visited timer and each finished segment
+through three stages: read the timer state and the session table, decide,
+act. A finished segment takes the cycle and the visit waits. A timer
+that is not due is put back in its slot. A due timer fires and is
+re-armed by the same pipeline, so a slot with many due timers is handled
+at one timer per cycle. The outputs are registered, so an expiry leaves
+4 cycles after its visit.
+
+An item is dropped only when its timer is set by another source while
+the item is in flight (a ``*_hit`` above, or the action of a segment of
+the session that writes the transmit timer). The dropped timer is put in
+the slot of the next microsecond, where it is decided again. A state
+write or a refusal of the session that meets an item in the three cycles
+up to its action does not drop it. The item acts from the table as it
+read it, and the write is then applied as if it came after the action:
+if the action leaves the timer stopped (for a state write) or stopped or
+in keepalive (for a refusal), the action arms a re-evaluation 1 us later
+instead. A state write or refusal can therefore never postpone an
+expiry.
 
 The transmit timer records the use it was armed for (RTO, probe,
 keepalive, TIME_WAIT or re-evaluation). At expiry the pipeline chooses
@@ -659,14 +715,7 @@ specification. When it matches, the expiry acts:
 When the use has changed since the arm, the timer is started in the new
 use without an expiry. An RTO or a probe then runs for the RTO of the
 session, a keepalive for ``KEEPALIVE_IDLE``, and with no use the timer
-stops. A state write other than CLOSED or
-TIME_WAIT to a session with no transmit timer, and a ``REFUSED_CREDIT``
-result with no timer or a keepalive running, arm a re-evaluation 1 us
-later. Both also arm it while a segment of the session is between its
-table read and its action, because that action was decided from the
-table before the write. Any state write or refusal sends a transmit
-timer of the session that is in the pipeline back to its wheel slot for
-the next microsecond, where it is decided again from the new state.
+stops.
 
 The refusal flag is cleared by a segment that finds the credit at or
 above the effective MSS, unless a refusal of the session comes after the
@@ -676,8 +725,10 @@ the credit were low.
 A segment is acted on in the twelfth cycle after ``seg_valid``, once its
 RTT sample is taken. It clears the keepalive count. If SND.UNA advanced,
 or nothing is outstanding any more, the RTO returns to the estimate and
-the retry count to 0. Then, outside TIME_WAIT:
+the retry count to 0. Then:
 
+- in TIME_WAIT, a segment with ``seg_fin`` restarts the TIME_WAIT timer
+  for ``TIME_WAIT_TIME``, and any other segment leaves it;
 - with data outstanding, an SND.UNA advance restarts the RTO;
 - with nothing outstanding in ESTABLISHED or CLOSE_WAIT and the credit
   below the effective MSS, a running probe is kept and otherwise started;
@@ -690,6 +741,15 @@ the estimate if SND.UNA advanced, armed with the current RTO if it was
 not running, and kept otherwise. An SND.NXT write in the cycle of the
 action arms with the RTO that the action writes, so an ACK that empties
 the flight while an order ends leaves the RTO running for the order.
+
+The checker asserts one expiry per cycle with a known code, that an
+expiry was due when it was decided, that an expiry into a zero window
+counts no retry, and that only transmit items re-evaluate and only ACK
+items clear the ACK timer. The wheel checker asserts that every armed
+timer has a bit in the wheel or is being visited, that visits keep up at
+the reset tick, that no armed timer is more than 2 us past its deadline
+once they do, and that no TIME_WAIT expiry comes sooner than
+``TIME_WAIT_TIME`` after a FIN received in TIME_WAIT.
 
 RTT and RTO
 ~~~~~~~~~~~
@@ -723,10 +783,17 @@ once (with the segment's action) when ``DELACK_TIME`` is 0, or when
 since the last ACK. Otherwise the ACK timer is armed at ``DELACK_TIME``
 if it is not running, and its target becomes ``seg_rcv_nxt``. A running
 ACK timer keeps its deadline. An ACK report at or above the target
-cancels the timer and clears the full-size flag. A report does not
-cancel when a delayed ACK of the session is armed in its own cycle or
-the next, so in such a race an ACK can be sent twice but never goes
-missing.
+cancels the timer and clears the full-size flag.
+
+A report is compared one cycle after it arrives. A report in the same
+cycle as a delayed-ACK segment of its session is compared with that
+segment's ``seg_rcv_nxt``, so a frame that already carries the new
+acknowledgment cancels the arm and the ACK is sent once. A report in the
+cycle before a segment is compared with the target before it and
+cancels first, and the segment then arms the timer afresh, with its own
+deadline and full-size flag. An ACK expiry in flight takes a delayed-ACK
+segment of the same cycle with it, because the ACK it requests is built
+after the segment's RCV.NXT write.
 
 Transmit arbiter
 ----------------
@@ -861,6 +928,10 @@ number, FIFO space or state. The other fields are valid with it.
      - RCV.NXT after the segment
    * - ``seg_delivered``
      - payload bytes written to the receive FIFO, zero when none
+   * - ``seg_fin``
+     - the segment carries FIN, has ACK and no SYN or RST, and its ACK is
+       at most SND.NXT, whether or not the FIN is taken (the timer wheel
+       restarts TIME_WAIT with it)
 
 A FIN, an out-of-order or old segment, an ACK above SND.NXT, a challenge
 ACK and a SYN-ACK still send a ``req_*`` ACK at once.

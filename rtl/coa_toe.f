@@ -13,6 +13,10 @@ coa_rtx_pick.v
 coa_rtx_sched.v
 coa_rtx_builder.v
 coa_rtx.v
+coa_timer_tick.v
+coa_timer_slots.v
+coa_timer_state.v
+coa_timer_expiry.v
 coa_timer_rtt.v
 coa_timer_wheel.v
 coa_tx_ctrl_frame.v

@@ -9,51 +9,49 @@ module coa_timer_wheel_checker #(
     cfg_tick_modulus,
     time_now,
     tick_reg,
+    time_wait_delay,
     init_valid,
     init_session,
     state_wr_valid,
     state_wr_session,
     state_wr_state,
     seg_valid,
+    seg_session,
+    seg_fin,
     rto_valid,
     rto_session,
     req_valid,
     req_session,
-    req_type,
     expire_valid,
     expire_session,
     expire_code,
     visited_reg,
     visit_reg,
     wheel_mem,
+    session_open,
     tx_mode,
+    tx_deadline,
     ack_armed,
+    ack_deadline,
     one_valid_reg,
     one_kind_reg,
     one_session_reg,
     two_valid_reg,
     two_kind_reg,
     two_session_reg,
-    two_deadline_reg,
     three_valid_reg,
     three_kind_reg,
-    three_session_reg,
-    session_open,
-    two_wnd_zero_reg,
-    act_retry_write,
-    act_rto_out
+    three_session_reg
 );
 
     `include "coa_defs.vh"
+    `include "coa_timer_defs.vh"
 
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam TIMERS = 2 * SESSIONS;
     localparam SLOTS = 32;
-    localparam [1:0] KIND_TX = 2'd0;
-    localparam [1:0] KIND_ACK = 2'd1;
-    localparam [1:0] KIND_SEGMENT = 2'd2;
-    localparam [2:0] MODE_NONE = 3'd0;
     localparam SEG_SPACING = 16;
+    localparam [31:0] LATE_LIMIT = 32'd2;
 
     // A visit takes a cycle per timer plus one lost to every segment
     localparam VISIT_CYCLES = TIMERS + TIMERS / (SEG_SPACING - 1) + 4;
@@ -65,48 +63,42 @@ module coa_timer_wheel_checker #(
     input wire [15:0] cfg_tick_modulus;
     input wire [31:0] time_now;
     input wire tick_reg;
+    input wire [31:0] time_wait_delay;
     input wire init_valid;
     input wire [SESSION_WIDTH-1:0] init_session;
     input wire state_wr_valid;
     input wire [SESSION_WIDTH-1:0] state_wr_session;
     input wire [3:0] state_wr_state;
     input wire seg_valid;
+    input wire [SESSION_WIDTH-1:0] seg_session;
+    input wire seg_fin;
     input wire rto_valid;
     input wire [SESSION_WIDTH-1:0] rto_session;
     input wire req_valid;
     input wire [SESSION_WIDTH-1:0] req_session;
-    input wire [2:0] req_type;
     input wire expire_valid;
     input wire [SESSION_WIDTH-1:0] expire_session;
     input wire [1:0] expire_code;
     input wire [31:0] visited_reg;
     input wire [TIMERS-1:0] visit_reg;
     input wire [TIMERS-1:0] wheel_mem[0:SLOTS-1];
+    input wire [SESSIONS-1:0] session_open;
     input wire [2:0] tx_mode[0:SESSIONS-1];
+    input wire [31:0] tx_deadline[0:SESSIONS-1];
     input wire [SESSIONS-1:0] ack_armed;
+    input wire [31:0] ack_deadline[0:SESSIONS-1];
     input wire one_valid_reg;
     input wire [1:0] one_kind_reg;
     input wire [SESSION_WIDTH-1:0] one_session_reg;
     input wire two_valid_reg;
     input wire [1:0] two_kind_reg;
     input wire [SESSION_WIDTH-1:0] two_session_reg;
-    input wire [31:0] two_deadline_reg;
     input wire three_valid_reg;
     input wire [1:0] three_kind_reg;
     input wire [SESSION_WIDTH-1:0] three_session_reg;
-    input wire [SESSIONS-1:0] session_open;
-    input wire two_wnd_zero_reg;
-    input wire act_retry_write;
-    input wire act_rto_out;
 
     reg [SESSIONS-1:0] closed_reg;
-    reg [31:0] time_before_reg;
-    reg started_reg;
-    reg [7:0] seg_gap_reg;
     reg [5:0] slow_ticks_reg;
-    reg [31:0] deadline_three_reg;
-    reg [1:0] kind_out_reg;
-    reg [31:0] deadline_out_reg;
 
     // Track closed sessions from the state writes
     always @(posedge clk) begin
@@ -130,56 +122,6 @@ module coa_timer_wheel_checker #(
     expire_open :
     assert property (@(posedge clk) disable iff (rst) expire_valid |-> !closed_reg[expire_session]);
 
-    // One expiry per cycle, with a known type
-    outputs_one_hot :
-    assert property (@(posedge clk) disable iff (rst) $onehot0(
-        {rto_valid, req_valid, expire_valid}
-    ));
-    req_known :
-    assert property (@(posedge clk) disable iff (rst)
-        req_valid |-> req_type == REQUEST_ACK || req_type == REQUEST_PROBE ||
-            req_type == REQUEST_KEEPALIVE);
-    expire_known :
-    assert property (@(posedge clk) disable iff (rst) expire_valid |-> expire_code != 2'd0);
-
-    // At most one microsecond per cycle
-    always @(posedge clk) begin
-        time_before_reg <= time_now;
-        started_reg     <= !rst;
-    end
-
-    time_steps :
-    assert property (@(posedge clk) disable iff (rst)
-        started_reg |-> time_now == time_before_reg || time_now == time_before_reg + 32'd1);
-
-    // Parser segments are at least 16 cycles apart
-    always @(posedge clk) begin
-        if (rst) begin
-            seg_gap_reg <= 8'hFF;
-        end else if (seg_valid) begin
-            seg_gap_reg <= 8'd1;
-        end else if (seg_gap_reg != 8'hFF) begin
-            seg_gap_reg <= seg_gap_reg + 8'd1;
-        end
-    end
-
-    seg_spacing :
-    assert property (@(posedge clk) disable iff (rst) seg_valid |-> seg_gap_reg >= SEG_SPACING);
-
-    // A timer that expires was due when stage two read it
-    always @(posedge clk) begin
-        deadline_three_reg <= two_deadline_reg;
-        deadline_out_reg   <= deadline_three_reg;
-        kind_out_reg       <= three_valid_reg ? three_kind_reg : KIND_SEGMENT;
-    end
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [31:0] late = time_now - deadline_out_reg;
-    /* verilator lint_on UNUSEDSIGNAL */
-    expiry_due :
-    assert property (@(posedge clk) disable iff (rst)
-        (rto_valid || req_valid || expire_valid) && kind_out_reg != KIND_SEGMENT |-> !late[31]);
-
     // A visit ends before the next tick once the tick is slow enough for it
     wire slow = {16'd0, cfg_tick_modulus} >= VISIT_CYCLES * {16'd0, cfg_tick_increment};
 
@@ -191,9 +133,11 @@ module coa_timer_wheel_checker #(
         end
     end
 
+    wire settled = slow && slow_ticks_reg == SETTLE_TICKS;
+
     visit_in_tick :
     assert property (@(posedge clk) disable iff (rst)
-        slow && slow_ticks_reg == SETTLE_TICKS && tick_reg |->
+        settled && tick_reg |->
             visited_reg == time_now && visit_reg == {TIMERS{1'b0}});
 
     // Every armed timer has a bit in the wheel or is being visited
@@ -236,12 +180,6 @@ module coa_timer_wheel_checker #(
     timer_kept :
     assert property (@(posedge clk) disable iff (rst)
         (armed & ~(in_wheel | visit_reg | in_pipeline)) == {TIMERS{1'b0}});
-
-    // An expiry into a zero window neither goes back nor counts a retry
-    zero_window_no_retry :
-    assert property (@(posedge clk) disable iff (rst)
-        two_valid_reg && two_kind_reg == KIND_TX && two_wnd_zero_reg |->
-            !act_retry_write && !act_rto_out);
 
     // A write of ESTABLISHED or CLOSE_WAIT leaves a transmit timer running
     // No pipeline item can re-decide the use in the three cycles after the write, so a stopped
@@ -293,8 +231,66 @@ module coa_timer_wheel_checker #(
     idle_state_timer :
     assert property (@(posedge clk) disable iff (rst) watch_stopped == {WATCH_CYCLES{1'b0}});
 
+    // An armed timer expires at most 2 us after its deadline once visits keep up
+    // Only an arm, restart or stop moves the deadline, so a write that leaves the timer running
+    // can never hold it here.
+    reg [SESSIONS-1:0] tx_overdue;
+    reg [SESSIONS-1:0] ack_overdue;
+    reg [31:0] tx_late;
+    reg [31:0] ack_late;
+    integer o;
+
+    always @* begin
+        for (o = 0; o < SESSIONS; o = o + 1) begin
+            tx_late = time_now - tx_deadline[o];
+            ack_late = time_now - ack_deadline[o];
+            tx_overdue[o] = tx_mode[o] != MODE_NONE && !tx_late[31] && tx_late > LATE_LIMIT;
+            ack_overdue[o] = ack_armed[o] && !ack_late[31] && ack_late > LATE_LIMIT;
+        end
+    end
+
+    timer_live :
+    assert property (@(posedge clk) disable iff (rst) settled |-> tx_overdue == '0 && ack_overdue == '0);
+
+    // A FIN received in TIME_WAIT restarts the TIME_WAIT time
+    reg [SESSIONS-1:0] time_wait_reg;
+    reg [SESSIONS-1:0] fin_seen_reg;
+    reg [31:0] fin_time_reg[0:SESSIONS-1];
+
+    always @(posedge clk) begin
+        if (rst) begin
+            time_wait_reg <= '0;
+            fin_seen_reg  <= '0;
+        end else begin
+            if (seg_valid && seg_fin && time_wait_reg[seg_session]) begin
+                fin_seen_reg[seg_session] <= 1'b1;
+            end
+            if (state_wr_valid) begin
+                time_wait_reg[state_wr_session] <= state_wr_state == STATE_TIME_WAIT;
+                fin_seen_reg[state_wr_session]  <= 1'b0;
+            end
+            if (init_valid) begin
+                time_wait_reg[init_session] <= 1'b0;
+                fin_seen_reg[init_session]  <= 1'b0;
+            end
+        end
+        if (seg_valid && seg_fin && time_wait_reg[seg_session]) begin
+            fin_time_reg[seg_session] <= time_now;
+        end
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [31:0] since_fin = time_now - fin_time_reg[expire_session];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    time_wait_after_fin :
+    assert property (@(posedge clk) disable iff (rst)
+        expire_valid && expire_code == EXPIRE_TIME_WAIT && fin_seen_reg[expire_session] |->
+            !since_fin[31] && since_fin >= time_wait_delay);
+
 endmodule
 
+// The checker spans the units of the wheel, so it reads their registers by hierarchical name
 bind coa_timer_wheel coa_timer_wheel_checker #(
     .SESSION_WIDTH(SESSION_WIDTH)
 ) u_checker (
@@ -303,38 +299,38 @@ bind coa_timer_wheel coa_timer_wheel_checker #(
     .cfg_tick_increment(cfg_tick_increment),
     .cfg_tick_modulus  (cfg_tick_modulus),
     .time_now          (time_now),
-    .tick_reg          (tick_reg),
+    .tick_reg          (u_tick.tick_reg),
+    .time_wait_delay   (u_tick.time_wait_delay_reg),
     .init_valid        (init_valid),
     .init_session      (init_session),
     .state_wr_valid    (state_wr_valid),
     .state_wr_session  (state_wr_session),
     .state_wr_state    (state_wr_state),
     .seg_valid         (seg_valid),
+    .seg_session       (seg_session),
+    .seg_fin           (seg_fin),
     .rto_valid         (rto_valid),
     .rto_session       (rto_session),
     .req_valid         (req_valid),
     .req_session       (req_session),
-    .req_type          (req_type),
     .expire_valid      (expire_valid),
     .expire_session    (expire_session),
     .expire_code       (expire_code),
-    .visited_reg       (visited_reg),
-    .visit_reg         (visit_reg),
-    .wheel_mem         (wheel_mem),
-    .tx_mode           (tx_mode),
-    .ack_armed         (ack_armed),
-    .one_valid_reg     (one_valid_reg),
-    .one_kind_reg      (one_kind_reg),
-    .one_session_reg   (one_session_reg),
-    .two_valid_reg     (two_valid_reg),
-    .two_kind_reg      (two_kind_reg),
-    .two_session_reg   (two_session_reg),
-    .two_deadline_reg  (two_deadline_reg),
-    .three_valid_reg   (three_valid_reg),
-    .three_kind_reg    (three_kind_reg),
-    .three_session_reg (three_session_reg),
-    .session_open      (session_open),
-    .two_wnd_zero_reg  (two_wnd_zero_reg),
-    .act_retry_write   (act_retry_write),
-    .act_rto_out       (act_rto_out)
+    .visited_reg       (u_slots.visited_reg),
+    .visit_reg         (u_slots.visit_reg),
+    .wheel_mem         (u_slots.wheel_mem),
+    .session_open      (u_state.session_open),
+    .tx_mode           (u_state.tx_mode),
+    .tx_deadline       (u_state.tx_deadline),
+    .ack_armed         (u_state.ack_armed),
+    .ack_deadline      (u_state.ack_deadline),
+    .one_valid_reg     (u_expiry.one_valid_reg),
+    .one_kind_reg      (u_expiry.one_kind_reg),
+    .one_session_reg   (u_expiry.one_session_reg),
+    .two_valid_reg     (u_expiry.two_valid_reg),
+    .two_kind_reg      (u_expiry.two_kind_reg),
+    .two_session_reg   (u_expiry.two_session_reg),
+    .three_valid_reg   (u_expiry.three_valid_reg),
+    .three_kind_reg    (u_expiry.three_kind_reg),
+    .three_session_reg (u_expiry.three_session_reg)
 );

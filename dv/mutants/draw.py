@@ -24,7 +24,7 @@ UNITS = {
     "rx_parser": (["coa_rx_*.v"], "dv/units/rx_parser"),
     "ctrl": (["coa_ctrl*.v"], "dv/units/ctrl"),
     "primitives": (["coa_ram_*.v", "coa_fifo.v"], "dv/units/ram dv/units/fifo"),
-    "timer_wheel": (["coa_timer_wheel*.v"], "dv/units/timer_wheel"),
+    "timer_wheel": (["coa_timer_*.v"], "dv/units/timer_wheel"),
 }
 
 # Fault operators, tried in this fixed order from a position chosen by the draw

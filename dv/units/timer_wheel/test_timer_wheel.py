@@ -992,6 +992,11 @@ GROUPS = {
 }
 
 
+# The wheel's units in dependency order, and those with a bound checker
+UNITS = ["tick", "slots", "state", "expiry", "rtt", "wheel"]
+CHECKED = ["tick", "slots", "state", "expiry", "wheel"]
+
+
 @pytest.mark.parametrize("group", list(GROUPS))
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_timer_wheel_runner(build, group):
@@ -1001,8 +1006,8 @@ def test_timer_wheel_runner(build, group):
     here = Path(__file__).resolve().parent
     run(
         top="coa_timer_wheel_tb",
-        sources=[here / "coa_timer_wheel_tb.v", RTL / "coa_timer_wheel.v", RTL / "coa_timer_rtt.v",
-                 RTL / "coa_ram_sp.v", DV / "checkers" / "coa_timer_wheel_checker.sv"],
+        sources=[here / "coa_timer_wheel_tb.v", *(RTL / f"coa_timer_{unit}.v" for unit in UNITS), RTL / "coa_ram_sp.v",
+                 *(DV / "checkers" / f"coa_timer_{unit}_checker.sv" for unit in CHECKED)],
         test_module="test_timer_wheel",
         test_dir=here,
         build_name=f"core/timer_wheel_{build}",

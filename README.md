@@ -138,9 +138,9 @@ or a weakness found by a test, a probe or by reading the design.
    because the top-level loss, retransmission and timer tests and the 1 s
    RTO tests simulate millions of cycles. The 1 s RTO top test runs on the
    small build only.
-4. `coa_timer_wheel.v` has about 900 lines of code, `coa_rx_segment.v` about
-   700 and `coa_launch.v` and two control modules about 650, above the split
-   guide of about 600 lines of logic.
+4. `coa_rx_segment.v` has about 700 lines of code and `coa_launch.v` and two
+   control modules about 650, above the split guide of about 600 lines of
+   logic.
 5. The session table still has 64-way read muxes for six readers (216,872
    cells alone); a register-file wrapper for the pipelined readers was not
    tried.
@@ -159,17 +159,8 @@ or a weakness found by a test, a probe or by reading the design.
 11. A counter read or clear waits behind the increments already queued, so
     under the heaviest load a read can take about 220 cycles (large build,
     estimated from the queue bound, not measured).
-12. A state write or a refusal for credit that lands on a transmit-timer
-    expiry in flight postpones it by 1 us; refusals every microsecond on one
-    session could postpone it indefinitely. This is not tested.
-13. A delayed-ACK arm that meets an ACK report in the same cycle can send the
-    ACK twice (never lose it).
 14. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
     over 1 s.
-15. A FIN that the peer retransmits in TIME_WAIT is acknowledged but does not
-    restart the TIME_WAIT time, which RFC 9293 asks for. FIN_WAIT_2 has no
-    timer, so a peer that never sends its FIN leaves the session there until
-    an abort.
 16. A held template write waits for the orders in flight on its template,
     up to two frame times with an order staged behind the active one, not
     one frame time.
