@@ -526,7 +526,7 @@ module coa_timer_expiry #(
         three_expire_code_reg     <= act_expire_code;
     end
 
-    // Apply unless a write of the session got in first
+    // Apply unless the timer was set by another source meanwhile
     wire three_killed = three_kill_reg || three_overtaken;
     wire three_reset = three_kill_all_reg || closed_hit[three_session_reg];
     wire three_dead = three_segment ? three_reset : three_killed;
