@@ -929,7 +929,7 @@ registers. Its outputs are:
 
    * - Port
      - Contract
-   * - ``test_*``, ``flag_rst``
+   * - ``test_*``, ``flag_rst``, ``flag_fin``
      - the registered tests and segment fields, valid with ``test_valid``
        3 cycles after ``start``
    * - ``decide_*``

@@ -124,6 +124,7 @@ module coa_rx_segment #(
     wire test_ws_seen;
     wire [10:0] test_delivered;
     wire flag_rst;
+    wire flag_fin;
     wire live_nxt_hit;
     wire [31:0] snap_nxt;
     wire snap_fin_sent;
@@ -210,6 +211,7 @@ module coa_rx_segment #(
         .test_ws_seen          (test_ws_seen),
         .test_delivered        (test_delivered),
         .flag_rst              (flag_rst),
+        .flag_fin              (flag_fin),
         .live_nxt_hit          (live_nxt_hit),
         .snap_nxt              (snap_nxt),
         .snap_fin_sent         (snap_fin_sent),

@@ -63,6 +63,7 @@ module coa_rx_segment_decide #(
     output wire test_ws_seen,
     output wire [10:0] test_delivered,
     output wire flag_rst,
+    output wire flag_fin,
     output wire live_nxt_hit,
     output wire [31:0] snap_nxt,
     output wire snap_fin_sent,
@@ -354,7 +355,7 @@ module coa_rx_segment_decide #(
 
     // Apply the state rules
     // Every test against SND.NXT is left to the last stage, so the rules below assume it passes.
-    wire flag_fin = (test_flags_reg & TCP_FIN) != 8'd0;
+    assign flag_fin = (test_flags_reg & TCP_FIN) != 8'd0;
     wire flag_syn = (test_flags_reg & TCP_SYN) != 8'd0;
     assign flag_rst = (test_flags_reg & TCP_RST) != 8'd0;
     wire flag_ack = (test_flags_reg & TCP_ACK) != 8'd0;
