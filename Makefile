@@ -7,6 +7,7 @@ FLOW_HOME ?= /opt/orfs/flow
 LIBDIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILDS  := large small
 JOBS    ?= $(shell nproc)
+SYNTH_JOBS ?= 3
 
 .PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants clean
 
@@ -40,8 +41,9 @@ elab:
 model:
 	$(MAKE) -C dv/murphi
 
+# Synthesize and time every unit of the large build, a few at a time on a shared machine
 synth:
-	$(MAKE) -C syn synth
+	$(MAKE) -C syn -j$(SYNTH_JOBS) synth
 
 pnr:
 	$(MAKE) -C syn pnr

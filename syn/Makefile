@@ -7,6 +7,7 @@ BUILD     ?= ../build/synth
 TOP       ?= coa_toe
 PARAMS    ?= SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=13
 SOURCES   ?= $(wildcard ../rtl/*.v)
+SDC       := pnr/constraint.sdc
 OUT       := $(BUILD)/$(TOP)
 
 CELL_GZ    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
@@ -17,34 +18,76 @@ MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 LEFS       := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
               $(foreach macro,$(MACROS),$(LEF_DIR)/$(macro).lef)
 
+# Units of the large build, each synthesized and timed alone; the longest run goes first
+UNITS       ?= coa_session_table coa_rtx coa_ctrl coa_launch coa_template_store coa_timer_wheel \
+               coa_rx_parser coa_tx_arbiter
+LARGE_BUILD := $(BUILD)/large
+LARGE_PARAMS_coa_session_table  := SESSION_WIDTH=6 RING_WIDTH=13
+LARGE_PARAMS_coa_template_store := SESSION_WIDTH=6 TEMPLATE_WIDTH=5
+LARGE_PARAMS_coa_launch         := SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=13
+LARGE_PARAMS_coa_rtx            := SESSION_WIDTH=6 RING_WIDTH=13
+LARGE_PARAMS_coa_timer_wheel    := SESSION_WIDTH=6
+LARGE_PARAMS_coa_tx_arbiter     := SESSION_WIDTH=6
+LARGE_PARAMS_coa_rx_parser      := SESSION_WIDTH=6 RING_WIDTH=13
+LARGE_PARAMS_coa_ctrl           := SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=13
+
 # Fail a recipe when any command of a pipe fails
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 
+# Synthesize one top: $(1) top, $(2) parameters, $(3) output folder
+define yosys_run
+	@mkdir -p $(3)
+	@echo "synth: yosys, top $(1), $(2)"
+	TMPDIR=/tmp TOP=$(1) PARAMS="$(2)" SOURCES="$(SOURCES)" OUT=$(3) \
+	  CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
+	  yosys -q -l $(3)/yosys.log -c synth.tcl
+endef
+
+# Time one netlist: $(1) top, $(2) output folder
+define sta_run
+	@echo "synth: openroad timing, top $(1)"
+	rm -f $(2)/report.txt
+	TOP=$(1) OUT=$(2) SDC=$(SDC) LEFS="$(LEFS)" CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
+	  openroad -no_init -no_splash -exit sta.tcl 2>&1 | grep --line-buffered -v STA-1212 | tee $(2)/sta.log | grep --line-buffered "^timing:"
+	@test -s $(2)/report.txt
+endef
+
 .PHONY: synth netlist timing pnr clean
 
-synth: timing
+# Every unit of the large build, at most MAKEFLAGS -j jobs at once
+synth: $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt)
+	python3 synth_summary.py $(LARGE_BUILD) $(UNITS) | tee $(LARGE_BUILD)/summary.txt
 
 # Unpack the compressed cell libraries once
 $(BUILD)/lib/%.lib: $(LIB_DIR)/%.lib.gz
 	@mkdir -p $(dir $@)
 	zcat $< > $@
 
+$(LARGE_BUILD)/%/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl
+	$(call yosys_run,$*,$(LARGE_PARAMS_$*),$(LARGE_BUILD)/$*)
+
+$(LARGE_BUILD)/%/report.txt: $(LARGE_BUILD)/%/netlist.v sta.tcl $(SDC)
+	$(call sta_run,$*,$(LARGE_BUILD)/$*)
+
+# One top with any parameters, for gate-level simulation and quick looks
 netlist: $(OUT)/netlist.v
 
-$(OUT)/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl
+$(OUT)/params.txt: FORCE
 	@mkdir -p $(OUT)
-	@echo "synth: yosys, top $(TOP), $(PARAMS)"
-	TMPDIR=/tmp TOP=$(TOP) PARAMS="$(PARAMS)" SOURCES="$(SOURCES)" OUT=$(OUT) \
-	  CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
-	  yosys -q -l $(OUT)/yosys.log -c synth.tcl
+	@echo "$(PARAMS)" | cmp -s - $@ || echo "$(PARAMS)" > $@
 
-timing: $(OUT)/netlist.v sta.tcl
-	@echo "synth: openroad timing, top $(TOP), 3103 ps"
-	rm -f $(OUT)/summary.txt
-	TOP=$(TOP) OUT=$(OUT) LEFS="$(LEFS)" CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
-	  openroad -no_init -no_splash -exit sta.tcl 2>&1 | grep --line-buffered -v STA-1212 | tee $(OUT)/sta.log
-	@cat $(OUT)/summary.txt
+$(OUT)/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl $(OUT)/params.txt
+	$(call yosys_run,$(TOP),$(PARAMS),$(OUT))
+
+timing: $(OUT)/netlist.v sta.tcl $(SDC)
+	$(call sta_run,$(TOP),$(OUT))
+	@cat $(OUT)/report.txt
+
+.PHONY: FORCE
+FORCE:
+
+.PRECIOUS: $(LARGE_BUILD)/%/netlist.v
 
 # Layout of each unit at the small size, one flow run at a time
 PNR_BUILD := $(abspath $(BUILD)/../pnr)

@@ -31,8 +31,7 @@ read_slang --keep-hierarchy --top $top -I../rtl {*}$params {*}$::env(SOURCES)
 # Hide the top-level net names, so that flattened nets keep the names of the unit that drives them
 yosys rename -hide $top/w:* $top/x:* %d
 
-# Flatten, so that the session table's read ports keep only the fields each unit reads;
-# units stay recognizable by their instance prefix
+# Flatten the top; its instances stay recognizable by their prefix
 puts "synth: generic synthesis"
 hierarchy -check -top $top
 synth -flatten -top $top
