@@ -22,6 +22,7 @@ LEFS       := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x
 UNITS       ?= coa_session_table coa_rtx coa_ctrl coa_launch coa_template_store coa_timer_wheel \
                coa_rx_parser coa_tx_arbiter
 LARGE_BUILD := $(BUILD)/large
+LARGE_PARAMS_coa_toe            := SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=13
 LARGE_PARAMS_coa_session_table  := SESSION_WIDTH=6 RING_WIDTH=13
 LARGE_PARAMS_coa_template_store := SESSION_WIDTH=6 TEMPLATE_WIDTH=5
 LARGE_PARAMS_coa_launch         := SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=13
@@ -35,29 +36,31 @@ LARGE_PARAMS_coa_ctrl           := SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=1
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 
-# Synthesize one top: $(1) top, $(2) parameters, $(3) output folder
+# Synthesize one top: $(1) top, $(2) parameters, $(3) output folder, $(4) units kept as black boxes
 define yosys_run
 	@mkdir -p $(3)
 	@echo "synth: yosys, top $(1), $(2)"
-	TMPDIR=/tmp TOP=$(1) PARAMS="$(2)" SOURCES="$(SOURCES)" OUT=$(3) \
+	TMPDIR=/tmp TOP=$(1) PARAMS="$(2)" SOURCES="$(SOURCES)" OUT=$(3) BLACKBOX="$(4)" \
 	  CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
 	  yosys -q -l $(3)/yosys.log -c synth.tcl
 endef
 
-# Time one netlist: $(1) top, $(2) output folder
+# Time one netlist: $(1) top, $(2) output folder, $(3) buffered unit netlists joined by the top
 define sta_run
 	@echo "synth: openroad timing, top $(1)"
 	rm -f $(2)/report.txt
 	TOP=$(1) OUT=$(2) SDC=$(SDC) LEFS="$(LEFS)" CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
+	  UNIT_NETLISTS="$(3)" \
 	  openroad -no_init -no_splash -exit sta.tcl 2>&1 | grep --line-buffered -v STA-1212 | tee $(2)/sta.log | grep --line-buffered "^timing:"
 	@test -s $(2)/report.txt
 endef
 
 .PHONY: synth netlist timing pnr clean
 
-# Every unit of the large build, at most MAKEFLAGS -j jobs at once
-synth: $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt)
-	python3 synth_summary.py $(LARGE_BUILD) $(UNITS) | tee $(LARGE_BUILD)/summary.txt
+# Every unit of the large build, at most MAKEFLAGS -j jobs at once, then the units joined by
+# the top, so that the paths between units are timed whole
+synth: $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt) $(LARGE_BUILD)/coa_toe/report.txt
+	python3 synth_summary.py $(LARGE_BUILD) $(UNITS) coa_toe | tee $(LARGE_BUILD)/summary.txt
 
 # Unpack the compressed cell libraries once
 $(BUILD)/lib/%.lib: $(LIB_DIR)/%.lib.gz
@@ -69,6 +72,14 @@ $(LARGE_BUILD)/%/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl
 
 $(LARGE_BUILD)/%/report.txt: $(LARGE_BUILD)/%/netlist.v sta.tcl $(SDC)
 	$(call sta_run,$*,$(LARGE_BUILD)/$*)
+
+# The wiring of the top, with every unit a black box
+$(LARGE_BUILD)/coa_toe/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl
+	$(call yosys_run,coa_toe,$(LARGE_PARAMS_coa_toe),$(LARGE_BUILD)/coa_toe,$(UNITS))
+
+$(LARGE_BUILD)/coa_toe/report.txt: $(LARGE_BUILD)/coa_toe/netlist.v \
+    $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt) sta.tcl $(SDC)
+	$(call sta_run,coa_toe,$(LARGE_BUILD)/coa_toe,$(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/buffered.v))
 
 # One top with any parameters, for gate-level simulation and quick looks
 netlist: $(OUT)/netlist.v

@@ -1,22 +1,31 @@
 # Coari-TOE static timing at the slow corner
 
 set top $::env(TOP)
+fconfigure stdout -buffering line
 set out $::env(OUT)
 
-# Read the platform views and the netlist
+# Read the platform views
 foreach lef $::env(LEFS) {
     read_lef $lef
 }
 foreach lib [concat $::env(CELL_LIBS) $::env(MACRO_LIBS)] {
     read_liberty $lib
 }
-puts "timing: reading $out/netlist.v"
-read_verilog $out/netlist.v
+
+# Read the netlist, or for a joined top the buffered netlists of its units and the wiring
+set units {}
+if {[info exists ::env(UNIT_NETLISTS)]} {
+    set units $::env(UNIT_NETLISTS)
+}
+foreach netlist [concat $units [list $out/netlist.v]] {
+    puts "timing: $top, reading $netlist"
+    read_verilog $netlist
+}
 link_design $top
 
 # Take the clock and port constraints of the layout
 read_sdc $::env(SDC)
-puts "timing: clock period [get_property [get_clocks clk] period] ps"
+puts "timing: $top, clock period [get_property [get_clocks clk] period] ps"
 
 # Leave the reset out before placement. The reset is synchronous and reaches the data pins of most
 # flops through one unbuffered net, which the layout flow buffers and times.
@@ -40,17 +49,21 @@ proc count_cells {} {
 }
 
 set synthesized [count_cells]
-puts "timing: [dict get $synthesized cells] cells, unbuffered worst slack [format %.1f [sta::worst_slack -max]] ps"
+puts "timing: $top, [dict get $synthesized cells] cells, unbuffered worst slack [format %.1f [sta::worst_slack -max]] ps"
 
-# Rebuild the fanout trees with ideal wires, without placement
-puts "timing: buffering fanout, slew and capacitance"
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-remove_buffers
-buffer_ports -inputs -outputs
-repair_design -pre_placement
+# Repair fanout, slew and capacitance with ideal wires, without placement; the units of a joined
+# top come buffered. The buffers from synthesis stay, because rebuilding every tree of the session
+# table did not finish in 15 minutes.
+if {[llength $units] == 0} {
+    puts "timing: $top, buffering fanout, slew and capacitance"
+    set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+    buffer_ports -inputs -outputs
+    repair_design -pre_placement
+    write_verilog $out/buffered.v
+}
 set buffered [count_cells]
 set slack [sta::worst_slack -max]
-puts "timing: [dict get $buffered cells] cells, buffered worst slack [format %.1f $slack] ps"
+puts "timing: $top, [dict get $buffered cells] cells, buffered worst slack [format %.1f $slack] ps"
 
 # Keep the worst paths and the design rule violations
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.txt
@@ -72,4 +85,4 @@ puts $report "tns [format %.1f [sta::total_negative_slack -max]]"
 puts $report "startpoint $startpoint"
 puts $report "endpoint $endpoint"
 close $report
-puts "timing: report written to $out/report.txt"
+puts "timing: $top, report written to $out/report.txt"

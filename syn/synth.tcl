@@ -25,16 +25,48 @@ set params {}
 foreach param $::env(PARAMS) {
     lappend params -G $param
 }
+
+# Keep the units listed in BLACKBOX as instances of black boxes, for the joined timing of the top
+set blackboxes {}
+if {[info exists ::env(BLACKBOX)]} {
+    foreach unit $::env(BLACKBOX) {
+        lappend blackboxes --blackboxed-module $unit
+    }
+}
 puts "synth: reading $top"
-read_slang --keep-hierarchy --top $top -I../rtl {*}$params {*}$::env(SOURCES)
-
-# Hide the top-level net names, so that flattened nets keep the names of the unit that drives them
-yosys rename -hide $top/w:* $top/x:* %d
-
-# Flatten the top; its instances stay recognizable by their prefix
-puts "synth: generic synthesis"
+read_slang --keep-hierarchy --top $top -I../rtl {*}$params {*}$blackboxes {*}$::env(SOURCES)
 hierarchy -check -top $top
-synth -flatten -top $top
+
+# Write the wiring between the units alone, without the instance parameters that OpenSTA cannot read
+if {[llength $blackboxes] > 0} {
+    yosys proc
+    tee -q -o $out/instances.il dump t:*
+    set dump [open $out/instances.il]
+    foreach name [lsort -unique [regexp -all -inline -line {^\s*parameter \\(\S+)} [read $dump]]] {
+        if {![string match "*parameter*" $name]} {
+            setparam -unset $name t:*
+        }
+    }
+    close $dump
+    opt_clean -purge
+    hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+    setundef -zero
+    check -assert
+    write_verilog -noattr -noexpr $out/netlist.v
+    puts "synth: wiring of $top written to $out/netlist.v"
+    exit
+}
+
+# Hide the top-level net names of the whole engine, so that flattened nets keep the names of
+# the unit that drives them
+if {$top eq "coa_toe"} {
+    yosys rename -hide $top/w:* $top/x:* %d
+}
+
+# Flatten below the top. Skip resource sharing, because its SAT search ran for over 15 minutes on
+# the timer wheel and a shared operator puts a mux in front of the arithmetic.
+puts "synth: generic synthesis"
+synth -flatten -noshare -top $top
 opt_clean -purge
 
 # Map flops and logic to the slow-corner RVT cells, buffering against a flop-input load
@@ -48,11 +80,11 @@ abc -D 3103 -constr $out/abc.constr {*}$liberty {*}$dont_use
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero
-splitnets -ports
+splitnets
 opt_clean -purge
 check -assert
 
-# Name every cell after a net it touches, so that cells keep their unit prefix
+# Name every cell after a net it touches, so that cells keep their unit prefix in a flattened top
 autoname
 
 # Report cells and write the netlist

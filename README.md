@@ -92,8 +92,13 @@ nets on both builds, `make test` runs the unit and top-level cocotb tests
 with pytest, and `make mutants` runs every row of the mutant table against
 its test. `bash .ci/run` installs what these need and runs them. Outside CI,
 `make model` runs the Murphi protocol models (Debian package rumur), and
-`make synth` synthesizes the large build for ASAP7 with Yosys and times it
-in OpenROAD's OpenSTA after pre-placement buffering.
+`make synth` synthesizes each unit of the large build alone for ASAP7 with
+Yosys, three runs at a time (`SYNTH_JOBS`), and times it in OpenROAD's
+OpenSTA after pre-placement buffering, with the clock and port constraints
+of the layout (`syn/pnr/constraint.sdc`). It then times the buffered units
+joined by the top-level wiring, so that paths from one unit through another
+are timed whole, and writes the table in `build/synth/large/summary.txt`.
+The target fails when a unit's report is missing or cannot be read.
 
 ## Measured results
 
