@@ -39,6 +39,10 @@ def main():
             print(f"{unit:20} timed at {row['period']} ps, not 3103 ps")
             failed.append(unit)
             continue
+        if row["slack"] >= row["period"]:
+            print(f"{unit:20} no constrained path was timed")
+            failed.append(unit)
+            continue
         print(f"{unit:20} {row['cells']:9d} {row['buffered_cells']:9d} {row['flops']:7d} {row['macros']:6d} "
               f"{row['slack']:10.1f} {row['tns']:11.1f} {'met' if row['slack'] >= 0 else 'violated':>8}  {row['endpoint']}")
     if failed:
