@@ -84,7 +84,9 @@ First review
      - serious
      - A 14-bit credit kept by the session table, the descriptor read from
        the trigger port in cycle 0, and a 14-bit compare in cycle 2.
-     - ``make synth``: the launch unit's worst setup slack is +787 ps before placement.
+     - ``make synth``: before placement, the launch unit alone has a worst setup slack of
+       +855 ps, and the large build joined at the top, which times the check through the
+       session table's read mux, has +531 ps.
    * - 10
      - Counters in a single-port RAM collide on consecutive increments.
      - serious
