@@ -91,14 +91,20 @@ Yosys look for latches, combinational loops, undriven and multiply driven
 nets on both builds, `make test` runs the unit and top-level cocotb tests
 with pytest, and `make mutants` runs every row of the mutant table against
 its test. `bash .ci/run` installs what these need and runs them. Outside CI,
-`make model` runs the Murphi protocol models (Debian package rumur),
-`make synth` synthesizes the large build for ASAP7 with Yosys and times it
-in OpenROAD's OpenSTA after pre-placement buffering, and `make gate`
-synthesizes the small build and simulates its netlist in Icarus Verilog
-with the ASAP7 RVT cell models of the OpenROAD flow (`FLOW_HOME`) and the
-macro models in `dv/models`. It runs a reset from X, after which every
-valid, ready, last and user bit and `irq` must be 0 or 1 in every cycle,
-and orders on two sessions through the top-level environment and tshark.
+`make model` runs the Murphi protocol models (Debian package rumur).
+`make synth` synthesizes each unit of the large build alone for ASAP7 with
+Yosys, three runs at a time (`SYNTH_JOBS`), and times it in OpenROAD's
+OpenSTA after pre-placement buffering, with the clock and port constraints
+of the layout (`syn/pnr/constraint.sdc`). It then times the buffered units
+joined by the top-level wiring, so that paths from one unit through another
+are timed whole, and writes the table in `build/synth/large/summary.txt`.
+The target fails when a unit's report is missing or cannot be read.
+`make gate` synthesizes the small build and simulates its netlist in Icarus
+Verilog with the ASAP7 RVT cell models of the OpenROAD flow (`FLOW_HOME`)
+and the macro models in `dv/models`. It runs a reset from X, after which
+every valid, ready, last and user bit and `irq` must be 0 or 1 in every
+cycle, and orders on two sessions through the top-level environment and
+tshark.
 
 ## Measured results
 
