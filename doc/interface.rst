@@ -651,6 +651,29 @@ most ``min(effective MSS, BG_CAP - 58)`` payload bytes. It is built
 complete, checksums included, before it is offered to the line, so it
 never delays an order by more than the rest of one frame.
 
+The engine plans and builds the next segment while the current one is
+sent, so resent segments keep the line busy. A go-back of one session on
+an otherwise idle line offers every segment after the first before the
+MAC is ready again after the segment ahead of it, at every ``BG_CAP`` and
+effective MSS, provided the MAC pauses at least 6 cycles after each frame
+(preamble, FCS and inter-frame gap, as a 10GBASE-R MAC at 32 bits does).
+No ``tready`` cycle between two of its frames then passes with
+``tvalid`` low. A go-back that takes turns between several sessions can
+leave such gaps.
+
+A retransmitted frame is offered from the cycle its first beat waits for
+the line, which can be before the arbiter takes it, for example while an
+order or a control frame has the line. When the session of an offered
+frame is reset (RST accepted, host abort or give-up) or enters CLOSED,
+the frame is ended like an aborted order: the next beat loaded into the
+output register carries ``tlast`` and ``tuser``, so the MAC poisons the
+frame. The beat already held in the output register, by MAC backpressure
+or by another frame on the line, is not changed, so the poisoned frame
+has at least two beats. A frame whose last beat was loaded before the
+reset's cycle is sent whole. A frame of the session that is not yet
+offered is never sent. A poisoned frame still counts in
+``SEGMENTS_RETRANSMITTED``.
+
 Go-back
 ~~~~~~~
 
@@ -673,7 +696,8 @@ accepted window. When that leaves nothing to send because the window is
 zero, the expiry sends a probe instead of data and the retry count does
 not increase, so a peer that holds its window at zero is never reset.
 Entering CLOSED, for any reason, drops every retransmission of the session
-that has not started on the line.
+that has not been offered, and ends an offered one with ``tuser`` as
+described above.
 
 An ACK that covers a segment while it is being read from the ring
 discards that segment, and the go-back continues at the new SND.UNA,
@@ -690,7 +714,8 @@ FIN, if only the FIN is outstanding), records the recovery point SND.NXT
 and enters recovery. An ACK with SND.UNA at or above the recovery point
 ends recovery. No further fast retransmit is taken in recovery. A fast
 retransmit during a go-back only enters recovery, because the go-back
-already resends SND.UNA. Open and entering CLOSED end recovery.
+already resends SND.UNA, and it is not counted in ``FAST_RETRANSMITS``.
+Open and entering CLOSED end recovery.
 
 Timers
 ------
@@ -918,7 +943,12 @@ is lost.
      - retransmission timer expiries, give-ups included
    * - ``0x20``
      - ``FAST_RETRANSMITS``
-     - fast retransmits taken
+     - segments resent by fast retransmit: a data segment when its first
+       beat is transferred (also if it is then poisoned), and a lone FIN
+       when it is requested. A third duplicate ACK during a go-back, which
+       only enters recovery, is not counted, nor is a fast retransmit that
+       sends nothing because the peer's window is closed or an ACK covered
+       the outstanding data first.
    * - ``0x24``
      - ``DUP_ACKS``
      - segments counted as duplicate ACKs
@@ -1282,6 +1312,10 @@ Where requests meet
    * - order and background frame
      - the order goes first; a background frame never starts while an
        accepted order waits
+   * - session reset or CLOSED and a retransmitted frame of the session
+     - a frame not yet offered is dropped; an offered one ends with
+       ``tlast`` and ``tuser`` on the next beat loaded, unless its last
+       beat was loaded before the reset's cycle
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
      - control applies one state change per cycle, in that order, and a
