@@ -324,10 +324,11 @@ Behind the rings sit two submodules. ``coa_rtx_sched`` keeps the go-back
 state of every session in flops: the resend point P, the data end E, the
 recovery point R, and flags for go-back work, a pending fast retransmit,
 recovery, a FIN that follows the data, and pending SYN and FIN requests.
-``coa_rtx_builder`` turns one segment at a time into a complete frame in one
-of two staging slots and sends the slots in turn on ``m_rtx``. The
-round-robin picks over sessions use ``coa_rtx_pick``, a tree of two-way
-picks six levels deep in the large build.
+``coa_rtx_sched`` also plans the next segment while ``coa_rtx_builder``
+turns the current one into a complete frame in one of two staging slots,
+and the builder sends the slots in turn on ``m_rtx``. The round-robin
+picks over sessions use ``coa_rtx_pick``, a tree of two-way picks six
+levels deep in the large build.
 
 Ports
 ~~~~~
@@ -383,10 +384,12 @@ are for ``SESSION_WIDTH`` = SW.
      - 1, SW + 4, 1, 32
      - header template read ``{session, word}``, held until granted, with
        data in the cycle after the grant
-   * - ``m_rtx_tdata``, ``tkeep``, ``tvalid``, ``tready``, ``tlast``
+   * - ``m_rtx_tdata``, ``tkeep``, ``tvalid``, ``tready``, ``tlast``,
+       ``tuser``
      - out (tready in)
-     - 32, 4, 1, 1, 1
-     - retransmitted frames
+     - 32, 4, 1, 1, 1, 1
+     - retransmitted frames, ``tuser`` only on the last beat of a frame
+       cut by a session reset
    * - ``req_valid``, ``req_session``, ``req_type``
      - out
      - 1, SW, 3
@@ -402,11 +405,14 @@ are for ``SESSION_WIDTH`` = SW.
    * - ``fast_valid``, ``fast_session``
      - out
      - 1, SW
-     - a fast retransmit was taken
+     - one segment resent by fast retransmit
 
 ``sent_*`` and ``ack_sent_*`` pulse in the cycle after the transfer of the
-frame's first beat. ``fast_valid`` pulses in the cycle after the event is
-applied. Every output comes from a register except ``hdr_rd_en`` and
+frame's first beat. ``fast_valid`` pulses in the cycle after ``sent_valid``
+of a data segment planned as a fast retransmit, and two cycles after the
+resolver applies a fast retransmit of a lone FIN (three when that meets
+a data segment's report). A third duplicate ACK during a go-back never
+pulses it. Every output comes from a register except ``hdr_rd_en`` and
 ``hdr_rd_addr``, which follow the builder state.
 
 Events
@@ -436,11 +442,12 @@ values read, not on those at the time of the event.
        work set, FIN to follow when FIN_SENT
    * - third duplicate
      - open, data outstanding, not in recovery, go-back work set
-     - R := SND.NXT, recovery set and ``fast_valid``
+     - R := SND.NXT and recovery set, nothing resent
    * - third duplicate
      - open, data outstanding, not in recovery, no go-back work
-     - R := SND.NXT, recovery set and ``fast_valid``. One segment at
-       SND.UNA, or ``REQUEST_FIN`` when only the FIN is outstanding
+     - R := SND.NXT and recovery set. One segment at SND.UNA, or
+       ``REQUEST_FIN`` and ``fast_valid`` when only the FIN is
+       outstanding
    * - ``init_valid``
      -
      - every flag cleared, P = E = R = ``init_isn``
@@ -464,9 +471,11 @@ outside recovery, so R never goes stale however far SND.UNA moves.
 Segments
 ~~~~~~~~
 
-When the builder is idle and the next slot is free, a planner picks a
-session with go-back work or a pending fast retransmit, round-robin, and
-reads its table entry. The segment is ``[S, S + L)`` with
+A planner picks a session with go-back work or a pending fast
+retransmit, round-robin, reads its table entry and hands the planned
+segment to the builder once the builder is idle and its next slot is
+free. The planner starts on the next segment as soon as it has handed one
+over, so planning overlaps the build and the send. The segment is ``[S, S + L)`` with
 ``S = max(P, SND.UNA)``, or ``S = SND.UNA`` for a fast retransmit, and
 ``L = min(end - S, effective MSS, BG_CAP - 58)``. The end is E for a
 go-back and SND.NXT (SND.NXT - 1 with FIN_SENT) for a fast retransmit.
@@ -476,40 +485,87 @@ RCV.NXT, the window (``RCV_WND`` when WS_OK is set, else ``SYN_WND``) and
 both header sums come from the same read. P moves to ``S + L`` once the
 frame is complete, unless a new RTO restarted the go-back meanwhile.
 
+A plan of the session whose go-back segment is still in the builder takes
+that segment's ``S + L`` for P. If that segment is then lost (discarded or
+dropped), the plan is given up and made again, so the go-back continues
+at SND.UNA. A plan that finds the go-back over behind such a segment
+waits until the segment is complete before it clears the go-back work
+and asks for the FIN.
+
 When ``end - S`` is zero or negative, or the session is CLOSED or in
 SYN_SENT, the go-back is over. If a FIN was to follow, SND.UNA differs
 from SND.NXT and the window did not cut the end, the FIN is requested. A
 go-back that the window cuts short ends without its FIN, and the next
 expiry starts it again. A fast retransmit that finds the window closed
 sends nothing. A FIN request waits while a data frame
-of the session is still in a slot, so the FIN follows the resent data on
-the line.
+of the session is in the builder or in a slot, so the FIN follows the
+resent data on the line.
 
 The builder reads ring words from the word holding ``S - 2``, so payload
 byte 0 lands in beat 13 lane 2, writes the payload beats into the slot
 and adds them into the TCP checksum as it goes. At the same time it reads
 header words 0 to 11 and writes them with the per-frame fields filled in
 (total length 40 + L, ID 0, IPv4 checksum, sequence S, acknowledgment,
-data offset 5, flags ACK and PSH). A header word that meets a payload
-write waits in a one-word buffer, and the next header read is asked for
-only when that buffer is free. Beat 12 (window and TCP checksum) is
-written last from registers. Each slot holds 379 words (1514 bytes), and
-the two slots share one ``coa_ram_1r1w`` with the slot as the low address
-bit.
+data offset 5, flags ACK and PSH). Header beats go to a header RAM of 13
+words per slot and payload beats to the staging RAM, so the two never
+wait for each other. Beat 12 (window and TCP checksum) is written last
+from registers. Each slot holds 379 words (1514 bytes). The staging RAM
+and the header RAM are each one ``coa_ram_1r1w`` with the slot as the low
+address bit, and the sender reads both and takes beats 0 to 12 from the
+header RAM.
 
-With the line always ready and every header read granted at once, a
-segment of the 64-byte cap (6 payload bytes, 15 beats) leaves every 25
-cycles, and a 64-byte segment (30 beats) every 40 cycles. Planning and
-building a segment do not overlap, so short segments come out a little
-below line rate.
+The sender needs 4 cycles from the transfer of one frame's last beat to
+the next frame's first beat on ``m_rtx``. Behind a MAC that pauses 6
+cycles after each frame, a go-back of one session over a full ring
+therefore leaves no ready cycle idle between its frames, with every
+header read granted at once (test ``back_to_back_go_back``, ``make
+test``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``BG_CAP``
+     - MSS
+     - Segment
+     - Cycles per segment, MAC pause 6
+     - Cycles per segment, line always ready
+   * - 64
+     - 64 or 1,460
+     - 6 bytes, 15 beats
+     - 21.0
+     - 18.0
+   * - 128
+     - 64
+     - 64 bytes, 30 beats
+     - 36.0
+     - 33.0
+   * - 128
+     - 1,460
+     - 70 bytes, 31 beats
+     - 37.0
+     - 34.0
+   * - 1,518
+     - 64
+     - 64 bytes, 30 beats
+     - 36.0
+     - 33.0
+   * - 1,518
+     - 1,460
+     - 1,460 bytes, 379 beats
+     - 385.0
+     - 382.0
+
+A line that is always ready sees the 3 idle cycles of the sender's
+restart between frames.
 
 Discard rule
 ~~~~~~~~~~~~
 
 From the cycle of the table read until the segment's ring words and
 header words are all in its slot, a ``seg_una_en`` of the session with
-``seg_una`` above S discards the segment. The planner then starts again
-at the new SND.UNA, and a discarded fast retransmit is planned again. A
+``seg_una`` above S discards the segment, whether it is still planned or
+already in the builder. The planner then starts again at the new
+SND.UNA, and a discarded fast retransmit is planned again. A
 segment complete in its slot is always sent. A discard
 or session reset that meets a header read not yet granted waits for the
 grant, because the request must be held. The check takes two cycles after
@@ -525,9 +581,14 @@ to the frame's last beat. Only the last beat has ``tkeep`` other than
 ``BG_CAP - 4`` bytes. A frame counts as on the line from the cycle its
 first beat is offered (``tvalid`` high). A session reset or a write to
 CLOSED drops a frame of the session that has not reached that point, even
-while the sender is already reading its slot. A frame whose first beat is
-offered is always sent whole, because ``tvalid`` cannot fall before the
-transfer. Reset (``rst``) drops both slots and cuts a frame in progress
+while the sender is already reading its slot. A frame already offered is
+cut instead, because ``tvalid`` cannot fall before the transfer: the beat
+held in the output register is not changed, and the next beat loaded
+carries ``tlast`` and ``tuser``, in the same cycle as the reset when
+``m_rtx_tready`` is high. The sender then stops reading the slot, drops
+the beats it has queued and frees the slot with the transfer of the cut
+beat. A frame whose last beat is already in the output register goes out
+whole. Reset (``rst``) drops both slots and cuts a frame in progress
 without ``tlast``.
 
 Timer wheel
@@ -757,7 +818,8 @@ start with a same-cycle ``nxt_wr_*`` forwarded.
      - retransmit builder: ``REQUEST_SYN``, ``REQUEST_FIN``
    * - ``s_rtx_*``
      - retransmitted frames, started only at a frame boundary with no
-       order waiting and no control frame ready
+       order waiting and no control frame ready, with ``s_rtx_tuser``
+       passed to ``m_axis_tx_tuser``
    * - ``ack_sent_*``
      - one-cycle pulse in the cycle after the first beat of a control
        frame with the ACK flag is transferred, with its session and

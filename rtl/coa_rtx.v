@@ -72,6 +72,7 @@ module coa_rtx #(
     output wire        m_rtx_tvalid,
     input  wire        m_rtx_tready,
     output wire        m_rtx_tlast,
+    output wire        m_rtx_tuser,
 
     // Requests and reports
     output wire                     req_valid,
@@ -146,6 +147,7 @@ module coa_rtx #(
     wire [15:0] job_window;
     wire [15:0] job_ip_sum;
     wire [15:0] job_tcp_sum;
+    wire job_fast;
     wire job_discard;
     wire job_end_valid;
     wire job_end_built;
@@ -154,6 +156,15 @@ module coa_rtx #(
     wire [SESSION_WIDTH-1:0] held_session_1;
 
     wire [31:0] ram_rdata;
+
+    // Segments resent by fast retransmit
+    wire sent_fast;
+    wire fin_fast_valid;
+    wire [SESSION_WIDTH-1:0] fin_fast_session;
+    reg fast_valid_reg;
+    reg [SESSION_WIDTH-1:0] fast_session_reg;
+    reg fast_held_reg;
+    reg [SESSION_WIDTH-1:0] fast_held_session_reg;
 
     // Register the tap
     always @(posedge clk) begin
@@ -414,8 +425,8 @@ module coa_rtx #(
         .req_valid     (req_valid),
         .req_session   (req_session),
         .req_type      (req_type),
-        .fast_valid    (fast_valid),
-        .fast_session  (fast_session),
+        .fin_fast_valid  (fin_fast_valid),
+        .fin_fast_session(fin_fast_session),
         .job_ready     (job_ready),
         .job_valid     (job_valid),
         .job_session   (job_session),
@@ -425,6 +436,7 @@ module coa_rtx #(
         .job_window    (job_window),
         .job_ip_sum    (job_ip_sum),
         .job_tcp_sum   (job_tcp_sum),
+        .job_fast      (job_fast),
         .job_discard   (job_discard),
         .job_end_valid (job_end_valid),
         .job_end_built (job_end_built),
@@ -448,6 +460,7 @@ module coa_rtx #(
         .job_window      (job_window),
         .job_ip_sum      (job_ip_sum),
         .job_tcp_sum     (job_tcp_sum),
+        .job_fast        (job_fast),
         .job_discard     (job_discard),
         .job_end_valid   (job_end_valid),
         .job_end_built   (job_end_built),
@@ -473,11 +486,42 @@ module coa_rtx #(
         .m_rtx_tvalid    (m_rtx_tvalid),
         .m_rtx_tready    (m_rtx_tready),
         .m_rtx_tlast     (m_rtx_tlast),
+        .m_rtx_tuser     (m_rtx_tuser),
         .sent_valid      (sent_valid),
         .sent_session    (sent_session),
+        .sent_fast       (sent_fast),
         .ack_sent_valid  (ack_sent_valid),
         .ack_sent_session(ack_sent_session),
         .ack_sent_value  (ack_sent_value)
     );
+
+    // Report one segment resent by fast retransmit per cycle. A resent data segment and a
+    // FIN request can meet in one cycle, and then the FIN waits a cycle. Data segments are
+    // at least 15 cycles apart and FIN requests 4, so one held report is enough.
+    always @(posedge clk) begin
+        if (rst) begin
+            fast_valid_reg <= 1'b0;
+            fast_held_reg  <= 1'b0;
+        end else begin
+            fast_valid_reg <= sent_fast || fin_fast_valid || fast_held_reg;
+            fast_held_reg  <= sent_fast && fin_fast_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (sent_fast) begin
+            fast_session_reg <= sent_session;
+        end else if (fin_fast_valid) begin
+            fast_session_reg <= fin_fast_session;
+        end else begin
+            fast_session_reg <= fast_held_session_reg;
+        end
+        if (fin_fast_valid) begin
+            fast_held_session_reg <= fin_fast_session;
+        end
+    end
+
+    assign fast_valid   = fast_valid_reg;
+    assign fast_session = fast_session_reg;
 
 endmodule

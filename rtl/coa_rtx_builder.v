@@ -17,6 +17,7 @@ module coa_rtx_builder #(
     input  wire [             15:0] job_window,
     input  wire [             15:0] job_ip_sum,
     input  wire [             15:0] job_tcp_sum,
+    input  wire                     job_fast,
     input  wire                     job_discard,
     output wire                     job_end_valid,
     output wire                     job_end_built,
@@ -50,10 +51,12 @@ module coa_rtx_builder #(
     output wire        m_rtx_tvalid,
     input  wire        m_rtx_tready,
     output wire        m_rtx_tlast,
+    output wire        m_rtx_tuser,
 
     // Reports
     output wire                     sent_valid,
     output wire [SESSION_WIDTH-1:0] sent_session,
+    output wire                     sent_fast,
     output wire                     ack_sent_valid,
     output wire [SESSION_WIDTH-1:0] ack_sent_session,
     output wire [             31:0] ack_sent_value
@@ -66,8 +69,11 @@ module coa_rtx_builder #(
     localparam BEAT_WIDTH = 9;
     localparam STAGE_ADDR_WIDTH = BEAT_WIDTH + 1;
 
-    // Two slots of 379 beats (1514 bytes), interleaved word by word
+    // Two slots of 379 beats (1514 bytes), interleaved word by word. Header beats 0 to 12
+    // go to a separate small RAM, so that header and payload writes never wait for each other.
     localparam STAGE_DEPTH = 760;
+    localparam HEADER_DEPTH = 32;
+    localparam HEADER_ADDR_WIDTH = 5;
 
     // Build states
     localparam [2:0] BUILD_IDLE = 3'd0;
@@ -105,6 +111,8 @@ module coa_rtx_builder #(
     localparam [BEAT_WIDTH-1:0] LAST_HEADER_BEAT = BEAT_TCP_CSUM;
     localparam [3:0] KEEP_ALL = 4'b1111;
     localparam QUEUE_WIDTH = 38;
+    localparam QUEUE_LAST = 36;
+    localparam QUEUE_FIRST = 37;
 
     // Build control
     reg [2:0] build_state_reg;
@@ -121,6 +129,7 @@ module coa_rtx_builder #(
     reg [15:0] window_reg;
     reg [15:0] ip_sum_reg;
     reg [15:0] tcp_sum_reg;
+    reg fast_reg;
 
     // Segment shape
     reg [WORD_WIDTH-1:0] rd_word_reg;
@@ -162,14 +171,12 @@ module coa_rtx_builder #(
     reg [3:0] hdr_word_reg;
     reg capture_valid_reg;
     reg [3:0] capture_word_reg;
-    reg hold_valid_reg;
-    reg [3:0] hold_word_reg;
-    reg [31:0] hold_data_reg;
 
     // Staging slots
     reg [1:0] slot_full_reg;
     reg [1:0] slot_cancel_reg;
     reg [SW-1:0] slot_session_reg[0:1];
+    reg [1:0] slot_fast_reg;
     reg [31:0] slot_ack_reg[0:1];
     reg [BEAT_WIDTH-1:0] slot_last_beat_reg[0:1];
     reg [3:0] slot_last_keep_reg[0:1];
@@ -180,6 +187,7 @@ module coa_rtx_builder #(
     reg [BEAT_WIDTH-1:0] send_beat_reg;
     reg send_reads_done_reg;
     reg fetch_pending_reg;
+    reg fetch_header_reg;
     reg fetch_first_reg;
     reg fetch_last_reg;
     reg [3:0] fetch_keep_reg;
@@ -187,16 +195,21 @@ module coa_rtx_builder #(
     // Reports
     reg sent_valid_reg;
     reg [SW-1:0] sent_session_reg;
+    reg sent_fast_reg;
     reg [31:0] ack_sent_value_reg;
 
     // Output queue, the output register and two spare entries
     reg out_valid_reg;
     reg [QUEUE_WIDTH-1:0] out_data_reg;
+    reg out_user_reg;
+    reg cut_pending_reg;
+    reg cut_done_reg;
     reg [QUEUE_WIDTH-1:0] spare_reg[0:1];
     reg spare_head_reg;
     reg [1:0] spare_count_reg;
 
     wire [31:0] stage_rd_data;
+    wire [31:0] header_rd_data;
 
     // Session resets that hit the build or a slot
     wire build_busy = build_state_reg != BUILD_IDLE;
@@ -219,9 +232,10 @@ module coa_rtx_builder #(
     wire build_abort = (abort_request || abort_pending_reg) && !header_waiting;
     wire build_done = build_state_reg == BUILD_CLOSE && !build_abort;
     wire read_done = frame_valid_reg && frame_last_reg;
-    wire header_done = !hdr_active_reg && !capture_valid_reg && !hold_valid_reg;
+    wire header_done = !hdr_active_reg && !capture_valid_reg;
 
     assign job_ready = build_state_reg == BUILD_IDLE && !slot_full_reg[build_slot_reg];
+    wire job_take = job_valid && job_ready;
     assign job_end_valid = build_done || build_abort;
     assign job_end_built = build_done;
     assign held_valid = slot_full_reg;
@@ -289,7 +303,7 @@ module coa_rtx_builder #(
         build_state_next = build_state_reg;
         case (build_state_reg)
             BUILD_IDLE: begin
-                if (job_valid) begin
+                if (job_take) begin
                     build_state_next = BUILD_SETUP;
                 end
             end
@@ -325,12 +339,11 @@ module coa_rtx_builder #(
             hdr_active_reg <= 1'b0;
             hdr_word_reg <= 4'd0;
             capture_valid_reg <= 1'b0;
-            hold_valid_reg <= 1'b0;
         end else begin
             build_state_reg <= build_state_next;
 
             // Take a job
-            if (build_state_reg == BUILD_IDLE && job_valid) begin
+            if (job_take) begin
                 build_session_reg <= job_session;
             end
             abort_pending_reg <= (abort_request || abort_pending_reg) && !build_abort;
@@ -389,15 +402,6 @@ module coa_rtx_builder #(
             end
             capture_valid_reg <= hdr_rd_en && hdr_rd_grant && !build_abort;
 
-            // Park a header word that meets a payload write
-            if (build_abort) begin
-                hold_valid_reg <= 1'b0;
-            end else if (capture_valid_reg && frame_valid_reg) begin
-                hold_valid_reg <= 1'b1;
-            end else if (!frame_valid_reg) begin
-                hold_valid_reg <= 1'b0;
-            end
-
             // Hand the finished frame to the sender
             if (build_done) begin
                 build_slot_reg <= !build_slot_reg;
@@ -405,8 +409,7 @@ module coa_rtx_builder #(
         end
     end
 
-    // Ask for the next header word only once the last one has a place in the slot
-    assign hdr_rd_en = hdr_active_reg && !hold_valid_reg && !(capture_valid_reg && frame_valid_reg);
+    assign hdr_rd_en = hdr_active_reg;
     assign hdr_rd_addr = {build_session_reg, hdr_word_reg};
 
     // Lanes of the last beat, from (length + 5) mod 4
@@ -422,13 +425,14 @@ module coa_rtx_builder #(
 
     // Build data
     always @(posedge clk) begin
-        if (build_state_reg == BUILD_IDLE && job_valid) begin
+        if (job_take) begin
             seq_reg <= job_start;
             length_reg <= job_length;
             ack_reg <= job_ack;
             window_reg <= job_window;
             ip_sum_reg <= job_ip_sum;
             tcp_sum_reg <= job_tcp_sum;
+            fast_reg <= job_fast;
         end
 
         if (build_state_reg == BUILD_SETUP) begin
@@ -496,46 +500,35 @@ module coa_rtx_builder #(
         if (hdr_rd_en && hdr_rd_grant) begin
             capture_word_reg <= hdr_word_reg;
         end
-        if (capture_valid_reg && frame_valid_reg) begin
-            hold_word_reg <= capture_word_reg;
-            hold_data_reg <= header_word;
-        end
     end
 
-    // Write payload beats first, then header words, then the checksum word last
+    // Write payload beats to the stage RAM and header words to the header RAM, the
+    // checksum word last
     wire [31:0] close_word = {
         tcp_csum_reg[7:0], tcp_csum_reg[15:8], window_reg[7:0], window_reg[15:8]
     };
-    reg [3:0] stage_wr_word;
-    reg [31:0] stage_wr_header;
-    always @(*) begin
-        if (capture_valid_reg) begin
-            stage_wr_word   = capture_word_reg;
-            stage_wr_header = header_word;
-        end else if (hold_valid_reg) begin
-            stage_wr_word   = hold_word_reg;
-            stage_wr_header = hold_data_reg;
-        end else begin
-            stage_wr_word   = BEAT_TCP_CSUM;
-            stage_wr_header = close_word;
-        end
-    end
+    wire stage_wr_en = frame_valid_reg;
+    wire header_wr_en = capture_valid_reg || build_done;
+    wire [3:0] header_wr_word = capture_valid_reg ? capture_word_reg : BEAT_TCP_CSUM;
+    wire [31:0] header_wr_data = capture_valid_reg ? header_word : close_word;
 
-    wire stage_wr_en = frame_valid_reg || capture_valid_reg || hold_valid_reg || build_done;
-    wire [BEAT_WIDTH-1:0] stage_wr_beat = frame_valid_reg ? frame_beat_reg :
-        {{(BEAT_WIDTH - 4) {1'b0}}, stage_wr_word};
-    wire [31:0] stage_wr_data = frame_valid_reg ? frame_data_reg : stage_wr_header;
-
-    // Drop a frame of a session that resets while its first beat is still unseen. Once
-    // tvalid is up the frame must go out whole, because tvalid cannot fall before a transfer.
+    // Drop a frame of a session that resets while its first beat is still unseen
     wire send_drop = send_active_reg && !out_valid_reg && slot_hit[send_slot_reg];
+
+    // End a frame already offered, as an aborted order ends: the beat held in the output
+    // register stays, and the next one loaded carries tlast and tuser
+    wire out_last = out_data_reg[QUEUE_LAST];
+    wire cut_hit = send_active_reg && out_valid_reg && !out_last && !cut_done_reg &&
+        slot_hit[send_slot_reg];
+    wire cut = (cut_hit || cut_pending_reg) && m_rtx_tready;
 
     // Sender reads a full slot when the output queue has room
     wire [2:0] queued = {2'b00, out_valid_reg} + {1'b0, spare_count_reg} + {2'b00, fetch_pending_reg};
-    wire fetch = send_active_reg && !send_reads_done_reg && queued <= 3'd2 && !send_drop;
+    wire fetch = send_active_reg && !send_reads_done_reg && queued <= 3'd2 && !send_drop &&
+        !cut_done_reg;
     wire pop = out_valid_reg && m_rtx_tready;
-    wire pop_last = pop && out_data_reg[36];
-    wire pop_first = pop && out_data_reg[37];
+    wire pop_last = pop && out_last;
+    wire pop_first = pop && out_data_reg[QUEUE_FIRST];
     wire send_start = !send_active_reg && slot_full_reg[send_slot_reg];
     wire send_skip = send_start && (slot_cancel_reg[send_slot_reg] || slot_hit[send_slot_reg]);
     wire send_last_fetch = send_beat_reg == slot_last_beat_reg[send_slot_reg];
@@ -550,6 +543,9 @@ module coa_rtx_builder #(
             send_reads_done_reg <= 1'b0;
             fetch_pending_reg <= 1'b0;
             sent_valid_reg <= 1'b0;
+            sent_fast_reg <= 1'b0;
+            cut_pending_reg <= 1'b0;
+            cut_done_reg <= 1'b0;
         end else begin
             // Cancel a waiting frame of a session that resets
             if (slot_full_reg[0] && slot_hit[0] && !(send_active_reg && !send_slot_reg)) begin
@@ -587,7 +583,16 @@ module coa_rtx_builder #(
                 send_slot_reg <= !send_slot_reg;
             end
 
+            // Track a cut from the reset to the transfer of its last beat
+            cut_pending_reg <= (cut_hit || cut_pending_reg) && !cut;
+            if (cut) begin
+                cut_done_reg <= 1'b1;
+            end else if (pop_last) begin
+                cut_done_reg <= 1'b0;
+            end
+
             sent_valid_reg <= pop_first;
+            sent_fast_reg  <= pop_first && slot_fast_reg[send_slot_reg];
         end
     end
 
@@ -598,12 +603,14 @@ module coa_rtx_builder #(
             send_beat_reg <= send_beat_reg + 1'b1;
         end
         if (fetch) begin
+            fetch_header_reg <= send_beat_reg < FIRST_PAYLOAD_BEAT;
             fetch_first_reg <= send_beat_reg == {BEAT_WIDTH{1'b0}};
             fetch_last_reg  <= send_last_fetch;
             fetch_keep_reg  <= send_last_fetch ? slot_last_keep_reg[send_slot_reg] : KEEP_ALL;
         end
         if (build_done) begin
             slot_session_reg[build_slot_reg] <= build_session_reg;
+            slot_fast_reg[build_slot_reg] <= fast_reg;
             slot_ack_reg[build_slot_reg] <= ack_reg;
             slot_last_beat_reg[build_slot_reg] <= last_beat_reg;
             slot_last_keep_reg[build_slot_reg] <= last_keep_reg;
@@ -615,32 +622,49 @@ module coa_rtx_builder #(
     end
 
     // Queue fetched beats behind the output register
+    wire [31:0] fetched_data = fetch_header_reg ? header_rd_data : stage_rd_data;
     wire [QUEUE_WIDTH-1:0] fetched = {
-        fetch_first_reg, fetch_last_reg, fetch_keep_reg, stage_rd_data
+        fetch_first_reg, fetch_last_reg, fetch_keep_reg, fetched_data
     };
     wire load = !out_valid_reg || m_rtx_tready;
-    wire from_spare = load && spare_count_reg != 2'd0;
-    wire bypass = load && spare_count_reg == 2'd0 && fetch_pending_reg && !send_drop;
-    wire to_spare = fetch_pending_reg && !bypass && !send_drop;
+    wire from_spare = load && spare_count_reg != 2'd0 && !cut_done_reg;
+    wire bypass = load && spare_count_reg == 2'd0 && fetch_pending_reg && !send_drop &&
+        !cut_done_reg;
+    wire to_spare = fetch_pending_reg && !bypass && !send_drop && !cut_done_reg;
+
+    // The cut beat is the next beat of the frame, or any data when none is queued yet
+    wire [QUEUE_LAST-1:0] spare_beat = spare_reg[spare_head_reg][QUEUE_LAST-1:0];
+    wire [QUEUE_LAST-1:0] next_beat = spare_count_reg != 2'd0 ? spare_beat : fetched[QUEUE_LAST-1:0];
+    wire [QUEUE_WIDTH-1:0] cut_beat = {1'b0, 1'b1, next_beat};
 
     always @(posedge clk) begin
         if (rst) begin
             out_valid_reg   <= 1'b0;
+            out_user_reg    <= 1'b0;
             spare_head_reg  <= 1'b0;
             spare_count_reg <= 2'd0;
         end else begin
             if (load) begin
-                out_valid_reg <= from_spare || bypass;
+                out_valid_reg <= from_spare || bypass || cut;
+                out_user_reg  <= cut;
             end
             if (from_spare) begin
                 spare_head_reg <= !spare_head_reg;
             end
-            spare_count_reg <= spare_count_reg + {1'b0, to_spare} - {1'b0, from_spare};
+
+            // Flush the rest of a cut frame
+            if (cut) begin
+                spare_count_reg <= 2'd0;
+            end else begin
+                spare_count_reg <= spare_count_reg + {1'b0, to_spare} - {1'b0, from_spare};
+            end
         end
     end
 
     always @(posedge clk) begin
-        if (from_spare) begin
+        if (cut) begin
+            out_data_reg <= cut_beat;
+        end else if (from_spare) begin
             out_data_reg <= spare_reg[spare_head_reg];
         end else if (bypass) begin
             out_data_reg <= fetched;
@@ -657,19 +681,35 @@ module coa_rtx_builder #(
     ) u_stage (
         .clk    (clk),
         .wr_en  (stage_wr_en),
-        .wr_addr({stage_wr_beat, build_slot_reg}),
-        .wr_data(stage_wr_data),
+        .wr_addr({frame_beat_reg, build_slot_reg}),
+        .wr_data(frame_data_reg),
         .rd_en  (fetch),
         .rd_addr({send_beat_reg, send_slot_reg}),
         .rd_data(stage_rd_data)
     );
 
+    coa_ram_1r1w #(
+        .WIDTH     (32),
+        .DEPTH     (HEADER_DEPTH),
+        .ADDR_WIDTH(HEADER_ADDR_WIDTH)
+    ) u_header (
+        .clk    (clk),
+        .wr_en  (header_wr_en),
+        .wr_addr({header_wr_word, build_slot_reg}),
+        .wr_data(header_wr_data),
+        .rd_en  (fetch),
+        .rd_addr({send_beat_reg[3:0], send_slot_reg}),
+        .rd_data(header_rd_data)
+    );
+
     assign m_rtx_tdata = out_data_reg[31:0];
     assign m_rtx_tkeep = out_data_reg[35:32];
     assign m_rtx_tvalid = out_valid_reg;
-    assign m_rtx_tlast = out_data_reg[36];
+    assign m_rtx_tlast = out_data_reg[QUEUE_LAST];
+    assign m_rtx_tuser = out_user_reg;
     assign sent_valid = sent_valid_reg;
     assign sent_session = sent_session_reg;
+    assign sent_fast = sent_fast_reg;
     assign ack_sent_valid = sent_valid_reg;
     assign ack_sent_session = sent_session_reg;
     assign ack_sent_value = ack_sent_value_reg;

@@ -42,8 +42,8 @@ module coa_rtx_sched #(
     output wire                     req_valid,
     output wire [SESSION_WIDTH-1:0] req_session,
     output wire [              2:0] req_type,
-    output wire                     fast_valid,
-    output wire [SESSION_WIDTH-1:0] fast_session,
+    output wire                     fin_fast_valid,
+    output wire [SESSION_WIDTH-1:0] fin_fast_session,
 
     // Builder jobs
     input  wire                     job_ready,
@@ -55,6 +55,7 @@ module coa_rtx_sched #(
     output wire [             15:0] job_window,
     output wire [             15:0] job_ip_sum,
     output wire [             15:0] job_tcp_sum,
+    output wire                     job_fast,
     output wire                     job_discard,
     input  wire                     job_end_valid,
     input  wire                     job_end_built,
@@ -75,7 +76,7 @@ module coa_rtx_sched #(
     localparam [2:0] PLAN_AVAIL = 3'd3;
     localparam [2:0] PLAN_LENGTH = 3'd4;
     localparam [2:0] PLAN_HANDOFF = 3'd5;
-    localparam [2:0] PLAN_BUSY = 3'd6;
+    localparam [2:0] PLAN_WAIT = 3'd6;
 
     // Resolver stages
     localparam [1:0] RESOLVE_IDLE = 2'd0;
@@ -138,6 +139,8 @@ module coa_rtx_sched #(
     reg snoop_valid_reg;
     reg [31:0] snoop_una_reg;
     reg discard_reg;
+    reg plan_chained_reg;
+    reg plan_chain_lost_reg;
     reg [3:0] plan_st_state_reg;
     reg [31:0] plan_una_reg;
     reg [31:0] plan_nxt_reg;
@@ -159,7 +162,18 @@ module coa_rtx_sched #(
     reg [31:0] room_reg;
     reg window_first_reg;
     reg [10:0] length_reg;
-    reg [31:0] resend_after_reg;
+
+    // Job held by the builder
+    reg build_valid_reg;
+    reg [SW-1:0] build_session_reg;
+    reg [31:0] build_start_reg;
+    reg [31:0] build_after_reg;
+    reg build_fast_reg;
+    reg build_restart_reg;
+    reg build_drop_reg;
+    reg build_snoop_valid_reg;
+    reg [31:0] build_snoop_una_reg;
+    reg build_discard_reg;
 
     // Resolver
     reg [1:0] res_stage_reg;
@@ -186,8 +200,8 @@ module coa_rtx_sched #(
     reg req_valid_reg;
     reg [SW-1:0] req_session_reg;
     reg [2:0] req_type_reg;
-    reg fast_valid_reg;
-    reg [SW-1:0] fast_session_reg;
+    reg fin_fast_valid_reg;
+    reg [SW-1:0] fin_fast_session_reg;
 
     // Event decode
     wire [SESSIONS-1:0] init_hit = init_valid ? ONE_HOT << init_session : {SESSIONS{1'b0}};
@@ -198,10 +212,11 @@ module coa_rtx_sched #(
     wire [SESSIONS-1:0] dup_hit = seg_valid && seg_dup_third ? ONE_HOT << seg_session :
         {SESSIONS{1'b0}};
 
-    // Hold a FIN back while a data frame of its session waits in a slot, so that it
-    // follows the resent data on the line
+    // Hold a FIN back while a data frame of its session is built or waits in a slot, so
+    // that it follows the resent data on the line
     wire [SESSIONS-1:0] held_mask = (held_valid[0] ? ONE_HOT << held_session_0 : {SESSIONS{1'b0}}) |
-        (held_valid[1] ? ONE_HOT << held_session_1 : {SESSIONS{1'b0}});
+        (held_valid[1] ? ONE_HOT << held_session_1 : {SESSIONS{1'b0}}) |
+        (build_valid_reg ? ONE_HOT << build_session_reg : {SESSIONS{1'b0}});
 
     // Pick the next session for the planner, the resolver and the request port
     wire plan_found;
@@ -238,11 +253,12 @@ module coa_rtx_sched #(
         .index   (req_pick_session)
     );
 
-    wire plan_load = plan_state_reg == PLAN_PICK && plan_found && job_ready;
+    wire plan_load = plan_state_reg == PLAN_PICK && plan_found;
     wire res_load = res_stage_reg == RESOLVE_IDLE && res_found && !plan_load;
 
     // Sequence differences
     wire [31:0] snoop_past = snoop_una_reg - start_reg;
+    wire [31:0] build_snoop_past = build_snoop_una_reg - build_start_reg;
     wire plan_resend_behind = seq_less(plan_resend_reg, plan_una_reg);
     wire [31:0] plan_nxt_before_fin = plan_nxt_reg - 32'd1;
     wire exit_below = seq_less(exit_una_reg, exit_point_reg);
@@ -262,16 +278,49 @@ module coa_rtx_sched #(
     wire dup_set = res_apply && dup_take;
     wire res_restart = res_apply && (rto_go_back || rto_fin);
 
+    // End of the job held by the builder
+    wire job_take = job_valid && job_ready;
+    wire build_end_built = job_end_valid && job_end_built;
+    wire build_end_lost = job_end_valid && !job_end_built;
+    wire build_drop = build_drop_reg || clear_hit[build_session_reg];
+    wire build_restart = build_restart_reg || (res_restart && res_session_reg == build_session_reg);
+
+    // A plan of the session whose go-back segment is being built starts where that
+    // segment ends, so it is given up if the segment is lost
+    wire chain_now = build_valid_reg && build_session_reg == plan_session_reg && !build_fast_reg &&
+        !build_restart && !build_drop;
+    wire plan_chained = plan_state_reg == PLAN_TABLE ? chain_now : plan_chained_reg;
+    wire plan_chain_lost = plan_chain_lost_reg || (plan_chained && build_end_lost);
+
     // Abandon a plan whose session was reset, restarted or acknowledged past the start
     wire plan_holds = plan_state_reg != PLAN_PICK;
     wire plan_drop = plan_drop_reg || clear_hit[plan_session_reg];
     wire plan_restart = plan_restart_reg || (res_restart && res_session_reg == plan_session_reg);
-    wire plan_abandon = plan_drop || plan_restart || discard_reg;
+    wire plan_abandon = plan_drop || plan_restart || discard_reg || plan_chain_lost;
 
-    // Keep SND.UNA of the planned session from the cycle its table entry is read
+    // Keep SND.UNA of the planned session from the cycle its table entry is read, and of
+    // the session being built
+    wire plan_seg_una = seg_valid && seg_una_en && seg_session == plan_session_reg;
+    wire build_seg_una = seg_valid && seg_una_en && seg_session == build_session_reg;
+
     always @(posedge clk) begin
-        if (plan_holds && seg_valid && seg_una_en && seg_session == plan_session_reg) begin
+        if (plan_holds && plan_seg_una) begin
             snoop_una_reg <= seg_una;
+        end
+        if (job_take) begin
+            build_snoop_una_reg <= plan_seg_una ? seg_una : snoop_una_reg;
+        end else if (build_seg_una) begin
+            build_snoop_una_reg <= seg_una;
+        end
+    end
+
+    // Keep the job the builder takes
+    always @(posedge clk) begin
+        if (job_take) begin
+            build_session_reg <= plan_session_reg;
+            build_start_reg <= start_reg;
+            build_after_reg <= start_reg + {21'd0, length_reg};
+            build_fast_reg <= plan_fast_reg;
         end
     end
 
@@ -280,14 +329,16 @@ module coa_rtx_sched #(
     wire [31:0] usable = window_first_reg ? room_reg : avail_reg;
     wire plan_empty = usable[31] || usable == 32'd0;
     wire plan_long = |usable[31:11] || usable[10:0] > seg_max_reg;
-    wire plan_finish = plan_state_reg == PLAN_LENGTH && !plan_abandon && (plan_dead || plan_empty);
-    wire plan_end_built = plan_state_reg == PLAN_BUSY && job_end_valid && job_end_built;
-    wire plan_end_lost = plan_state_reg == PLAN_BUSY && job_end_valid && !job_end_built;
-    wire plan_early_stop = plan_state_reg >= PLAN_TABLE && plan_state_reg <= PLAN_HANDOFF &&
-        plan_abandon;
-    wire plan_restore_fast = plan_fast_reg && !plan_drop &&
-        ((plan_early_stop && plan_state_reg != PLAN_TABLE) || plan_end_lost);
-    wire plan_advance = plan_end_built && !plan_fast_reg && !plan_restart && !plan_drop;
+    // A go-back found finished behind a segment still being built waits for that segment
+    wire plan_over = plan_state_reg == PLAN_LENGTH && (plan_dead || plan_empty);
+    wire chain_pending = plan_chained_reg && build_valid_reg && !build_end_built;
+    wire plan_finish = !plan_abandon && ((plan_over && !chain_pending) ||
+        (plan_state_reg == PLAN_WAIT && build_end_built));
+    wire plan_early_stop = plan_state_reg != PLAN_PICK && plan_abandon;
+    wire plan_restore_fast = plan_fast_reg && !plan_drop && plan_early_stop &&
+        plan_state_reg != PLAN_TABLE;
+    wire build_restore_fast = build_fast_reg && build_end_lost && !build_drop;
+    wire build_advance = build_end_built && !build_fast_reg && !build_restart && !build_drop;
 
     assign st_rd_session = st_session_reg;
     assign job_valid = plan_state_reg == PLAN_HANDOFF && !plan_abandon;
@@ -298,12 +349,13 @@ module coa_rtx_sched #(
     assign job_window = plan_window_reg;
     assign job_ip_sum = plan_ip_sum_reg;
     assign job_tcp_sum = plan_tcp_sum_reg;
-    assign job_discard = plan_state_reg == PLAN_BUSY && discard_reg;
+    assign job_fast = plan_fast_reg;
+    assign job_discard = build_valid_reg && build_discard_reg;
     assign req_valid = req_valid_reg;
     assign req_session = req_session_reg;
     assign req_type = req_type_reg;
-    assign fast_valid = fast_valid_reg;
-    assign fast_session = fast_session_reg;
+    assign fin_fast_valid = fin_fast_valid_reg;
+    assign fin_fast_session = fin_fast_session_reg;
 
     // Planner steps
     always @(*) begin
@@ -317,10 +369,22 @@ module coa_rtx_sched #(
             PLAN_TABLE:   plan_state_next = PLAN_START;
             PLAN_START:   plan_state_next = PLAN_AVAIL;
             PLAN_AVAIL:   plan_state_next = PLAN_LENGTH;
-            PLAN_LENGTH:  plan_state_next = plan_dead || plan_empty ? PLAN_PICK : PLAN_HANDOFF;
-            PLAN_HANDOFF: plan_state_next = PLAN_BUSY;
+            PLAN_LENGTH: begin
+                if (!plan_over) begin
+                    plan_state_next = PLAN_HANDOFF;
+                end else if (chain_pending) begin
+                    plan_state_next = PLAN_WAIT;
+                end else begin
+                    plan_state_next = PLAN_PICK;
+                end
+            end
+            PLAN_HANDOFF: begin
+                if (job_take) begin
+                    plan_state_next = PLAN_PICK;
+                end
+            end
             default: begin
-                if (job_end_valid) begin
+                if (build_end_built) begin
                     plan_state_next = PLAN_PICK;
                 end
             end
@@ -369,6 +433,9 @@ module coa_rtx_sched #(
         end
         if (plan_restore_fast) begin
             fast_next[plan_session_reg] = 1'b1;
+        end
+        if (build_restore_fast) begin
+            fast_next[build_session_reg] = 1'b1;
         end
 
         // Apply the resolved event
@@ -436,13 +503,20 @@ module coa_rtx_sched #(
             plan_drop_reg <= 1'b0;
             snoop_valid_reg <= 1'b0;
             discard_reg <= 1'b0;
+            plan_chained_reg <= 1'b0;
+            plan_chain_lost_reg <= 1'b0;
+            build_valid_reg <= 1'b0;
+            build_restart_reg <= 1'b0;
+            build_drop_reg <= 1'b0;
+            build_snoop_valid_reg <= 1'b0;
+            build_discard_reg <= 1'b0;
             res_stage_reg <= RESOLVE_IDLE;
             res_session_reg <= {SW{1'b0}};
             res_pointer_reg <= {SW{1'b0}};
             res_cancel_reg <= 1'b0;
             req_pointer_reg <= {SW{1'b0}};
             req_valid_reg <= 1'b0;
-            fast_valid_reg <= 1'b0;
+            fin_fast_valid_reg <= 1'b0;
             exit_valid_reg <= 1'b0;
         end else begin
             work_reg <= work_next;
@@ -470,9 +544,11 @@ module coa_rtx_sched #(
                 plan_drop_reg <= 1'b0;
                 snoop_valid_reg <= 1'b0;
                 discard_reg <= 1'b0;
+                plan_chain_lost_reg <= 1'b0;
             end else if (plan_holds) begin
                 plan_restart_reg <= plan_restart;
                 plan_drop_reg <= plan_drop;
+                plan_chain_lost_reg <= plan_chain_lost;
 
                 // Watch SND.UNA from the cycle the table is read
                 if (seg_valid && seg_una_en && seg_session == plan_session_reg) begin
@@ -487,6 +563,27 @@ module coa_rtx_sched #(
             end
             if (plan_state_reg == PLAN_TABLE) begin
                 plan_fast_reg <= fast_reg[plan_session_reg];
+                plan_chained_reg <= chain_now;
+            end
+
+            // Hand the plan's state to the job the builder takes
+            if (job_take) begin
+                build_valid_reg <= 1'b1;
+                build_restart_reg <= 1'b0;
+                build_drop_reg <= 1'b0;
+                build_discard_reg <= 1'b0;
+                build_snoop_valid_reg <= snoop_valid_reg || plan_seg_una;
+            end else if (job_end_valid) begin
+                build_valid_reg <= 1'b0;
+            end else if (build_valid_reg) begin
+                build_restart_reg <= build_restart;
+                build_drop_reg <= build_drop;
+                if (build_seg_una) begin
+                    build_snoop_valid_reg <= 1'b1;
+                end
+                if (build_snoop_valid_reg && !build_snoop_past[31] && build_snoop_past != 32'd0) begin
+                    build_discard_reg <= 1'b1;
+                end
             end
 
             // Track one resolver event at a time
@@ -513,8 +610,8 @@ module coa_rtx_sched #(
                 req_pointer_reg <= req_pick_session + 1'b1;
             end
 
-            // Report a fast retransmit
-            fast_valid_reg <= dup_set;
+            // Report a FIN resent by fast retransmit
+            fin_fast_valid_reg <= res_apply && dup_fin;
 
             // Stage an ACK for the recovery check
             exit_valid_reg <= seg_valid && seg_una_en;
@@ -540,7 +637,7 @@ module coa_rtx_sched #(
                 plan_window_reg <= st_ws_ok ? st_rcv_wnd : st_syn_wnd;
                 plan_ip_sum_reg <= st_ip_sum;
                 plan_tcp_sum_reg <= st_tcp_sum;
-                plan_resend_reg <= resend_reg[plan_session_reg];
+                plan_resend_reg <= chain_now ? build_after_reg : resend_reg[plan_session_reg];
                 plan_end_reg <= end_reg[plan_session_reg];
             end
             PLAN_START: begin
@@ -566,7 +663,6 @@ module coa_rtx_sched #(
                 window_first_reg <= seq_less(window_end_reg, data_end_reg);
             end
             PLAN_LENGTH: length_reg <= plan_long ? seg_max_reg : usable[10:0];
-            PLAN_HANDOFF: resend_after_reg <= start_reg + {21'd0, length_reg};
             default: ;
         endcase
     end
@@ -609,8 +705,8 @@ module coa_rtx_sched #(
                     if (res_apply && res_session_reg == INDEX && rto_go_back) begin
                         resend_reg[g] <= res_una_reg;
                         end_reg[g] <= res_data_end_reg;
-                    end else if (plan_advance && plan_session_reg == INDEX) begin
-                        resend_reg[g] <= resend_after_reg;
+                    end else if (build_advance && build_session_reg == INDEX) begin
+                        resend_reg[g] <= build_after_reg;
                     end
                     if (dup_set && res_session_reg == INDEX) begin
                         recover_reg[g] <= res_nxt_reg;
@@ -637,8 +733,8 @@ module coa_rtx_sched #(
             req_session_reg <= req_pick_session;
             req_type_reg <= syn_req_reg[req_pick_session] ? REQUEST_SYN : REQUEST_FIN;
         end
-        if (dup_set) begin
-            fast_session_reg <= res_session_reg;
+        if (res_apply && dup_fin) begin
+            fin_fast_session_reg <= res_session_reg;
         end
     end
 

@@ -249,6 +249,7 @@ module coa_toe #(
     wire        rtx_tvalid;
     wire        rtx_tready;
     wire        rtx_tlast;
+    wire        rtx_tuser;
 
     // Ring tap
     wire          tap_valid;
@@ -686,6 +687,7 @@ module coa_toe #(
         .m_rtx_tvalid    (rtx_tvalid),
         .m_rtx_tready    (rtx_tready),
         .m_rtx_tlast     (rtx_tlast),
+        .m_rtx_tuser     (rtx_tuser),
         .req_valid       (rtx_req_valid),
         .req_session     (rtx_req_session),
         .req_type        (rtx_req_type),
@@ -779,6 +781,7 @@ module coa_toe #(
         .s_rtx_tvalid     (rtx_tvalid),
         .s_rtx_tready     (rtx_tready),
         .s_rtx_tlast      (rtx_tlast),
+        .s_rtx_tuser      (rtx_tuser),
         .m_axis_tx_tdata  (m_axis_tx_tdata),
         .m_axis_tx_tkeep  (m_axis_tx_tkeep),
         .m_axis_tx_tvalid (m_axis_tx_tvalid),

@@ -21,6 +21,7 @@ module coa_tx_arbiter #(
     input  wire        s_rtx_tvalid,
     output wire        s_rtx_tready,
     input  wire        s_rtx_tlast,
+    input  wire        s_rtx_tuser,
 
     // MAC transmit
     output reg  [31:0] m_axis_tx_tdata,
@@ -320,7 +321,7 @@ module coa_tx_arbiter #(
                 m_axis_tx_tkeep  = s_rtx_tkeep;
                 m_axis_tx_tvalid = s_rtx_tvalid;
                 m_axis_tx_tlast  = s_rtx_tlast;
-                m_axis_tx_tuser  = 1'b0;
+                m_axis_tx_tuser  = s_rtx_tuser;
             end
             default: begin
                 m_axis_tx_tdata  = s_order_tdata;

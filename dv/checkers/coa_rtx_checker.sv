@@ -25,6 +25,12 @@ module coa_rtx_checker #(
     input wire                                m_rtx_tvalid,
     input wire                                m_rtx_tready,
     input wire                                m_rtx_tlast,
+    input wire                                m_rtx_tuser,
+    input wire                                sent_valid,
+    input wire                                sent_fast,
+    input wire                                fin_fast_valid,
+    input wire                                fast_valid,
+    input wire                                fast_held_reg,
     input wire                                hdr_rd_en,
     input wire [           SESSION_WIDTH+3:0] hdr_rd_addr,
     input wire                                hdr_rd_grant,
@@ -76,8 +82,12 @@ module coa_rtx_checker #(
     stream_held :
     assert property (@(posedge clk) disable iff (rst)
         m_rtx_tvalid && !m_rtx_tready |=> m_rtx_tvalid && $stable(
-        {m_rtx_tdata, m_rtx_tkeep, m_rtx_tlast}
+        {m_rtx_tdata, m_rtx_tkeep, m_rtx_tlast, m_rtx_tuser}
     ));
+
+    // Poison only a last beat
+    stream_user_last :
+    assert property (@(posedge clk) disable iff (rst) m_rtx_tvalid && m_rtx_tuser |-> m_rtx_tlast);
 
     // Keep tvalid high to the last beat
     stream_no_gap :
@@ -131,6 +141,19 @@ module coa_rtx_checker #(
     assert property (@(posedge clk) disable iff (rst)
         req_valid |-> req_type == REQUEST_SYN || req_type == REQUEST_FIN);
 
+    // Report a fast retransmit only for a resent data segment or a FIN request, each once
+    fast_from_segment :
+    assert property (@(posedge clk) disable iff (rst) sent_fast |-> sent_valid);
+    fast_report :
+    assert property (@(posedge clk) disable iff (rst) fast_valid |-> $past(
+        sent_fast || fin_fast_valid || fast_held_reg
+    ));
+    fast_report_kept :
+    assert property (@(posedge clk) disable iff (rst)
+        sent_fast || fin_fast_valid || fast_held_reg |=> fast_valid);
+    fast_hold_single :
+    assert property (@(posedge clk) disable iff (rst) fast_held_reg |-> !sent_fast && !fin_fast_valid);
+
 endmodule
 
 module coa_rtx_sched_checker #(
@@ -156,6 +179,12 @@ module coa_rtx_sched_checker #(
     input wire [                  10:0] cap_payload_reg,
     input wire [                  10:0] plan_mss_reg,
     input wire                          job_end_valid,
+    input wire                          job_take,
+    input wire                          build_valid_reg,
+    input wire                          fin_fast_valid_reg,
+    input wire [     SESSION_WIDTH-1:0] res_session_reg,
+    input wire                          res_apply,
+    input wire                          plan_chained_reg,
     input wire [                   2:0] plan_state_reg
 );
 
@@ -212,13 +241,35 @@ module coa_rtx_sched_checker #(
         job_valid |-> job_length != 11'd0 && job_length <= cap_payload_reg &&
         job_length <= plan_mss_reg);
 
-    // Hear back from the builder only for a job it holds
+    // Hear back from the builder only for a job it holds, and hand it one job at a time
     job_end_when_busy :
-    assert property (@(posedge clk) disable iff (rst) job_end_valid |-> plan_state_reg == 3'd6);
+    assert property (@(posedge clk) disable iff (rst) job_end_valid |-> build_valid_reg);
+    job_one_at_a_time :
+    assert property (@(posedge clk) disable iff (rst) job_take |-> !build_valid_reg);
+
+    // Wait after a finished plan only behind the segment it follows
+    wait_chained :
+    assert property (@(posedge clk) disable iff (rst)
+        plan_state_reg == 3'd6 |-> plan_chained_reg && build_valid_reg);
+
+    // Count a lone FIN as a fast retransmit only outside a go-back
+    wire apply_outside_go_back = res_apply && !work_reg[res_session_reg];
+    fin_fast_outside_go_back :
+    assert property (@(posedge clk) disable iff (rst) fin_fast_valid_reg |-> $past(
+        apply_outside_go_back
+    ));
 
 endmodule
 
-module coa_rtx_builder_checker (
+module coa_rtx_builder_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire                     reset_valid,
+    input wire [SESSION_WIDTH-1:0] reset_session,
+    input wire                     close_valid,
+    input wire [SESSION_WIDTH-1:0] close_session,
+    input wire [SESSION_WIDTH-1:0] held_session_0,
+    input wire [SESSION_WIDTH-1:0] held_session_1,
     input wire       clk,
     input wire       rst,
     input wire       job_valid,
@@ -233,14 +284,15 @@ module coa_rtx_builder_checker (
     input wire       fetch,
     input wire       build_slot_reg,
     input wire       send_active_reg,
-    input wire       capture_valid_reg,
-    input wire       hold_valid_reg,
-    input wire       send_drop
+    input wire       send_drop,
+    input wire       m_rtx_tready,
+    input wire       m_rtx_tlast,
+    input wire       m_rtx_tuser,
+    input wire       cut_hit,
+    input wire       cut_pending_reg,
+    input wire       cut_done_reg,
+    input wire [1:0] slot_hit
 );
-
-    // Take a job only when idle with a free slot
-    job_accepted :
-    assert property (@(posedge clk) disable iff (rst) job_valid |-> job_ready);
 
     // Never push into a full output queue
     queue_room :
@@ -255,10 +307,6 @@ module coa_rtx_builder_checker (
     build_apart_from_send :
     assert property (@(posedge clk) disable iff (rst)
         stage_wr_en && send_active_reg |-> build_slot_reg != send_slot_reg);
-    // Park at most one header word
-    header_park_single :
-    assert property (@(posedge clk) disable iff (rst) capture_valid_reg |-> !hold_valid_reg);
-
     // Offer nothing of a frame dropped before its first beat
     drop_before_offer :
     assert property (@(posedge clk) disable iff (rst) send_drop |-> !m_rtx_tvalid);
@@ -268,6 +316,30 @@ module coa_rtx_builder_checker (
 
     fetch_only_when_sending :
     assert property (@(posedge clk) disable iff (rst) fetch |-> send_active_reg);
+
+    // End an offered frame of a reset session at the next beat loaded
+    cut_at_next_load :
+    assert property (@(posedge clk) disable iff (rst)
+        (cut_hit || cut_pending_reg) && m_rtx_tready |=> m_rtx_tvalid && m_rtx_tlast && m_rtx_tuser);
+    cut_waits_for_load :
+    assert property (@(posedge clk) disable iff (rst)
+        (cut_hit || cut_pending_reg) && !m_rtx_tready |=> cut_pending_reg && m_rtx_tvalid && !m_rtx_tlast);
+    cut_stops_reads :
+    assert property (@(posedge clk) disable iff (rst) cut_done_reg |-> !fetch);
+    cut_only_after_reset :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rtx_tvalid && m_rtx_tuser && !$past(m_rtx_tvalid && m_rtx_tuser) |-> $past(
+        cut_hit || cut_pending_reg
+    ));
+
+    // Poison the frame on offer when its session resets or closes and the held beat leaves
+    wire [SESSION_WIDTH-1:0] send_session = send_slot_reg ? held_session_1 : held_session_0;
+    wire send_reset = (reset_valid && reset_session == send_session) ||
+        (close_valid && close_session == send_session);
+    reset_poisons :
+    assert property (@(posedge clk) disable iff (rst)
+        send_active_reg && m_rtx_tvalid && !m_rtx_tlast && send_reset && m_rtx_tready |=>
+        m_rtx_tvalid && m_rtx_tlast && m_rtx_tuser);
 
 endmodule
 
@@ -296,6 +368,12 @@ bind coa_rtx coa_rtx_checker #(
     .m_rtx_tvalid   (m_rtx_tvalid),
     .m_rtx_tready   (m_rtx_tready),
     .m_rtx_tlast    (m_rtx_tlast),
+    .m_rtx_tuser    (m_rtx_tuser),
+    .sent_valid     (sent_valid),
+    .sent_fast      (sent_fast),
+    .fin_fast_valid (fin_fast_valid),
+    .fast_valid     (fast_valid),
+    .fast_held_reg  (fast_held_reg),
     .hdr_rd_en      (hdr_rd_en),
     .hdr_rd_addr    (hdr_rd_addr),
     .hdr_rd_grant   (hdr_rd_grant),
@@ -325,11 +403,25 @@ bind coa_rtx_sched coa_rtx_sched_checker #(
     .plan_fin_sent_reg(plan_fin_sent_reg),
     .cap_payload_reg  (cap_payload_reg),
     .plan_mss_reg     (plan_mss_reg),
-    .job_end_valid    (job_end_valid),
-    .plan_state_reg   (plan_state_reg)
+    .job_end_valid       (job_end_valid),
+    .job_take            (job_take),
+    .build_valid_reg     (build_valid_reg),
+    .fin_fast_valid_reg  (fin_fast_valid_reg),
+    .res_session_reg     (res_session_reg),
+    .res_apply           (res_apply),
+    .plan_chained_reg    (plan_chained_reg),
+    .plan_state_reg      (plan_state_reg)
 );
 
-bind coa_rtx_builder coa_rtx_builder_checker u_checker (
+bind coa_rtx_builder coa_rtx_builder_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_checker (
+    .reset_valid      (reset_valid),
+    .reset_session    (reset_session),
+    .close_valid      (close_valid),
+    .close_session    (close_session),
+    .held_session_0   (held_session_0),
+    .held_session_1   (held_session_1),
     .clk              (clk),
     .rst              (rst),
     .job_valid        (job_valid),
@@ -344,7 +436,12 @@ bind coa_rtx_builder coa_rtx_builder_checker u_checker (
     .fetch            (fetch),
     .build_slot_reg   (build_slot_reg),
     .send_active_reg  (send_active_reg),
-    .capture_valid_reg(capture_valid_reg),
-    .hold_valid_reg   (hold_valid_reg),
-    .send_drop        (send_drop)
+    .send_drop        (send_drop),
+    .m_rtx_tready     (m_rtx_tready),
+    .m_rtx_tlast      (m_rtx_tlast),
+    .m_rtx_tuser      (m_rtx_tuser),
+    .cut_hit          (cut_hit),
+    .cut_pending_reg  (cut_pending_reg),
+    .cut_done_reg     (cut_done_reg),
+    .slot_hit         (slot_hit)
 );

@@ -20,6 +20,7 @@ module coa_tx_arbiter_checker #(
     input wire        s_rtx_tvalid,
     input wire        s_rtx_tready,
     input wire        s_rtx_tlast,
+    input wire        s_rtx_tuser,
     input wire [31:0] s_rtx_tdata,
     input wire        order_wait,
 
@@ -71,11 +72,18 @@ module coa_tx_arbiter_checker #(
     rtx_valid_held :
     assert property (@(posedge clk) disable iff (rst)
         s_rtx_tvalid && !s_rtx_tready |=> s_rtx_tvalid && $stable(
-        {s_rtx_tdata, s_rtx_tlast}
+        {s_rtx_tdata, s_rtx_tlast, s_rtx_tuser}
     ));
     rtx_no_gap :
     assert property (@(posedge clk) disable iff (rst)
         s_rtx_tvalid && s_rtx_tready && !s_rtx_tlast |=> s_rtx_tvalid);
+
+    // Pass a poisoned resend on to the MAC
+    rtx_user_last :
+    assert property (@(posedge clk) disable iff (rst) s_rtx_tvalid && s_rtx_tuser |-> s_rtx_tlast);
+    rtx_user_passed :
+    assert property (@(posedge clk) disable iff (rst)
+        s_rtx_tvalid && s_rtx_tready |-> m_axis_tx_tuser == s_rtx_tuser);
 
     // Keep retransmissions below a ready control frame
     rtx_below_control :
@@ -195,6 +203,7 @@ bind coa_tx_arbiter coa_tx_arbiter_checker #(
     .s_rtx_tvalid    (s_rtx_tvalid),
     .s_rtx_tready    (s_rtx_tready),
     .s_rtx_tlast     (s_rtx_tlast),
+    .s_rtx_tuser     (s_rtx_tuser),
     .s_rtx_tdata     (s_rtx_tdata),
     .order_wait      (order_wait),
     .tmr_req_valid   (tmr_req_valid),

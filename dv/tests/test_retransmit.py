@@ -386,3 +386,71 @@ async def latency_under_retransmission(dut, cap):
         faults.append("no retransmission happened")
     env.finish(f"latency_under_retransmission_{cap}", extra=faults + sum(
         (env.check_stream(s, sm.max_payload(1460, cap)) for s in sessions), []), allowed=LOSS_WARNINGS)
+
+
+THROUGHPUT_CASES = [(64, 64), (64, 1460), (128, 64), (128, 1460), (1518, 64), (1518, 1460)]
+
+
+def record_line(env):
+    """Record (cycle, tready, tvalid) of m_axis_tx for every cycle the MAC samples."""
+    samples = []
+    sample = env.mac.sample
+
+    def recording(cycle, valid, *beat, in_reset=False):
+        samples.append((cycle, env.mac.tready, valid))
+        return sample(cycle, valid, *beat, in_reset=in_reset)
+
+    env.mac.sample = recording
+    return samples
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@cocotb.parametrize(case=THROUGHPUT_CASES)
+async def go_back_back_to_back(dut, case):
+    """A go-back over a full ring on an idle line leaves no MAC-ready cycle idle between its frames."""
+    cap, mss = case
+    rng = random.Random(SEED + 7 * cap + mss)
+    env = await setup(dut, SEED + 6, bg_cap=cap, mss=mss,
+                      timers={"rto_min": 100, "rto_initial": 100, "rto_max": 1000, "retry_limit": 8})
+    length = 64 if mss == 64 else 256
+    await env.write_template(0, 0, message(rng, length))
+    info = env.sessions[0]
+    ring = env.build.ring_bytes
+    env.peer.to_engine.loss = 1.0
+    orders = queue_orders(env, 0, 0, ring // length)
+    await wait_orders(env, orders, timeout=400000)
+    faults = env.check_orders()
+    outstanding = m.seq_diff(info.next_seq, info.first_seq)
+    size = sm.max_payload(mss, cap)
+    count = -(-outstanding // size)
+    env.log(f"cap {cap}, MSS {mss}: {outstanding} bytes outstanding in a ring of {ring}, go-back of {count}"
+            f" segments of at most {size} bytes expected")
+
+    # Watch every cycle of the go-back, without fast-forward
+    env.fast_forward = False
+    samples = record_line(env)
+    arm = orders[-1].frame.end_cycle
+    await env.wait_until(lambda: len(env.engine_segments(0, ("retransmit",), arm)) >= count,
+                         env.tick.cycles(300) + 60 * count * (size // 4 + 10), "the whole go-back", step=256)
+    frames = env.engine_segments(0, ("retransmit",), arm)[:count]
+    resent = sorted((f for f in env.mac.frames if f.start_cycle >= frames[0].cycle - 2), key=lambda f: f.start_cycle)
+    resent = resent[:count]
+    first = resent[0].start_cycle
+    last = resent[-1].start_cycle
+    idle = [cycle for cycle, ready, valid in samples if first < cycle < last and ready and not valid]
+    period = (last - first) / max(1, count - 1)
+    env.log(f"cap {cap}, MSS {mss}: {count} segments, one every {period:.1f} cycles, {len(idle)} idle MAC-ready"
+            f" cycles between frames (first at {idle[:5]})")
+    seqs = [(f.seq, len(f.payload)) for f in frames]
+    expected = [(seq, n) for _, seq, n in sm.go_back(info.first_seq, info.next_seq, False, size)]
+    if seqs != expected[:len(seqs)]:
+        faults.append(f"go-back segments differ from the model from index"
+                      f" {next(i for i, (a, b) in enumerate(zip(seqs, expected)) if a != b)}")
+    if idle:
+        faults.append(f"{len(idle)} MAC-ready cycles idle between the go-back's frames")
+    env.mac.sample = type(env.mac).sample.__get__(env.mac)
+    env.fast_forward = True
+    env.peer.to_engine.loss = 0.0
+    await env.drain(timeout=400000)
+    await env.sleep(env.tick.cycles(400))
+    env.finish(f"go_back_back_to_back_{cap}_{mss}", extra=faults + env.check_stream(0, size))

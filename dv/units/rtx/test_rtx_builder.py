@@ -77,7 +77,8 @@ class Session:
         self.acks = {self.rcv_nxt}
         self.goback = None
         self.expect = {"syn": 0, "fin": 0}
-        self.seen = {"syn": 0, "fin": 0, "fast": 0, "fast_expected": 0, "frames": 0}
+        self.seen = {"syn": 0, "fin": 0, "fast": 0, "fast_expected": 0, "recovery": 0, "recovery_expected": 0,
+                     "frames": 0, "poisoned": 0}
         self.reset_cycle = None
 
         # Header template with every per-frame field zero
@@ -164,11 +165,17 @@ class Env:
         self.frame = None
         self.frame_start = None
         self.frame_offered = None
+        self.pause = 0
+        self.pause_left = 0
+        self.idle_ready = []
+        self.requests = {}
+        self.sent_cycles = {}
+        self.recovery_cycles = {}
         self.reports = {}
         self.drive_log = deque(maxlen=8)
         self.frames = []
         self.stats = {"frames": 0, "bytes": 0, "orders": 0, "aborted": 0, "acks": 0, "rtos": 0, "dups": 0,
-                      "fast": 0, "syn": 0, "fin": 0, "stalls": 0, "cut": 0}
+                      "fast": 0, "recovery": 0, "syn": 0, "fin": 0, "stalls": 0, "cut": 0, "poisoned": 0}
 
     def drive(self, name, value):
         if self.cache.get(name) != value:
@@ -311,7 +318,11 @@ class Env:
         dut = self.dut
         await FallingEdge(dut.clk)
         self.cycle += 1
-        self.ready = 1 if self.rng.random() < self.ready_rate else 0
+        if self.pause_left:
+            self.pause_left -= 1
+            self.ready = 0
+        else:
+            self.ready = 1 if self.rng.random() < self.ready_rate else 0
         self.drive("m_rtx_tready", self.ready)
         if not in_reset:
             self.monitor()
@@ -435,7 +446,13 @@ class Env:
                 session.settle_recovery(self.cycle)
                 if (session.state != STATE_SYN_SENT and session.state != STATE_CLOSED
                         and session.una != session.nxt and not session.recovery):
-                    session.seen["fast_expected"] += 1
+                    session.seen["recovery_expected"] += 1
+
+                    # Only a fast retransmit outside a go-back resends, data into an open window or a lone FIN
+                    fin_only = session.fin_sent and seq_diff(session.nxt, session.una) == 1
+                    in_go_back = session.goback is not None and bool(self.missing(session))
+                    if not in_go_back and (fin_only or session.snd_wnd > 0):
+                        session.seen["fast_expected"] += 1
 
     def expect_rto(self, session):
         """Note what an RTO must cause, from the spec's go-back rules."""
@@ -498,14 +515,25 @@ class Env:
         # A frame is offered when tvalid rises or follows a last beat
         if valid and self.frame_offered is None:
             self.frame_offered = self.cycle
+            self.visible = {}
+        if valid:
+            # Beat index shown in this cycle, and whether it is the last
+            shown = 0 if self.frame is None else self.frame_beats
+            self.visible[self.cycle] = (shown, int(dut.m_rtx_tlast.value))
+        elif self.ready and self.frames and self.frame is None:
+            self.idle_ready.append(self.cycle)
 
         # Reports registered in the cycle after the first beat
         if int(dut.sent_valid.value):
             assert int(dut.ack_sent_valid.value), "sent_valid without ack_sent_valid"
             assert int(dut.sent_session.value) == int(dut.ack_sent_session.value)
             self.reports[self.cycle] = (int(dut.sent_session.value), int(dut.ack_sent_value.value))
+            self.sent_cycles[self.cycle] = int(dut.sent_session.value)
         if int(dut.req_valid.value):
+            self.requests[self.cycle] = int(dut.req_session.value)
             self.on_request(int(dut.req_session.value), int(dut.req_type.value))
+        if int(dut.u_sched.dup_set.value):
+            self.on_recovery(int(dut.u_sched.res_session_reg.value))
         if int(dut.fast_valid.value):
             self.on_fast(int(dut.fast_session.value))
 
@@ -514,16 +542,24 @@ class Env:
             data = int(dut.m_rtx_tdata.value)
             keep = int(dut.m_rtx_tkeep.value)
             last = int(dut.m_rtx_tlast.value)
+            user = int(dut.m_rtx_tuser.value)
+            assert not user or last, "tuser on a beat without tlast"
             if self.frame is None:
                 self.frame = bytearray()
                 self.frame_start = self.cycle
+                self.frame_beats = 0
+            self.frame_beats += 1
             for lane in range(4):
                 if keep >> lane & 1:
                     self.frame.append(data >> (8 * lane) & 0xFF)
             if last:
-                self.check_frame(bytes(self.frame), self.frame_start, self.frame_offered)
+                if user:
+                    self.check_poisoned(bytes(self.frame), self.frame_start, self.frame_offered)
+                else:
+                    self.check_frame(bytes(self.frame), self.frame_start, self.frame_offered)
                 self.frame = None
                 self.frame_offered = None
+                self.pause_left = self.pause
         elif valid:
             self.stats["stalls"] += 1
 
@@ -548,24 +584,57 @@ class Env:
                 assert not missing, f"session {index}: FIN requested before {len(missing)} bytes were resent"
                 session.goback = None
 
-    def on_fast(self, index):
-        """Check a fast retransmit against the table values it was decided on."""
+    def on_recovery(self, index):
+        """Check an entry into recovery, applied at the coming edge, against the table values it read."""
         session = self.sessions[index]
-        record = [r for r in self.drive_log if r[0] == self.cycle - 3]
-        assert record and record[0][1] == index, f"session {index}: fast retransmit not read from the table"
+        record = [r for r in self.drive_log if r[0] == self.cycle - 2]
+        assert record and record[0][1] == index, f"session {index}: recovery not read from the table"
         _, _, una, nxt, state, _ = record[0]
-        assert state not in (STATE_CLOSED, STATE_SYN_SENT), f"session {index}: fast retransmit in state {state}"
-        assert una != nxt, f"session {index}: fast retransmit with nothing outstanding"
+        assert state not in (STATE_CLOSED, STATE_SYN_SENT), f"session {index}: recovery in state {state}"
+        assert una != nxt, f"session {index}: recovery with nothing outstanding"
 
-        # Decided at the previous edge, from ACKs compared up to the edge before
-        apply = self.cycle - 1
+        # Decided from ACKs compared up to the edge before
+        apply = self.cycle
         session.settle_recovery(apply - 1)
         assert not session.recovery, f"session {index}: fast retransmit in recovery"
         session.settle_recovery(apply)
         session.recover = nxt
         session.recovery = True
+        self.recovery_cycles[index] = apply
+        session.seen["recovery"] += 1
+        self.stats["recovery"] += 1
+
+    def on_fast(self, index):
+        """A fast retransmit report follows its segment's first-beat report or its FIN request."""
+        session = self.sessions[index]
+        sent = self.sent_cycles.get(self.cycle - 1) == index
+        fin = self.recovery_cycles.get(index) in (self.cycle - 2, self.cycle - 3)
+        assert sent or fin, f"session {index}: fast retransmit report with no segment sent or FIN requested"
         session.seen["fast"] += 1
         self.stats["fast"] += 1
+
+    def check_poisoned(self, frame, start, offered):
+        """A frame with tuser was offered before its session's reset and ends at the next beat loaded."""
+        ports = (int.from_bytes(frame[34:36], "big"), int.from_bytes(frame[36:38], "big")) if len(frame) >= 38 else None
+        session = self.by_ports.get(ports)
+        if session is None:
+            # Too short to name its session: take the latest reset among the open frames
+            candidates = [s for s in self.sessions if s.reset_cycle is not None and s.reset_cycle >= offered]
+            assert candidates, f"poisoned frame of {len(frame)} bytes with no reset after its offer"
+            session = max(candidates, key=lambda s: s.reset_cycle)
+        index = session.index
+        reset = session.reset_cycle
+        assert reset is not None and offered <= reset, f"session {index}: frame poisoned with no reset after its offer"
+        shown, last = self.visible[reset]
+        assert not last, f"session {index}: frame poisoned though its last beat was shown at the reset"
+        assert self.frame_beats == shown + 2, (f"session {index}: poisoned frame of {self.frame_beats} beats, "
+                                               f"beat {shown} was shown at the reset")
+        before = min(16, len(frame) - 4)
+        assert frame[:before] == session.header[:before], f"session {index}: poisoned frame starts wrong"
+        report = self.reports.pop(start + 1, None)
+        assert report is not None and report[0] == index, f"session {index}: first-beat report {report}"
+        session.seen["poisoned"] += 1
+        self.stats["poisoned"] += 1
 
     def missing(self, session):
         goback = session.goback
@@ -611,9 +680,13 @@ class Env:
             assert value == expected, (f"session {index}: byte at {(seq + offset) & MASK32:#x} is {value:#04x}, "
                                        f"committed {expected:#04x}")
 
-        # No frame of a reset session is offered after the reset
+        # No frame of a reset session is offered after the reset, and one offered before it
+        # leaves whole only when its last beat was already shown
         if session.reset_cycle is not None:
             assert offered <= session.reset_cycle, f"session {index}: frame offered after its reset"
+            if session.reset_cycle in self.visible:
+                assert self.visible[session.reset_cycle][1], (
+                    f"session {index}: frame sent whole after a reset in cycle {session.reset_cycle}")
 
         # The first beat is reported in the next cycle
         report = self.reports.pop(start + 1, None)
@@ -663,6 +736,9 @@ class Env:
                                      f"first {missing[0]:#x}")
             assert session.expect["syn"] == 0, f"session {session.index}: SYN request missing"
             assert session.expect["fin"] == 0, f"session {session.index}: FIN request missing"
+            assert not self.strict_fast or session.seen["recovery"] == session.seen["recovery_expected"], (
+                f"session {session.index}: {session.seen['recovery']} entries into recovery, "
+                f"expected {session.seen['recovery_expected']}")
             assert not self.strict_fast or session.seen["fast"] == session.seen["fast_expected"], (
                 f"session {session.index}: {session.seen['fast']} fast retransmits, "
                 f"expected {session.seen['fast_expected']}")
@@ -1158,11 +1234,13 @@ async def recovery(dut):
     while not window_frames(env, session, before):
         await env.run(1)
     fast = env.stats["fast"]
+    entries = env.stats["recovery"]
     env.dup(session)
     await env.settle()
     env.check_done(sessions)
     starts = [f[1] for f in window_frames(env, session, before)]
-    assert env.stats["fast"] == fast + 1, "third duplicate during a go-back did not enter recovery"
+    assert env.stats["recovery"] == entries + 1, "third duplicate during a go-back did not enter recovery"
+    assert env.stats["fast"] == fast, "third duplicate during a go-back counted as a fast retransmit"
     assert starts.count(una) == 1, f"SND.UNA sent {starts.count(una)} times during the go-back"
     frames, fast = await dup_frames()
     assert fast == 0 and not frames, "fast retransmit in recovery after a go-back"
@@ -1254,6 +1332,98 @@ async def reset_before_first_beat(dut):
         await env.settle()
         env.check_done([s for s in sessions if s is not victim])
         env.log(f"round {round_index + 1}, {'closed' if round_index % 2 else 'reset'} session {victim.index}")
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_across_resend(dut):
+    """A session reset or CLOSED in every cycle of a resend ends it at the next beat loaded, with tuser."""
+    env = Env(dut, 25, grant_rate=1.0, ready_rate=1.0, host_rate=0.0)
+    await env.start()
+    session, other = pick_sessions(env, 2)
+    beats = (HEADER_BYTES + 64 + 3) // 4
+    for pass_index, ready_rate in enumerate((1.0, 0.5)):
+        env.ready_rate = ready_rate
+        for shift in range(beats + 4):
+            env.ready_rate = 1.0
+            open_sessions(env, [session, other])
+            await env.run(3)
+            for target in (session, other):
+                target.eff_mss = 64
+                env.fill(target, 200, lengths=(64,))
+            await env.settle()
+            env.ready_rate = ready_rate
+            poisoned = env.stats["poisoned"]
+            frames = len(env.frames)
+            env.rto(session)
+            env.rto(other)
+
+            # Reset the session a given number of cycles after its first frame is offered
+            while not (env.frame_offered == env.cycle
+                       and int(dut.u_builder.slot_session_reg[int(dut.u_builder.send_slot_reg.value)].value)
+                       == session.index):
+                await env.step()
+            for _ in range(shift):
+                await env.step()
+            shown = env.visible.get(env.cycle) if int(dut.m_rtx_tvalid.value) else None
+            env.reset_now(session, close=shift % 2 == 1)
+            await env.step()
+            await env.settle()
+            env.check_done([other])
+
+            # With the line always ready the shown beat is known: a poisoned frame unless it was the last
+            if ready_rate == 1.0 and shift < beats - 1:
+                assert shown == (shift, 0), f"beat shown {shown} at shift {shift}"
+                assert env.stats["poisoned"] == poisoned + 1, f"shift {shift}: no poisoned frame"
+            if ready_rate == 1.0 and shift == beats - 1:
+                assert env.stats["poisoned"] == poisoned, f"shift {shift}: last beat shown, yet poisoned"
+            sent = [f for f in env.frames[frames:] if f[0] == session.index]
+            assert len(sent) <= 1 or shift >= beats - 1, f"shift {shift}: {len(sent)} whole frames after the reset"
+            for target in (session, other):
+                target.reset_cycle = None
+        env.log(f"pass {pass_index + 1}, line ready {ready_rate}")
+    assert env.stats["poisoned"] >= beats, "too few poisoned frames"
+
+
+async def measure_go_back(env, session, cap, mss, pause):
+    """Resend a full ring and return the cycles per segment and the idle ready cycles between frames."""
+    env.cap = cap
+    env.drive("cfg_bg_cap", cap)
+    env.pause = pause
+    open_sessions(env, [session], near_wrap=False)
+    await env.run(4)
+    session.eff_mss = mss
+    env.fill(session, env.ring_bytes)
+    await env.settle()
+    before = len(env.frames)
+    env.idle_ready.clear()
+    env.rto(session)
+    await env.settle()
+    env.check_done([session])
+    frames = env.frames[before:]
+    first, last = frames[0][3], frames[-1][3]
+    idle = [c for c in env.idle_ready if first < c < last]
+    rate = (last - first) / (len(frames) - 1)
+    return len(frames), rate, len(idle)
+
+
+@cocotb.test(**WATCHDOG)
+async def back_to_back_go_back(dut):
+    """A go-back over a full ring leaves no ready cycle idle between frames behind a MAC pause of 6 cycles."""
+    env = Env(dut, 26, grant_rate=1.0, ready_rate=1.0, host_rate=0.0)
+    await env.start()
+    session = pick_sessions(env, 1)[0]
+    for cap in (64, 128, 1518):
+        for mss in (64, 1460):
+            size = min(mss, cap - 58)
+            count, rate, idle = await measure_go_back(env, session, cap, mss, pause=6)
+            dut._log.info("cap %d, MSS %d, MAC pause 6: %d segments of %d bytes, one every %.1f cycles, "
+                          "%d idle ready cycles", cap, mss, count, size, rate, idle)
+            assert idle == 0, f"cap {cap}, MSS {mss}: {idle} ready cycles idle between frames"
+            count, rate, idle = await measure_go_back(env, session, cap, mss, pause=0)
+            dut._log.info("cap %d, MSS %d, line always ready: one segment every %.1f cycles, %d idle ready cycles",
+                          cap, mss, rate, idle)
+            env.ack(session, session.nxt)
+            await env.settle()
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

@@ -183,6 +183,7 @@ class Bench:
         self.trigger_probability = 0.0
         self.refuse_probability = 0.0
         self.rtx_probability = 0.0
+        self.rtx_poison_probability = 0.0
         self.request_probability = 0.0
         self.reset_probability = 0.0
         self.poke_probability = 0.0
@@ -204,6 +205,8 @@ class Bench:
         self.rtx_frame = None
         self.rtx_index = 0
         self.rtx_id = 0
+        self.rtx_user = False
+        self.rtx_poisoned = 0
         self.sent_orders = []
 
         # Observed state of the previous cycle
@@ -242,7 +245,7 @@ class Bench:
     def idle_inputs(self):
         d = self.dut
         for name in ("s_order_tvalid", "s_order_tlast", "s_order_tuser", "order_wait", "s_rtx_tvalid",
-                     "s_rtx_tlast", "ctl_req_valid", "rx_req_valid", "rx_req_seq_valid", "reset_valid",
+                     "s_rtx_tlast", "s_rtx_tuser", "ctl_req_valid", "rx_req_valid", "rx_req_seq_valid", "reset_valid",
                      "nxt_wr_valid", "hdr_rd_grant", "ctl_req_session", "ctl_req_type", "rx_req_session",
                      "rx_req_type", "reset_session", "nxt_wr_session", "tmr_req_valid", "tmr_req_session",
                      "tmr_req_type", "rtx_req_valid", "rtx_req_session", "rtx_req_type"):
@@ -377,11 +380,16 @@ class Bench:
             beats = rng.randint(*self.rtx_beats)
             self.rtx_frame = [((RTX_MARK << 24) | ((self.rtx_id & 0xFFF) << 12) | i) for i in range(beats)]
             self.rtx_index = 0
+            self.rtx_user = rng.random() < self.rtx_poison_probability
         d.s_rtx_tvalid.value = int(self.rtx_frame is not None)
         if self.rtx_frame is not None:
+            last = self.rtx_index == len(self.rtx_frame) - 1
             d.s_rtx_tdata.value = self.rtx_frame[self.rtx_index]
             d.s_rtx_tkeep.value = 15
-            d.s_rtx_tlast.value = int(self.rtx_index == len(self.rtx_frame) - 1)
+            d.s_rtx_tlast.value = int(last)
+            d.s_rtx_tuser.value = int(last and self.rtx_user)
+        else:
+            d.s_rtx_tuser.value = rng.getrandbits(1)
 
         # Random requests
         if rng.random() < self.request_probability:
@@ -700,6 +708,12 @@ class Bench:
             got = [b["data"] for b in beats]
             if got != self.rtx_frame:
                 self.error("retransmit frame changed on the way")
+
+            # A poisoned resend keeps tuser on its last beat, and only there
+            users = [b["user"] for b in beats]
+            if users != [0] * (len(beats) - 1) + [int(self.rtx_user)]:
+                self.error(f"retransmit frame tuser {users}, poisoned {self.rtx_user}")
+            self.rtx_poisoned += int(self.rtx_user)
         else:
             self.check_control(frame)
 
@@ -972,6 +986,7 @@ async def test_random_traffic(dut):
     bench.trigger_probability = 0.03
     bench.refuse_probability = 0.2
     bench.rtx_probability = 0.05
+    bench.rtx_poison_probability = 0.3
     bench.request_probability = 0.012
     bench.reset_probability = 0.005
     bench.poke_probability = 0.2
@@ -995,6 +1010,7 @@ async def test_random_traffic(dut):
     assert bench.ack_reports > 50, f"only {bench.ack_reports} acknowledgment reports"
     assert kinds.get("PROBE", 0) > 5, "too few probes"
     assert any(f["source"] == "rtx" for f in bench.frames)
+    assert bench.rtx_poisoned > 3, f"only {bench.rtx_poisoned} poisoned retransmit frames"
     assert sum(1 for f in bench.frames if f["source"] == "order") > 50
     bench.finish()
 
