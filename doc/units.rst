@@ -324,11 +324,12 @@ Behind the rings sit two submodules. ``coa_rtx_sched`` keeps the go-back
 state of every session in flops: the resend point P, the data end E, the
 recovery point R, and flags for go-back work, a pending fast retransmit,
 recovery, a FIN that follows the data, and pending SYN and FIN requests.
-``coa_rtx_sched`` also plans the next segment while ``coa_rtx_builder``
-turns the current one into a complete frame in one of two staging slots,
-and the builder sends the slots in turn on ``m_rtx``. The round-robin
-picks over sessions use ``coa_rtx_pick``, a tree of two-way picks six
-levels deep in the large build.
+Inside it, ``coa_rtx_resolve`` decides what an RTO or a third duplicate
+ACK does. ``coa_rtx_sched`` also plans the next segment while
+``coa_rtx_builder`` turns the current one into a complete frame in one of
+two staging slots, and the builder sends the slots in turn on ``m_rtx``.
+The round-robin picks over sessions use ``coa_rtx_pick``, a tree of
+two-way picks six levels deep in the large build.
 
 Ports
 ~~~~~
@@ -419,10 +420,16 @@ Events
 ~~~~~~
 
 An RTO or a third duplicate ACK sets a pending bit of its session, so
-events never get lost and repeated ones merge. A resolver takes one pending
-session at a time, reads its table entry and applies the outcome two
-cycles after the read, four cycles per event. The outcome depends on the
-values read, not on those at the time of the event.
+events never get lost and repeated ones merge. The resolver
+(``coa_rtx_resolve``) takes one pending session at a time, in a cycle in
+which the planner does not take the table port, reads its table entry and
+applies the outcome two cycles after the read, four cycles per event. The
+outcome depends on the values read, not on those at the time of the
+event. The scheduler applies each outcome strobe of the resolver
+(``rto_syn``, ``rto_fin``, ``rto_go_back``, ``dup_set``, ``dup_fin``,
+``dup_fast``) to the flags of ``session`` in the cycle it is high, and
+an open, a session reset or a write to CLOSED of that session in the
+same cycle or after the table read cancels it.
 
 .. list-table::
    :header-rows: 1

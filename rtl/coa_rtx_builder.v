@@ -409,7 +409,7 @@ module coa_rtx_builder #(
         end
     end
 
-    assign hdr_rd_en = hdr_active_reg;
+    assign hdr_rd_en   = hdr_active_reg;
     assign hdr_rd_addr = {build_session_reg, hdr_word_reg};
 
     // Lanes of the last beat, from (length + 5) mod 4
@@ -604,9 +604,9 @@ module coa_rtx_builder #(
         end
         if (fetch) begin
             fetch_header_reg <= send_beat_reg < FIRST_PAYLOAD_BEAT;
-            fetch_first_reg <= send_beat_reg == {BEAT_WIDTH{1'b0}};
-            fetch_last_reg  <= send_last_fetch;
-            fetch_keep_reg  <= send_last_fetch ? slot_last_keep_reg[send_slot_reg] : KEEP_ALL;
+            fetch_first_reg  <= send_beat_reg == {BEAT_WIDTH{1'b0}};
+            fetch_last_reg   <= send_last_fetch;
+            fetch_keep_reg   <= send_last_fetch ? slot_last_keep_reg[send_slot_reg] : KEEP_ALL;
         end
         if (build_done) begin
             slot_session_reg[build_slot_reg] <= build_session_reg;

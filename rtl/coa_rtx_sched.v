@@ -78,12 +78,6 @@ module coa_rtx_sched #(
     localparam [2:0] PLAN_HANDOFF = 3'd5;
     localparam [2:0] PLAN_WAIT = 3'd6;
 
-    // Resolver stages
-    localparam [1:0] RESOLVE_IDLE = 2'd0;
-    localparam [1:0] RESOLVE_TABLE = 2'd1;
-    localparam [1:0] RESOLVE_COMPARE = 2'd2;
-    localparam [1:0] RESOLVE_APPLY = 2'd3;
-
     // Background cap, which counts the 54 header bytes and the FCS
     localparam [10:0] CAP_MIN = 11'd64;
     localparam [10:0] CAP_OVERHEAD = 11'd58;
@@ -175,19 +169,21 @@ module coa_rtx_sched #(
     reg [31:0] build_snoop_una_reg;
     reg build_discard_reg;
 
-    // Resolver
-    reg [1:0] res_stage_reg;
-    reg [SW-1:0] res_session_reg;
-    reg [SW-1:0] res_pointer_reg;
-    reg res_rto_reg;
-    reg res_dup_reg;
-    reg res_cancel_reg;
-    reg [3:0] res_st_state_reg;
-    reg [31:0] res_una_reg;
-    reg [31:0] res_nxt_reg;
-    reg res_fin_reg;
-    reg [31:0] res_outstanding_reg;
-    reg [31:0] res_data_end_reg;
+    // Resolver outcome
+    wire res_load;
+    wire [SW-1:0] res_pick_session;
+    wire [SW-1:0] res_session;
+    wire rto_syn;
+    wire rto_fin;
+    wire rto_go_back;
+    wire res_restart;
+    wire dup_set;
+    wire dup_fin;
+    wire dup_fast;
+    wire [31:0] res_una;
+    wire [31:0] res_nxt;
+    wire [31:0] res_data_end;
+    wire res_fin_sent;
 
     // Recovery exit, one ACK at a time
     reg exit_valid_reg;
@@ -218,12 +214,10 @@ module coa_rtx_sched #(
         (held_valid[1] ? ONE_HOT << held_session_1 : {SESSIONS{1'b0}}) |
         (build_valid_reg ? ONE_HOT << build_session_reg : {SESSIONS{1'b0}});
 
-    // Pick the next session for the planner, the resolver and the request port
+    // Pick the next session for the planner and the request port
     wire plan_found;
-    wire res_found;
     wire req_found;
     wire [SW-1:0] plan_pick_session;
-    wire [SW-1:0] res_pick_session;
     wire [SW-1:0] req_pick_session;
 
     coa_rtx_pick #(
@@ -237,15 +231,6 @@ module coa_rtx_sched #(
 
     coa_rtx_pick #(
         .INDEX_WIDTH(SW)
-    ) u_res_pick (
-        .requests(rto_pending_reg | dup_pending_reg),
-        .pointer (res_pointer_reg),
-        .found   (res_found),
-        .index   (res_pick_session)
-    );
-
-    coa_rtx_pick #(
-        .INDEX_WIDTH(SW)
     ) u_req_pick (
         .requests(syn_req_reg | (fin_req_reg & ~held_mask)),
         .pointer (req_pointer_reg),
@@ -254,7 +239,38 @@ module coa_rtx_sched #(
     );
 
     wire plan_load = plan_state_reg == PLAN_PICK && plan_found;
-    wire res_load = res_stage_reg == RESOLVE_IDLE && res_found && !plan_load;
+
+    // Resolve RTOs and third duplicate ACKs in the table cycles the planner leaves
+    coa_rtx_resolve #(
+        .SESSION_WIDTH(SW)
+    ) u_resolve (
+        .clk         (clk),
+        .rst         (rst),
+        .rto_pending (rto_pending_reg),
+        .dup_pending (dup_pending_reg),
+        .work        (work_reg),
+        .recovery    (recovery_reg),
+        .clear_hit   (clear_hit),
+        .plan_load   (plan_load),
+        .load        (res_load),
+        .load_session(res_pick_session),
+        .st_state    (st_state),
+        .st_snd_una  (st_snd_una),
+        .st_snd_nxt  (st_snd_nxt),
+        .st_fin_sent (st_fin_sent),
+        .session     (res_session),
+        .rto_syn     (rto_syn),
+        .rto_fin     (rto_fin),
+        .rto_go_back (rto_go_back),
+        .restart     (res_restart),
+        .dup_set     (dup_set),
+        .dup_fin     (dup_fin),
+        .dup_fast    (dup_fast),
+        .una         (res_una),
+        .nxt         (res_nxt),
+        .data_end    (res_data_end),
+        .fin_sent    (res_fin_sent)
+    );
 
     // Sequence differences
     wire [31:0] snoop_past = snoop_una_reg - start_reg;
@@ -263,27 +279,12 @@ module coa_rtx_sched #(
     wire [31:0] plan_nxt_before_fin = plan_nxt_reg - 32'd1;
     wire exit_below = seq_less(exit_una_reg, exit_point_reg);
 
-    // Resolve the outcome of an RTO or a third duplicate ACK
-    wire res_drop = res_cancel_reg || clear_hit[res_session_reg];
-    wire res_apply = res_stage_reg == RESOLVE_APPLY && !res_drop;
-    wire res_open = res_st_state_reg != STATE_CLOSED && res_st_state_reg != STATE_SYN_SENT;
-    wire res_nothing = res_outstanding_reg == 32'd0;
-    wire res_fin_only = res_fin_reg && res_outstanding_reg == 32'd1;
-    wire rto_syn = res_rto_reg && res_st_state_reg == STATE_SYN_SENT;
-    wire rto_fin = res_rto_reg && res_open && res_fin_only;
-    wire rto_go_back = res_rto_reg && res_open && !res_nothing && !res_fin_only;
-    wire dup_take = res_dup_reg && res_open && !res_nothing && !recovery_reg[res_session_reg];
-    wire dup_fin = dup_take && res_fin_only && !work_reg[res_session_reg];
-    wire dup_fast = dup_take && !res_fin_only && !work_reg[res_session_reg];
-    wire dup_set = res_apply && dup_take;
-    wire res_restart = res_apply && (rto_go_back || rto_fin);
-
     // End of the job held by the builder
     wire job_take = job_valid && job_ready;
     wire build_end_built = job_end_valid && job_end_built;
     wire build_end_lost = job_end_valid && !job_end_built;
     wire build_drop = build_drop_reg || clear_hit[build_session_reg];
-    wire build_restart = build_restart_reg || (res_restart && res_session_reg == build_session_reg);
+    wire build_restart = build_restart_reg || (res_restart && res_session == build_session_reg);
 
     // A plan of the session whose go-back segment is being built starts where that
     // segment ends, so it is given up if the segment is lost
@@ -295,7 +296,7 @@ module coa_rtx_sched #(
     // Abandon a plan whose session was reset, restarted or acknowledged past the start
     wire plan_holds = plan_state_reg != PLAN_PICK;
     wire plan_drop = plan_drop_reg || clear_hit[plan_session_reg];
-    wire plan_restart = plan_restart_reg || (res_restart && res_session_reg == plan_session_reg);
+    wire plan_restart = plan_restart_reg || (res_restart && res_session == plan_session_reg);
     wire plan_abandon = plan_drop || plan_restart || discard_reg || plan_chain_lost;
 
     // Keep SND.UNA of the planned session from the cycle its table entry is read, and of
@@ -366,9 +367,9 @@ module coa_rtx_sched #(
                     plan_state_next = PLAN_TABLE;
                 end
             end
-            PLAN_TABLE:   plan_state_next = PLAN_START;
-            PLAN_START:   plan_state_next = PLAN_AVAIL;
-            PLAN_AVAIL:   plan_state_next = PLAN_LENGTH;
+            PLAN_TABLE: plan_state_next = PLAN_START;
+            PLAN_START: plan_state_next = PLAN_AVAIL;
+            PLAN_AVAIL: plan_state_next = PLAN_LENGTH;
             PLAN_LENGTH: begin
                 if (!plan_over) begin
                     plan_state_next = PLAN_HANDOFF;
@@ -439,25 +440,23 @@ module coa_rtx_sched #(
         end
 
         // Apply the resolved event
-        if (res_apply) begin
-            if (rto_syn) begin
-                syn_req_next[res_session_reg] = 1'b1;
-            end
-            if (rto_fin) begin
-                work_next[res_session_reg] = 1'b0;
-                fin_after_next[res_session_reg] = 1'b0;
-                fin_req_next[res_session_reg] = 1'b1;
-            end
-            if (rto_go_back) begin
-                work_next[res_session_reg] = 1'b1;
-                fin_after_next[res_session_reg] = res_fin_reg;
-            end
-            if (dup_fin) begin
-                fin_req_next[res_session_reg] = 1'b1;
-            end
-            if (dup_fast) begin
-                fast_next[res_session_reg] = 1'b1;
-            end
+        if (rto_syn) begin
+            syn_req_next[res_session] = 1'b1;
+        end
+        if (rto_fin) begin
+            work_next[res_session] = 1'b0;
+            fin_after_next[res_session] = 1'b0;
+            fin_req_next[res_session] = 1'b1;
+        end
+        if (rto_go_back) begin
+            work_next[res_session] = 1'b1;
+            fin_after_next[res_session] = res_fin_sent;
+        end
+        if (dup_fin) begin
+            fin_req_next[res_session] = 1'b1;
+        end
+        if (dup_fast) begin
+            fast_next[res_session] = 1'b1;
         end
 
         // End recovery on an ACK at or above the recovery point, unless a new one starts
@@ -465,7 +464,7 @@ module coa_rtx_sched #(
             recovery_next[exit_session_reg] = 1'b0;
         end
         if (dup_set) begin
-            recovery_next[res_session_reg] = 1'b1;
+            recovery_next[res_session] = 1'b1;
         end
 
         // Note new events
@@ -510,10 +509,6 @@ module coa_rtx_sched #(
             build_drop_reg <= 1'b0;
             build_snoop_valid_reg <= 1'b0;
             build_discard_reg <= 1'b0;
-            res_stage_reg <= RESOLVE_IDLE;
-            res_session_reg <= {SW{1'b0}};
-            res_pointer_reg <= {SW{1'b0}};
-            res_cancel_reg <= 1'b0;
             req_pointer_reg <= {SW{1'b0}};
             req_valid_reg <= 1'b0;
             fin_fast_valid_reg <= 1'b0;
@@ -586,24 +581,6 @@ module coa_rtx_sched #(
                 end
             end
 
-            // Track one resolver event at a time
-            case (res_stage_reg)
-                RESOLVE_IDLE: begin
-                    if (res_load) begin
-                        res_stage_reg   <= RESOLVE_TABLE;
-                        res_session_reg <= res_pick_session;
-                        res_pointer_reg <= res_pick_session + 1'b1;
-                        res_cancel_reg  <= 1'b0;
-                    end
-                end
-                RESOLVE_TABLE: res_stage_reg <= RESOLVE_COMPARE;
-                RESOLVE_COMPARE: res_stage_reg <= RESOLVE_APPLY;
-                default: res_stage_reg <= RESOLVE_IDLE;
-            endcase
-            if (res_stage_reg != RESOLVE_IDLE && clear_hit[res_session_reg]) begin
-                res_cancel_reg <= 1'b1;
-            end
-
             // Issue one frame request per cycle
             req_valid_reg <= req_found;
             if (req_found) begin
@@ -611,7 +588,7 @@ module coa_rtx_sched #(
             end
 
             // Report a FIN resent by fast retransmit
-            fin_fast_valid_reg <= res_apply && dup_fin;
+            fin_fast_valid_reg <= dup_fin;
 
             // Stage an ACK for the recovery check
             exit_valid_reg <= seg_valid && seg_una_en;
@@ -667,29 +644,6 @@ module coa_rtx_sched #(
         endcase
     end
 
-    // Resolver data
-    always @(posedge clk) begin
-        case (res_stage_reg)
-            RESOLVE_IDLE: begin
-                if (res_load) begin
-                    res_rto_reg <= rto_pending_reg[res_pick_session];
-                    res_dup_reg <= dup_pending_reg[res_pick_session];
-                end
-            end
-            RESOLVE_TABLE: begin
-                res_st_state_reg <= st_state;
-                res_una_reg <= st_snd_una;
-                res_nxt_reg <= st_snd_nxt;
-                res_fin_reg <= st_fin_sent;
-            end
-            RESOLVE_COMPARE: begin
-                res_outstanding_reg <= res_nxt_reg - res_una_reg;
-                res_data_end_reg <= res_fin_reg ? res_nxt_reg - 32'd1 : res_nxt_reg;
-            end
-            default: ;
-        endcase
-    end
-
     // Resend, end and recovery points
     genvar g;
     generate
@@ -702,14 +656,14 @@ module coa_rtx_sched #(
                     end_reg[g]     <= init_isn;
                     recover_reg[g] <= init_isn;
                 end else begin
-                    if (res_apply && res_session_reg == INDEX && rto_go_back) begin
-                        resend_reg[g] <= res_una_reg;
-                        end_reg[g] <= res_data_end_reg;
+                    if (rto_go_back && res_session == INDEX) begin
+                        resend_reg[g] <= res_una;
+                        end_reg[g] <= res_data_end;
                     end else if (build_advance && build_session_reg == INDEX) begin
                         resend_reg[g] <= build_after_reg;
                     end
-                    if (dup_set && res_session_reg == INDEX) begin
-                        recover_reg[g] <= res_nxt_reg;
+                    if (dup_set && res_session == INDEX) begin
+                        recover_reg[g] <= res_nxt;
                     end
                 end
             end
@@ -720,8 +674,8 @@ module coa_rtx_sched #(
     always @(posedge clk) begin
         exit_session_reg <= seg_session;
         exit_una_reg <= seg_una;
-        if (dup_set && res_session_reg == seg_session) begin
-            exit_point_reg <= res_nxt_reg;
+        if (dup_set && res_session == seg_session) begin
+            exit_point_reg <= res_nxt;
         end else begin
             exit_point_reg <= recover_reg[seg_session];
         end
@@ -733,8 +687,8 @@ module coa_rtx_sched #(
             req_session_reg <= req_pick_session;
             req_type_reg <= syn_req_reg[req_pick_session] ? REQUEST_SYN : REQUEST_FIN;
         end
-        if (res_apply && dup_fin) begin
-            fin_fast_session_reg <= res_session_reg;
+        if (dup_fin) begin
+            fin_fast_session_reg <= res_session;
         end
     end
 

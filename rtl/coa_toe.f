@@ -10,6 +10,7 @@ coa_launch_results.v
 coa_launch_reader.v
 coa_launch.v
 coa_rtx_pick.v
+coa_rtx_resolve.v
 coa_rtx_sched.v
 coa_rtx_builder.v
 coa_rtx.v

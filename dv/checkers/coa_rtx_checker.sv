@@ -182,8 +182,7 @@ module coa_rtx_sched_checker #(
     input wire                          job_take,
     input wire                          build_valid_reg,
     input wire                          fin_fast_valid_reg,
-    input wire [     SESSION_WIDTH-1:0] res_session_reg,
-    input wire                          res_apply,
+    input wire                          dup_fin,
     input wire                          plan_chained_reg,
     input wire [                   2:0] plan_state_reg
 );
@@ -252,12 +251,9 @@ module coa_rtx_sched_checker #(
     assert property (@(posedge clk) disable iff (rst)
         plan_state_reg == 3'd6 |-> plan_chained_reg && build_valid_reg);
 
-    // Count a lone FIN as a fast retransmit only outside a go-back
-    wire apply_outside_go_back = res_apply && !work_reg[res_session_reg];
-    fin_fast_outside_go_back :
-    assert property (@(posedge clk) disable iff (rst) fin_fast_valid_reg |-> $past(
-        apply_outside_go_back
-    ));
+    // Report a lone FIN of a fast retransmit once, in the cycle after it is asked for
+    fin_fast_report :
+    assert property (@(posedge clk) disable iff (rst) fin_fast_valid_reg == $past(dup_fin));
 
 endmodule
 
@@ -407,8 +403,7 @@ bind coa_rtx_sched coa_rtx_sched_checker #(
     .job_take            (job_take),
     .build_valid_reg     (build_valid_reg),
     .fin_fast_valid_reg  (fin_fast_valid_reg),
-    .res_session_reg     (res_session_reg),
-    .res_apply           (res_apply),
+    .dup_fin             (dup_fin),
     .plan_chained_reg    (plan_chained_reg),
     .plan_state_reg      (plan_state_reg)
 );
@@ -444,4 +439,77 @@ bind coa_rtx_builder coa_rtx_builder_checker #(
     .cut_pending_reg  (cut_pending_reg),
     .cut_done_reg     (cut_done_reg),
     .slot_hit         (slot_hit)
+);
+
+module coa_rtx_resolve_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire                          clk,
+    input wire                          rst,
+    input wire                          load,
+    input wire                          plan_load,
+    input wire [                   1:0] stage_reg,
+    input wire                          apply,
+    input wire [     SESSION_WIDTH-1:0] session,
+    input wire [(1<<SESSION_WIDTH)-1:0] recovery,
+    input wire [(1<<SESSION_WIDTH)-1:0] clear_hit,
+    input wire                          dup_set,
+    input wire                          dup_fin,
+    input wire                          dup_fast,
+    input wire [(1<<SESSION_WIDTH)-1:0] work,
+    input wire                          rto_syn,
+    input wire                          rto_fin,
+    input wire                          rto_go_back
+);
+
+    // Take one event at a time, in a cycle the planner leaves the table port
+    resolve_one_at_a_time :
+    assert property (@(posedge clk) disable iff (rst) load |-> stage_reg == 2'd0 && !plan_load);
+
+    // Apply three cycles after the table read was asked for
+    resolve_latency :
+    assert property (@(posedge clk) disable iff (rst) apply |-> $past(load, 3));
+
+    // Never apply to a session cleared in the apply cycle
+    wire cleared = clear_hit[session];
+    resolve_not_cleared :
+    assert property (@(posedge clk) disable iff (rst) apply |-> !cleared);
+
+    // Enter recovery only from outside it, and resend at most one way
+    wire in_recovery = recovery[session];
+    resolve_recovery_entry :
+    assert property (@(posedge clk) disable iff (rst) dup_set |-> !in_recovery);
+    resolve_fast_kind :
+    assert property (@(posedge clk) disable iff (rst)
+        dup_fin || dup_fast |-> dup_set && !(dup_fin && dup_fast));
+
+    // Resend nothing for a third duplicate ACK during a go-back
+    wire in_go_back = work[session];
+    resolve_no_fast_in_go_back :
+    assert property (@(posedge clk) disable iff (rst) dup_fin || dup_fast |-> !in_go_back);
+    resolve_rto_kind :
+    assert property (@(posedge clk) disable iff (rst)
+        rto_syn || rto_fin || rto_go_back |-> apply && $onehot({rto_syn, rto_fin, rto_go_back}));
+
+endmodule
+
+bind coa_rtx_resolve coa_rtx_resolve_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_checker (
+    .clk        (clk),
+    .rst        (rst),
+    .load       (load),
+    .plan_load  (plan_load),
+    .stage_reg  (stage_reg),
+    .apply      (apply),
+    .session    (session),
+    .recovery   (recovery),
+    .clear_hit  (clear_hit),
+    .dup_set    (dup_set),
+    .dup_fin    (dup_fin),
+    .dup_fast   (dup_fast),
+    .work       (work),
+    .rto_syn    (rto_syn),
+    .rto_fin    (rto_fin),
+    .rto_go_back(rto_go_back)
 );

@@ -417,7 +417,7 @@ async def go_back_back_to_back(dut, case):
     info = env.sessions[0]
     ring = env.build.ring_bytes
     env.peer.to_engine.loss = 1.0
-    orders = queue_orders(env, 0, 0, ring // length)
+    orders = queue_orders(env, 0, 0, ring // length - 1)
     await wait_orders(env, orders, timeout=400000)
     faults = env.check_orders()
     outstanding = m.seq_diff(info.next_seq, info.first_seq)
@@ -429,7 +429,7 @@ async def go_back_back_to_back(dut, case):
     # Watch every cycle of the go-back, without fast-forward
     env.fast_forward = False
     samples = record_line(env)
-    arm = orders[-1].frame.end_cycle
+    arm = max(o.frame.end_cycle for o in orders if o.frame is not None and not isinstance(o.frame, str))
     await env.wait_until(lambda: len(env.engine_segments(0, ("retransmit",), arm)) >= count,
                          env.tick.cycles(300) + 60 * count * (size // 4 + 10), "the whole go-back", step=256)
     frames = env.engine_segments(0, ("retransmit",), arm)[:count]

@@ -376,7 +376,7 @@ async def reset_mid_order(dut):
 def test_rtx_runner(build):
     from sim import DV, LARGE, RTL, SMALL, run
 
-    RTX_SOURCES = [RTL / f"{name}.v" for name in ("coa_ram_sp", "coa_ram_1r1w", "coa_rtx_pick", "coa_rtx_sched",
+    RTX_SOURCES = [RTL / f"{name}.v" for name in ("coa_ram_sp", "coa_ram_1r1w", "coa_rtx_pick", "coa_rtx_resolve", "coa_rtx_sched",
                                                    "coa_rtx_builder", "coa_rtx")]
     RTX_CHECKERS = [DV / "checkers" / "coa_rtx_checker.sv"]
 

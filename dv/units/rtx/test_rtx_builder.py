@@ -533,7 +533,7 @@ class Env:
             self.requests[self.cycle] = int(dut.req_session.value)
             self.on_request(int(dut.req_session.value), int(dut.req_type.value))
         if int(dut.u_sched.dup_set.value):
-            self.on_recovery(int(dut.u_sched.res_session_reg.value))
+            self.on_recovery(int(dut.u_sched.res_session.value))
         if int(dut.fast_valid.value):
             self.on_fast(int(dut.fast_session.value))
 
@@ -713,7 +713,7 @@ class Env:
                 or int(dut.m_rtx_tvalid.value) or int(sched.work_reg.value) or int(sched.fast_reg.value)
                 or int(sched.rto_pending_reg.value) or int(sched.dup_pending_reg.value)
                 or int(sched.syn_req_reg.value) or int(sched.fin_req_reg.value) or int(sched.plan_state_reg.value)
-                or int(sched.res_stage_reg.value) or int(builder.slot_full_reg.value)
+                or int(sched.u_resolve.stage_reg.value) or int(builder.slot_full_reg.value)
                 or int(builder.build_state_reg.value))
 
     async def settle(self, limit=200_000):
@@ -1432,7 +1432,7 @@ def test_rtx_builder_runner(build):
 
     params = LARGE if build == "large" else SMALL
     models = sorted((DV / "models").glob("*.v"))
-    sources = [RTL / f"{name}.v" for name in ("coa_ram_sp", "coa_ram_1r1w", "coa_rtx_pick", "coa_rtx_sched", "coa_rtx_builder",
+    sources = [RTL / f"{name}.v" for name in ("coa_ram_sp", "coa_ram_1r1w", "coa_rtx_pick", "coa_rtx_resolve", "coa_rtx_sched", "coa_rtx_builder",
                                               "coa_rtx")]
     run(
         top="coa_rtx",

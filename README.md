@@ -146,41 +146,34 @@ or a weakness found by a test, a probe or by reading the design.
    tried.
 6. The Murphi models were rerun unchanged (`make model`); they do not model
    the recovery bit, the window limit of resent data or the timers.
-7. A retransmitted frame whose first beat has been offered to the arbiter is
-   sent whole even if its session is reset or closes meanwhile.
-8. The retransmit builder does not overlap planning and building, so resent
-   segments leave at most one every 25 cycles at a 64-byte cap and one every
-   40 cycles for 64-byte segments, below line rate.
-9. `FAST_RETRANSMITS` also counts a third duplicate ACK during a go-back,
-   which only enters recovery.
-10. `ORDERS_ABORTED` can read one low for a while when an older order of a
-    session ends aborted after the younger order's forced-abort result;
-    control does not see which order a result belongs to.
-11. A counter read or clear waits behind the increments already queued, so
-    under the heaviest load a read can take about 220 cycles (large build,
-    estimated from the queue bound, not measured).
-12. A state write or a refusal for credit that lands on a transmit-timer
-    expiry in flight postpones it by 1 us; refusals every microsecond on one
-    session could postpone it indefinitely. This is not tested.
-13. A delayed-ACK arm that meets an ACK report in the same cycle can send the
+7. `ORDERS_ABORTED` can read one low for a while when an older order of a
+   session ends aborted after the younger order's forced-abort result;
+   control does not see which order a result belongs to.
+8. A counter read or clear waits behind the increments already queued, so
+   under the heaviest load a read can take about 220 cycles (large build,
+   estimated from the queue bound, not measured).
+9. A state write or a refusal for credit that lands on a transmit-timer
+   expiry in flight postpones it by 1 us; refusals every microsecond on one
+   session could postpone it indefinitely. This is not tested.
+10. A delayed-ACK arm that meets an ACK report in the same cycle can send the
     ACK twice (never lose it).
-14. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
+11. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
     over 1 s.
-15. A FIN that the peer retransmits in TIME_WAIT is acknowledged but does not
+12. A FIN that the peer retransmits in TIME_WAIT is acknowledged but does not
     restart the TIME_WAIT time, which RFC 9293 asks for. FIN_WAIT_2 has no
     timer, so a peer that never sends its FIN leaves the session there until
     an abort.
-16. A held template write waits for the orders in flight on its template,
+13. A held template write waits for the orders in flight on its template,
     up to two frame times with an order staged behind the active one, not
     one frame time.
-17. The top-level test of an ACK that lands while a go-back segment is read
+14. The top-level test of an ACK that lands while a go-back segment is read
     from the ring (`ack_during_go_back`) reaches the case statistically,
     because the read position cannot be seen at the ports; the unit test
     `ack_during_read` drives it exactly.
-18. The loss and latency tests do not saturate the line (about 8,000 to
+15. The loss and latency tests do not saturate the line (about 8,000 to
     19,000 background beats per run).
-19. Mutant M08 was removed because it did not build. Mutant results are in
+16. Mutant M08 was removed because it did not build. Mutant results are in
     `doc/mutants.rst`.
-20. The Murphi message model lets segments older than SND.UNA leave the
+17. The Murphi message model lets segments older than SND.UNA leave the
     network, so it does not check delayed duplicates older than SND.UNA
     (see `doc/models.rst`).
