@@ -658,8 +658,10 @@ MAC is ready again after the segment ahead of it, at every ``BG_CAP`` and
 effective MSS, provided the MAC pauses at least 6 cycles after each frame
 (preamble, FCS and inter-frame gap, as a 10GBASE-R MAC at 32 bits does).
 No ``tready`` cycle between two of its frames then passes with
-``tvalid`` low. A go-back that takes turns between several sessions can
-leave such gaps.
+``tvalid`` low. When the go-backs of several sessions take turns, a few
+such cycles can pass after the short last segment of one session, because
+the full segment that follows takes longer to build than the short one
+takes to send.
 
 A retransmitted frame is offered from the cycle its first beat waits for
 the line, which can be before the arbiter takes it, for example while an

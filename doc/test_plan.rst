@@ -96,7 +96,10 @@ Top level
        ``ack_during_go_back`` (ring full, ACKs arriving while a segment is
        read, new orders in the freed words), ``fast_retransmit_once``,
        ``fin_then_rto``, ``caps_mss_scale`` (five cap, MSS and scale cases),
-       ``latency_under_retransmission`` (caps 1518 and 128)
+       ``latency_under_retransmission`` (caps 1518 and 128),
+       ``go_back_back_to_back`` (a full ring resent at caps 64, 128 and
+       1,518 and MSS 64 and 1,460 with no MAC-ready cycle idle between
+       frames)
    * - Loss
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
        ``ack_loss_only``

@@ -563,7 +563,11 @@ test``):
      - 382.0
 
 A line that is always ready sees the 3 idle cycles of the sender's
-restart between frames.
+restart between frames. Go-backs of three sessions at once, taking turns,
+leave no ready cycle idle at a cap of 64, and 3 to 4 in 188 segments at
+MSS 64 (cap 1,518), after the short last segment of a session: a 64-byte
+segment takes about 30 cycles to build, longer than a 17-beat frame and
+the MAC pause take to send.
 
 Discard rule
 ~~~~~~~~~~~~
@@ -591,8 +595,9 @@ CLOSED drops a frame of the session that has not reached that point, even
 while the sender is already reading its slot. A frame already offered is
 cut instead, because ``tvalid`` cannot fall before the transfer: the beat
 held in the output register is not changed, and the next beat loaded
-carries ``tlast`` and ``tuser``, in the same cycle as the reset when
-``m_rtx_tready`` is high. The sender then stops reading the slot, drops
+carries ``tlast`` and ``tuser``. With ``m_rtx_tready`` high in the
+reset's cycle, that beat is loaded at the end of it and shown in the next
+cycle. The sender then stops reading the slot, drops
 the beats it has queued and frees the slot with the transfer of the cut
 beat. A frame whose last beat is already in the output register goes out
 whole. Reset (``rst``) drops both slots and cuts a frame in progress

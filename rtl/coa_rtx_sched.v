@@ -287,7 +287,9 @@ module coa_rtx_sched #(
     wire build_restart = build_restart_reg || (res_restart && res_session == build_session_reg);
 
     // A plan of the session whose go-back segment is being built starts where that
-    // segment ends, so it is given up if the segment is lost
+    // segment ends, so it is given up if the segment is lost. The loss is taken from a
+    // register to keep the builder's end off the hand-off path, which is safe because the
+    // builder takes the next job one cycle after its end at the earliest.
     wire chain_now = build_valid_reg && build_session_reg == plan_session_reg && !build_fast_reg &&
         !build_restart && !build_drop;
     wire plan_chained = plan_state_reg == PLAN_TABLE ? chain_now : plan_chained_reg;
@@ -297,7 +299,7 @@ module coa_rtx_sched #(
     wire plan_holds = plan_state_reg != PLAN_PICK;
     wire plan_drop = plan_drop_reg || clear_hit[plan_session_reg];
     wire plan_restart = plan_restart_reg || (res_restart && res_session == plan_session_reg);
-    wire plan_abandon = plan_drop || plan_restart || discard_reg || plan_chain_lost;
+    wire plan_abandon = plan_drop || plan_restart || discard_reg || plan_chain_lost_reg;
 
     // Keep SND.UNA of the planned session from the cycle its table entry is read, and of
     // the session being built

@@ -184,6 +184,7 @@ module coa_rtx_sched_checker #(
     input wire                          fin_fast_valid_reg,
     input wire                          dup_fin,
     input wire                          plan_chained_reg,
+    input wire                          plan_chain_lost_reg,
     input wire [                   2:0] plan_state_reg
 );
 
@@ -246,10 +247,16 @@ module coa_rtx_sched_checker #(
     job_one_at_a_time :
     assert property (@(posedge clk) disable iff (rst) job_take |-> !build_valid_reg);
 
+    // Reach a plan given up behind a lost segment, and one waiting behind a segment
+    cover_chain_lost :
+    cover property (@(posedge clk) disable iff (rst) plan_chain_lost_reg);
+    cover_wait :
+    cover property (@(posedge clk) disable iff (rst) plan_state_reg == 3'd6);
+
     // Wait after a finished plan only behind the segment it follows
     wait_chained :
     assert property (@(posedge clk) disable iff (rst)
-        plan_state_reg == 3'd6 |-> plan_chained_reg && build_valid_reg);
+        plan_state_reg == 3'd6 |-> plan_chained_reg && (build_valid_reg || plan_chain_lost_reg));
 
     // Report a lone FIN of a fast retransmit once, in the cycle after it is asked for
     fin_fast_report :
@@ -320,6 +327,9 @@ module coa_rtx_builder_checker #(
     cut_waits_for_load :
     assert property (@(posedge clk) disable iff (rst)
         (cut_hit || cut_pending_reg) && !m_rtx_tready |=> cut_pending_reg && m_rtx_tvalid && !m_rtx_tlast);
+    cover_cut_waits :
+    cover property (@(posedge clk) disable iff (rst) cut_pending_reg);
+
     cut_stops_reads :
     assert property (@(posedge clk) disable iff (rst) cut_done_reg |-> !fetch);
     cut_only_after_reset :
@@ -405,6 +415,7 @@ bind coa_rtx_sched coa_rtx_sched_checker #(
     .fin_fast_valid_reg  (fin_fast_valid_reg),
     .dup_fin             (dup_fin),
     .plan_chained_reg    (plan_chained_reg),
+    .plan_chain_lost_reg (plan_chain_lost_reg),
     .plan_state_reg      (plan_state_reg)
 );
 

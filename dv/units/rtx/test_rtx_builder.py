@@ -1384,21 +1384,23 @@ async def reset_across_resend(dut):
     assert env.stats["poisoned"] >= beats, "too few poisoned frames"
 
 
-async def measure_go_back(env, session, cap, mss, pause):
-    """Resend a full ring and return the cycles per segment and the idle ready cycles between frames."""
+async def measure_go_back(env, sessions, cap, mss, pause):
+    """Resend full rings and return the cycles per segment and the idle ready cycles between frames."""
     env.cap = cap
     env.drive("cfg_bg_cap", cap)
     env.pause = pause
-    open_sessions(env, [session], near_wrap=False)
+    open_sessions(env, sessions, near_wrap=False)
     await env.run(4)
-    session.eff_mss = mss
-    env.fill(session, env.ring_bytes)
+    for session in sessions:
+        session.eff_mss = mss
+        env.fill(session, env.ring_bytes)
     await env.settle()
     before = len(env.frames)
     env.idle_ready.clear()
-    env.rto(session)
+    for session in sessions:
+        env.rto(session)
     await env.settle()
-    env.check_done([session])
+    env.check_done(sessions)
     frames = env.frames[before:]
     first, last = frames[0][3], frames[-1][3]
     idle = [c for c in env.idle_ready if first < c < last]
@@ -1411,19 +1413,25 @@ async def back_to_back_go_back(dut):
     """A go-back over a full ring leaves no ready cycle idle between frames behind a MAC pause of 6 cycles."""
     env = Env(dut, 26, grant_rate=1.0, ready_rate=1.0, host_rate=0.0)
     await env.start()
-    session = pick_sessions(env, 1)[0]
+    sessions = pick_sessions(env, 3)
     for cap in (64, 128, 1518):
         for mss in (64, 1460):
             size = min(mss, cap - 58)
-            count, rate, idle = await measure_go_back(env, session, cap, mss, pause=6)
+            count, rate, idle = await measure_go_back(env, sessions[:1], cap, mss, pause=6)
             dut._log.info("cap %d, MSS %d, MAC pause 6: %d segments of %d bytes, one every %.1f cycles, "
                           "%d idle ready cycles", cap, mss, count, size, rate, idle)
             assert idle == 0, f"cap {cap}, MSS {mss}: {idle} ready cycles idle between frames"
-            count, rate, idle = await measure_go_back(env, session, cap, mss, pause=0)
+            count, rate, idle = await measure_go_back(env, sessions[:1], cap, mss, pause=0)
             dut._log.info("cap %d, MSS %d, line always ready: one segment every %.1f cycles, %d idle ready cycles",
                           cap, mss, rate, idle)
-            env.ack(session, session.nxt)
-            await env.settle()
+
+    # Go-backs of three sessions take turns. A short last segment of one session followed by a full one
+    # of another can leave a few ready cycles idle, because the full one takes longer to build than the
+    # short one to send; only the figure is reported.
+    for cap, mss in ((64, 1460), (1518, 64)):
+        count, rate, idle = await measure_go_back(env, sessions, cap, mss, pause=6)
+        dut._log.info("cap %d, MSS %d, three sessions, MAC pause 6: %d segments, one every %.1f cycles, "
+                      "%d idle ready cycles", cap, mss, count, rate, idle)
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
