@@ -60,7 +60,9 @@ poisons its FCS, and it never consumes sequence space.
   segments capped by the effective MSS, the background frame cap and the
   peer's window, built complete with their checksums before they reach the
   line, and discarded and restarted when an ACK frees their ring words
-  while they are read.
+  while they are read. The next segment is planned and built while one is
+  sent, so a go-back keeps the line busy, and a resent frame whose session
+  resets on the way ends with the error flag set.
 - A timer wheel with a fractional 1 us tick: RTO after RFC 6298 with Karn's
   rule, backoff and a retry limit, delayed ACK, zero-window probe,
   keepalive and TIME_WAIT, all configurable.
