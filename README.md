@@ -107,12 +107,20 @@ the requirements.
 | Trigger to first valid beat, idle line | 3 cycles | 3 cycles, beat k in cycle 3 + k (`trigger_latency`, large and small) | `make test` |
 | 64-byte orders across all sessions | every beat the MAC accepts | large: 256 orders, 7,680 beats in 9,585 cycles with no MAC-ready cycle idle while an order waited; small: 96 orders, 2,880 beats, 0 such cycles (`all_sessions_line_rate`) | `make test` |
 | Late field at byte offset B | accepted up to cycle B/4 - 2 | accepted at B/4 - 2 and forced abort at B/4 - 1, both modes, even and odd B (`late_field_deadline`) | `make test` |
-| First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 372 cycles behind a retransmitted frame against a bound of 382 (large), 342 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
+| First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 375 cycles behind a retransmitted frame against a bound of 382 (large), 337 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
 | Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` |
 | Clock, large build, slow corner | 3103 ps | not measured for this release: the timing step did not finish in the session; synthesis gave 509,130 cells, 74,791 flops and 144 macros (large build, flattened, one commit before the last timer wheel changes) | `make synth` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 1,117,536 states, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by their tests, 1 proved equivalent by eqy (M13), none waived | `make mutants` |
+
+A go-back over a full ring on an otherwise idle line leaves its segments
+back to back behind the MAC model's pause between frames: no MAC-ready
+cycle passed with `tvalid` low between them at caps 64, 128 and 1,518 and
+MSS 64 and 1,460, both builds (`go_back_back_to_back`, `make test`). On
+the large build a segment left every 21.7 cycles at a cap of 64 (15-beat
+frames), every 37.1 for 64-byte segments, 38.1 for 70-byte segments at a
+cap of 128 and 396.6 for 1,460-byte segments.
 
 The per-unit timing table of the previous release no longer applies,
 because the retransmit builder, the timer wheel, the counters and the
