@@ -646,7 +646,8 @@ retransmit). Retransmitted bytes are always the bytes first committed at
 those sequence numbers.
 
 A retransmitted data segment carries flags ACK and PSH, the session's
-RCV.NXT and advertised window as read when the segment is built, and at
+RCV.NXT and advertised window as read when the segment is planned (which
+can be while the segment before it is still sent), and at
 most ``min(effective MSS, BG_CAP - 58)`` payload bytes. It is built
 complete, checksums included, before it is offered to the line, so it
 never delays an order by more than the rest of one frame.
