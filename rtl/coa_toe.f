@@ -11,6 +11,7 @@ coa_launch_reader.v
 coa_launch_beat.v
 coa_launch.v
 coa_rtx_pick.v
+coa_rtx_resolve.v
 coa_rtx_sched.v
 coa_rtx_builder.v
 coa_rtx.v

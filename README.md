@@ -60,7 +60,9 @@ poisons its FCS, and it never consumes sequence space.
   segments capped by the effective MSS, the background frame cap and the
   peer's window, built complete with their checksums before they reach the
   line, and discarded and restarted when an ACK frees their ring words
-  while they are read.
+  while they are read. The next segment is planned and built while one is
+  sent, so a go-back keeps the line busy, and a resent frame whose session
+  resets on the way ends with the error flag set.
 - A timer wheel with a fractional 1 us tick: RTO after RFC 6298 with Karn's
   rule, backoff and a retry limit, delayed ACK, zero-window probe,
   keepalive and TIME_WAIT, all configurable.
@@ -116,12 +118,20 @@ the requirements.
 | Trigger to first valid beat, idle line | 3 cycles | 3 cycles, beat k in cycle 3 + k (`trigger_latency`, large and small) | `make test` |
 | 64-byte orders across all sessions | every beat the MAC accepts | large: 256 orders, 7,680 beats in 9,585 cycles with no MAC-ready cycle idle while an order waited; small: 96 orders, 2,880 beats, 0 such cycles (`all_sessions_line_rate`) | `make test` |
 | Late field at byte offset B | accepted up to cycle B/4 - 2 | accepted at B/4 - 2 and forced abort at B/4 - 1, both modes, even and odd B (`late_field_deadline`) | `make test` |
-| First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 372 cycles behind a retransmitted frame against a bound of 382 (large), 342 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
+| First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 375 cycles behind a retransmitted frame against a bound of 382 (large), 337 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
 | Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` |
 | Clock, large build, slow corner | 3103 ps | not measured for this release: the timing step did not finish in the session; synthesis gave 509,130 cells, 74,791 flops and 144 macros (large build, flattened, one commit before the last timer wheel changes) | `make synth` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by their tests, 1 proved equivalent by eqy (M13), none waived | `make mutants` |
+
+A go-back over a full ring on an otherwise idle line leaves its segments
+back to back behind the MAC model's pause between frames: no MAC-ready
+cycle passed with `tvalid` low between them at caps 64, 128 and 1,518 and
+MSS 64 and 1,460, both builds (`go_back_back_to_back`, `make test`). On
+the large build a segment left every 21.7 cycles at a cap of 64 (15-beat
+frames), every 37.1 for 64-byte segments, 38.1 for 70-byte segments at a
+cap of 128 and 396.6 for 1,460-byte segments.
 
 The per-unit timing table of the previous release no longer applies,
 because the retransmit builder, the timer wheel, the counters and the
@@ -157,36 +167,26 @@ or a weakness found by a test, a probe or by reading the design.
    tried.
 6. The Murphi models do not model the timers as time, and the message
    model was cut down to run within five minutes (see `doc/models.rst`).
-7. A retransmitted frame whose first beat has been offered to the arbiter is
-   sent whole even if its session is reset or closes meanwhile.
-8. The retransmit builder does not overlap planning and building, so resent
-   segments leave at most one every 25 cycles at a 64-byte cap and one every
-   40 cycles for 64-byte segments, below line rate.
-9. `FAST_RETRANSMITS` also counts a third duplicate ACK during a go-back,
-   which only enters recovery.
-10. `ORDERS_ABORTED` can read one low for a while when an older order of a
-    session ends aborted after the younger order's forced-abort result;
-    control does not see which order a result belongs to.
-11. A counter read or clear waits behind the increments already queued, so
+7. A counter read or clear waits behind the increments already queued, so
     under the heaviest load a read can take about 220 cycles (large build,
     estimated from the queue bound, not measured).
-14. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
+8. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
     over 1 s.
-16. A held template write waits for the orders in flight on its template,
+9. A held template write waits for the orders in flight on its template,
     up to two frame times with an order staged behind the active one, not
     one frame time.
-17. The top-level test of an ACK that lands while a go-back segment is read
+10. The top-level test of an ACK that lands while a go-back segment is read
     from the ring (`ack_during_go_back`) reaches the case statistically,
     because the read position cannot be seen at the ports; the unit test
     `ack_during_read` drives it exactly.
-18. The loss and latency tests do not saturate the line (about 8,000 to
+11. The loss and latency tests do not saturate the line (about 8,000 to
     19,000 background beats per run).
-19. Mutant M08 was removed because it did not build. Mutant results are in
+12. Mutant M08 was removed because it did not build. Mutant results are in
     `doc/mutants.rst`.
-20. The Murphi message model keeps segments and ACKs in the network only
+13. The Murphi message model keeps segments and ACKs in the network only
     up to 2 bytes behind SND.UNA, so older delayed duplicates are not
     checked (see `doc/models.rst`).
-21. `make gate` fails. After a reset from X, `m_axis_tx_tlast`,
+14. `make gate` fails. After a reset from X, `m_axis_tx_tlast`,
     `m_axis_tx_tuser` and `m_axis_host_tlast` stay X while their valid is
     low, because the launch output register and the host output buffer
     load them without reset. In the order test the netlist drives X on
