@@ -8,7 +8,7 @@ LIBDIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILDS  := large small
 JOBS    ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants formal clean
 
 all: lint elab test mutants
 
@@ -39,6 +39,22 @@ elab:
 
 model:
 	$(MAKE) -C dv/murphi
+
+# SymbiYosys proofs at small sizes, one job per proof; an undecided proof or a time-out fails
+FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter
+FORMAL_JOBS   ?= 8
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) -k $(FORMAL_PROOFS:%=formal-%); \
+	  status=$$?; \
+	  for p in $(FORMAL_PROOFS); do grep -h "DONE" $(BUILD)/formal/$$p.log | sed "s/^/formal: $$p: /"; done; \
+	  exit $$status
+
+formal-%:
+	@echo "formal: proving $*"
+	@TMPDIR=/tmp sby -f -j 2 --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	  || { echo "formal: $* failed, see $(BUILD)/formal/$*.log"; grep -h "summary:" $(BUILD)/formal/$*.log; exit 1; }
 
 synth:
 	$(MAKE) -C syn synth

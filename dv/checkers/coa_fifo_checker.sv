@@ -44,6 +44,35 @@ module coa_fifo_checker #(
     assert property (@(posedge clk) disable iff (rst)
         m_valid && !m_ready |=> m_valid && $stable(m_data));
 
+    // ---- Formal proof properties (dv/formal/coa_fifo_formal.sv) ----
+
+    // Keep a reference copy of the held words
+    localparam INDEX_W = $clog2(DEPTH + 2) + 1;
+    reg [WIDTH-1:0] shadow_reg[0:(1 << INDEX_W)-1];
+    reg [INDEX_W-1:0] shadow_in_reg;
+    reg [INDEX_W-1:0] shadow_out_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            shadow_in_reg  <= '0;
+            shadow_out_reg <= '0;
+        end else begin
+            if (push) begin
+                shadow_reg[shadow_in_reg] <= s_data;
+                shadow_in_reg <= shadow_in_reg + 1'b1;
+            end
+            if (pop) shadow_out_reg <= shadow_out_reg + 1'b1;
+        end
+    end
+
+    // Give out every word once, in order and unchanged
+    word_in_order :
+    assert property (@(posedge clk) disable iff (rst) pop |-> m_data == shadow_reg[shadow_out_reg]);
+    valid_when_held :
+    assert property (@(posedge clk) disable iff (rst) m_valid == (shadow_in_reg != shadow_out_reg));
+
+    // ---- End of formal proof properties ----
+
 endmodule
 
 bind coa_fifo coa_fifo_checker #(

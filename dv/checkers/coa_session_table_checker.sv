@@ -24,7 +24,11 @@ module coa_session_table_checker #(
     snd_nxt_table,
     re_table,
     snd_wnd_table,
-    credit_table
+    credit_table,
+    nxt_wr_value,
+    rx_wr_una_en,
+    rx_wr_una,
+    rx_wr_re
 );
 
     `include "coa_defs.vh"
@@ -53,6 +57,10 @@ module coa_session_table_checker #(
     input wire [31:0] re_table[0:SESSIONS-1];
     input wire [31:0] snd_wnd_table[0:SESSIONS-1];
     input wire [ENTRY_CREDIT_W-1:0] credit_table[0:SESSIONS-1];
+    input wire [31:0] nxt_wr_value;
+    input wire rx_wr_una_en;
+    input wire [31:0] rx_wr_una;
+    input wire [31:0] rx_wr_re;
 
     reg [SESSIONS-1:0] written_reg;
     reg [SESSIONS-1:0] opened_reg;
@@ -123,6 +131,41 @@ module coa_session_table_checker #(
         end
     endgenerate
 
+    // ---- Formal proof properties (dv/formal/coa_session_table_formal.sv) ----
+
+    // Check the write contract that the proof assumes
+    wire [31:0] una_after = rx_wr_una_en ? rx_wr_una : snd_una_table[rx_wr_session];
+    wire [31:0] una_step = rx_wr_una - snd_una_table[rx_wr_session];
+    wire [31:0] una_room = snd_nxt_table[rx_wr_session] - snd_una_table[rx_wr_session];
+    wire [31:0] re_reach = rx_wr_re - una_after;
+    wire [31:0] nxt_step = nxt_wr_value - snd_nxt_table[nxt_wr_session];
+    wire [31:0] nxt_reach = nxt_wr_value - snd_una_table[nxt_wr_session];
+
+    contract_rx_opened :
+    assert property (@(posedge clk) disable iff (rst) rx_wr_valid |-> opened_reg[rx_wr_session]);
+    contract_nxt_opened :
+    assert property (@(posedge clk) disable iff (rst) nxt_wr_valid |-> opened_reg[nxt_wr_session]);
+    contract_una_step :
+    assert property (@(posedge clk) disable iff (rst)
+        rx_wr_valid && rx_wr_una_en |-> una_step <= una_room);
+    contract_re_reach :
+    assert property (@(posedge clk) disable iff (rst)
+        rx_wr_valid && rx_wr_re_en |-> re_reach <= RING_BYTES);
+    contract_nxt_step :
+    assert property (@(posedge clk) disable iff (rst)
+        nxt_wr_valid |-> $signed(nxt_step) >= 0 && nxt_reach <= RING_BYTES);
+
+    // Keep the engine's window within the ring
+    generate
+        for (s = 0; s < SESSIONS; s = s + 1) begin : g_formal_session
+            wire [31:0] window = re_table[s] - snd_una_table[s];
+            window_in_ring :
+            assert property (@(posedge clk) disable iff (rst) opened_reg[s] |-> window <= RING_BYTES);
+        end
+    endgenerate
+
+    // ---- End of formal proof properties ----
+
 endmodule
 
 bind coa_session_table coa_session_table_checker #(
@@ -149,5 +192,9 @@ bind coa_session_table coa_session_table_checker #(
     .snd_nxt_table  (snd_nxt_table),
     .re_table       (re_table),
     .snd_wnd_table  (snd_wnd_table),
-    .credit_table   (credit_table)
+    .credit_table   (credit_table),
+    .nxt_wr_value   (nxt_wr_value),
+    .rx_wr_una_en   (rx_wr_una_en),
+    .rx_wr_una      (rx_wr_una),
+    .rx_wr_re       (rx_wr_re)
 );

@@ -49,7 +49,14 @@ module coa_tx_arbiter_checker #(
     input wire [     SESSION_WIDTH-1:0] send_session,
     input wire [(1<<SESSION_WIDTH)-1:0] pending,
     input wire [(1<<SESSION_WIDTH)-1:0] req_ack_reg,
-    input wire [(1<<SESSION_WIDTH)-1:0] req_probe_reg
+    input wire [(1<<SESSION_WIDTH)-1:0] req_probe_reg,
+
+    // Stream beats for the proof properties
+    input wire [31:0] s_order_tdata,
+    input wire [ 3:0] s_order_tkeep,
+    input wire        s_order_tlast,
+    input wire        s_order_tuser,
+    input wire [ 3:0] s_rtx_tkeep
 );
 
     `include "coa_defs.vh"
@@ -177,6 +184,52 @@ module coa_tx_arbiter_checker #(
     cover_probe_with_ack :
     cover property (@(posedge clk) disable iff (rst) (req_probe_reg & req_ack_reg) != 0);
 
+    // ---- Formal proof properties (dv/formal/coa_tx_arbiter_formal.sv) ----
+
+    // Note the source of the frame on the line at its first transfer
+    localparam [1:0] SOURCE_ORDER = 2'd0;
+    localparam [1:0] SOURCE_CTRL = 2'd1;
+    localparam [1:0] SOURCE_RTX = 2'd2;
+    wire line_transfer = m_axis_tx_tvalid && m_axis_tx_tready;
+    wire [38:0] line_beat = {m_axis_tx_tdata, m_axis_tx_tkeep, m_axis_tx_tlast, m_axis_tx_tuser,
+        m_axis_tx_tvalid};
+    wire [38:0] order_beat = {s_order_tdata, s_order_tkeep, s_order_tlast, s_order_tuser,
+        s_order_tvalid};
+    wire [38:0] rtx_beat = {s_rtx_tdata, s_rtx_tkeep, s_rtx_tlast, 1'b0, s_rtx_tvalid};
+    reg line_open_reg;
+    reg [1:0] source_reg;
+
+    always @(posedge clk) begin
+        if (rst) line_open_reg <= 1'b0;
+        else if (line_transfer) line_open_reg <= !m_axis_tx_tlast;
+        if (line_transfer && !line_open_reg) begin
+            source_reg <= s_order_tready ? SOURCE_ORDER : s_rtx_tready ? SOURCE_RTX : SOURCE_CTRL;
+        end
+    end
+
+    wire tracked_boundary = line_transfer ? m_axis_tx_tlast : !line_open_reg && !m_axis_tx_tvalid;
+
+    // Give the line to one source for a whole frame
+    order_owns_line :
+    assert property (@(posedge clk) disable iff (rst)
+        line_open_reg && source_reg == SOURCE_ORDER
+        |-> s_order_tready == m_axis_tx_tready && !s_rtx_tready && line_beat == order_beat);
+    rtx_owns_line :
+    assert property (@(posedge clk) disable iff (rst)
+        line_open_reg && source_reg == SOURCE_RTX
+        |-> s_rtx_tready == m_axis_tx_tready && !s_order_tready && line_beat == rtx_beat);
+    ctrl_owns_line :
+    assert property (@(posedge clk) disable iff (rst)
+        line_open_reg && source_reg == SOURCE_CTRL |-> !s_order_tready && !s_rtx_tready);
+
+    // Pass a waiting order straight to the line from the cycle after a frame ends
+    order_next :
+    assert property (@(posedge clk) disable iff (rst)
+        order_wait && tracked_boundary
+        |=> s_order_tready == m_axis_tx_tready && line_beat == order_beat);
+
+    // ---- End of formal proof properties ----
+
 endmodule
 
 bind coa_tx_arbiter coa_tx_arbiter_checker #(
@@ -218,5 +271,10 @@ bind coa_tx_arbiter coa_tx_arbiter_checker #(
     .send_session    (u_ctrl_frame.send_session_reg),
     .pending         (pending),
     .req_ack_reg     (req_ack_reg),
-    .req_probe_reg   (req_probe_reg)
+    .req_probe_reg   (req_probe_reg),
+    .s_order_tdata   (s_order_tdata),
+    .s_order_tkeep   (s_order_tkeep),
+    .s_order_tlast   (s_order_tlast),
+    .s_order_tuser   (s_order_tuser),
+    .s_rtx_tkeep     (s_rtx_tkeep)
 );
