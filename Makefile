@@ -41,7 +41,7 @@ model:
 	$(MAKE) -C dv/murphi
 
 # SymbiYosys proofs at small sizes, one job per proof; an undecided proof or a time-out fails
-FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter
+FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch
 FORMAL_JOBS   ?= 8
 
 formal:

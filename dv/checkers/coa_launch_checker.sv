@@ -28,7 +28,16 @@ module coa_launch_checker #(
     input wire                     check_refuse,
     input wire [              3:0] refuse_code,
     input wire                     fifo_overflow,
-    input wire                     result_overflow
+    input wire                     result_overflow,
+
+    // Ports for the proof properties
+    input wire                     s_trig_valid,
+    input wire                     s_trig_ready,
+    input wire [SESSION_WIDTH-1:0] s_trig_session,
+    input wire                     s_decision_commit,
+    input wire                     s_decision_abort,
+    input wire                     alloc_slot,
+    input wire [             31:0] nxt_wr_value
 );
 
     `include "coa_defs.vh"
@@ -159,6 +168,83 @@ module coa_launch_checker #(
     a_held_refused :
     assert property (p_held_refused);
 
+    // ---- Formal proof properties (dv/formal/coa_launch_formal.sv) ----
+
+    // Follow every accepted order by its slot, taking the first decision after its handshake
+    wire formal_fire = s_trig_valid && s_trig_ready;
+    wire formal_decision = s_decision_commit || s_decision_abort;
+    wire formal_transfer = m_order_tvalid && m_order_tready;
+    wire formal_last = formal_transfer && m_order_tlast;
+    reg formal_current_reg;
+    reg [1:0] formal_decided_reg;
+    reg [1:0] formal_abort_reg;
+    reg [SESSION_WIDTH-1:0] formal_session_reg[0:1];
+    reg [10:0] formal_bytes_reg[0:1];
+    reg [15:0] formal_seq_high_reg[0:1];
+    reg [15:0] formal_seq_low_reg[0:1];
+
+    wire [2:0] formal_keep_bytes = {2'd0, m_order_tkeep[0]} + {2'd0, m_order_tkeep[1]} +
+        {2'd0, m_order_tkeep[2]} + {2'd0, m_order_tkeep[3]};
+    wire [10:0] formal_bytes_now = formal_bytes_reg[out_slot_reg] + {8'd0, formal_keep_bytes};
+    wire [8:0] formal_beat = formal_bytes_reg[out_slot_reg][10:2];
+    wire formal_decided_now = formal_decided_reg[out_slot_reg] ||
+        (formal_decision && !formal_fire && formal_current_reg == out_slot_reg);
+    wire formal_abort_now = formal_decided_reg[out_slot_reg] ? formal_abort_reg[out_slot_reg] :
+        s_decision_abort;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            formal_decided_reg <= 2'b11;
+        end else begin
+            if (formal_fire) begin
+                formal_current_reg <= alloc_slot;
+                formal_decided_reg[alloc_slot] <= formal_decision;
+                formal_abort_reg[alloc_slot] <= s_decision_abort;
+                formal_session_reg[alloc_slot] <= s_trig_session;
+                formal_bytes_reg[alloc_slot] <= 11'd0;
+            end else if (formal_decision && !formal_decided_reg[formal_current_reg]) begin
+                formal_decided_reg[formal_current_reg] <= 1'b1;
+                formal_abort_reg[formal_current_reg] <= s_decision_abort;
+            end
+            if (formal_transfer) begin
+                formal_bytes_reg[out_slot_reg] <= formal_bytes_now;
+                if (formal_beat == 9'd9) begin
+                    formal_seq_high_reg[out_slot_reg] <= {m_order_tdata[23:16], m_order_tdata[31:24]};
+                end
+                if (formal_beat == 9'd10) begin
+                    formal_seq_low_reg[out_slot_reg] <= {m_order_tdata[7:0], m_order_tdata[15:8]};
+                end
+            end
+        end
+    end
+
+    // Advance SND.NXT exactly after the last transfer of a frame without tuser
+    write_after_clean_end :
+    assert property (@(posedge clk) disable iff (rst)
+        nxt_wr_valid && !nxt_wr_fin |-> $past(formal_last && !m_order_tuser));
+    clean_end_writes :
+    assert property (@(posedge clk) disable iff (rst)
+        formal_last && !m_order_tuser |=> nxt_wr_valid && !nxt_wr_fin);
+
+    // End an aborted order's frame with tuser, and send a frame without tuser only when committed
+    aborted_frame_flagged :
+    assert property (@(posedge clk) disable iff (rst)
+        formal_last && formal_decided_now && formal_abort_now |-> m_order_tuser);
+    clean_frame_committed :
+    assert property (@(posedge clk) disable iff (rst)
+        formal_last && !m_order_tuser |-> formal_decided_now && !formal_abort_now);
+
+    // Advance SND.NXT of the order's session to its sequence number plus its message length
+    wire [SESSION_WIDTH-1:0] formal_out_session = formal_session_reg[out_slot_reg];
+    wire [31:0] formal_out_seq = {formal_seq_high_reg[out_slot_reg], formal_seq_low_reg[out_slot_reg]};
+    wire [31:0] formal_end_value = formal_out_seq + {21'd0, formal_bytes_now} - 32'd54;
+    advance_by_length :
+    assert property (@(posedge clk) disable iff (rst)
+        formal_last && !m_order_tuser |=> nxt_wr_session == $past(formal_out_session) &&
+        nxt_wr_value == $past(formal_end_value));
+
+    // ---- End of formal proof properties ----
+
 endmodule
 
 bind coa_launch coa_launch_checker #(
@@ -189,5 +275,12 @@ bind coa_launch coa_launch_checker #(
     .check_refuse    (check_refuse),
     .refuse_code     (refuse_code),
     .fifo_overflow   (fifo_overflow),
-    .result_overflow (result_overflow)
+    .result_overflow (result_overflow),
+    .s_trig_valid     (s_trig_valid),
+    .s_trig_ready     (s_trig_ready),
+    .s_trig_session   (s_trig_session),
+    .s_decision_commit(s_decision_commit),
+    .s_decision_abort (s_decision_abort),
+    .alloc_slot       (alloc_slot),
+    .nxt_wr_value     (nxt_wr_value)
 );
