@@ -8,7 +8,7 @@ LIBDIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILDS  := large small
 JOBS    ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants formal clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants formal formal-open clean
 
 all: lint elab test mutants
 
@@ -41,7 +41,8 @@ model:
 	$(MAKE) -C dv/murphi
 
 # SymbiYosys proofs at small sizes, one job per proof; an undecided proof or a time-out fails
-FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch
+FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch coa_ctrl_counters coa_rx_fifo coa_timer_wheel
+FORMAL_OPEN   := coa_ctrl_counters_bytes
 FORMAL_JOBS   ?= 8
 
 formal:
@@ -51,9 +52,14 @@ formal:
 	  for p in $(FORMAL_PROOFS); do grep -h "DONE" $(BUILD)/formal/$$p.log | sed "s/^/formal: $$p: /"; done; \
 	  exit $$status
 
+# Proofs that do not close yet, kept runnable outside CI
+formal-open:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k $(FORMAL_OPEN:%=formal-%)
+
 formal-%:
 	@echo "formal: proving $*"
-	@TMPDIR=/tmp sby -f -j 2 --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	@TMPDIR=/tmp sby -f -j 3 --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
 	  || { echo "formal: $* failed, see $(BUILD)/formal/$*.log"; grep -h "summary:" $(BUILD)/formal/$*.log; exit 1; }
 
 synth:

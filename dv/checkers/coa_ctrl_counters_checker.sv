@@ -25,7 +25,22 @@ module coa_ctrl_counters_checker #(
     input wire [                   1:0] s2_op_reg,
     input wire [                   5:0] error_status_reg,
     input wire [                   5:0] error_enable,
-    input wire                          irq
+    input wire                          irq,
+
+    // Ports for the proof properties
+    input wire [ 5*(24+SESSION_WIDTH)-1:0] push_data,
+    input wire [(1<<SESSION_WIDTH)-1:0]    rto_set,
+    input wire [(1<<SESSION_WIDTH)-1:0]    give_up_set,
+    input wire [                    4:0]   head_valid,
+    input wire [      SESSION_WIDTH+3:0]   issue_addr,
+    input wire [                   10:0]   issue_amount,
+    input wire [      SESSION_WIDTH+3:0]   s2_addr_reg,
+    input wire [                   31:0]   counter_base,
+    input wire                             wr_valid_reg,
+    input wire [      SESSION_WIDTH+3:0]   wr_addr_reg,
+    input wire [                   31:0]   wr_data_reg,
+    input wire                             s1_valid_reg,
+    input wire [                    1:0]   s1_op_reg
 );
 
     // Check nothing before the first reset edge. The flag starts clear, so the first edge is not
@@ -88,6 +103,107 @@ module coa_ctrl_counters_checker #(
         (error_status_reg & error_enable) != 6'd0 ##1 (error_status_reg & error_enable) != 6'd0 |=> irq)
     else $error("coa_ctrl_counters: enabled error without irq");
 
+    // ---- Formal proof properties (dv/formal/coa_ctrl_counters_formal.sv) ----
+
+    // Keep what each counter word is owed by queued and pending increments, and the value last
+    // written to it
+    localparam SW = SESSION_WIDTH;
+    localparam COUNTS = 13;
+    localparam QW = 24 + SW;
+    localparam WORDS = 16 << SW;
+    reg [31:0] owed_reg[0:WORDS-1];
+    reg [31:0] owed_total_reg;
+    reg [31:0] shadow_reg[0:WORDS-1];
+    reg [WORDS-1:0] known_reg;
+    reg [31:0] owed_next[0:WORDS-1];
+    reg [31:0] total_next;
+    reg [QW-1:0] entry;
+    integer q;
+    integer c;
+    integer w;
+
+    always @* begin
+        for (w = 0; w < WORDS; w = w + 1) owed_next[w] = owed_reg[w];
+        total_next = owed_total_reg;
+        for (q = 0; q < 5; q = q + 1) begin
+            entry = push_data[q*QW+:QW];
+            if (push[q] && queue_ready[q]) begin
+                for (c = 0; c < COUNTS; c = c + 1) begin
+                    if (entry[SW+c]) begin
+                        w = {entry[SW-1:0], 4'(c)};
+                        if (c == 5 || c == 11) begin
+                            owed_next[w] = owed_next[w] + {21'd0, entry[SW+COUNTS+:11]};
+                            total_next = total_next + {21'd0, entry[SW+COUNTS+:11]};
+                        end else begin
+                            owed_next[w] = owed_next[w] + 32'd1;
+                            total_next = total_next + 32'd1;
+                        end
+                    end
+                end
+            end
+        end
+        for (w = 0; w < (1 << SW); w = w + 1) begin
+            if (rto_set[w]) begin
+                owed_next[{w[SW-1:0], 4'd7}] = owed_next[{w[SW-1:0], 4'd7}] + 32'd1;
+                total_next = total_next + 32'd1;
+            end
+            if (give_up_set[w]) begin
+                owed_next[{w[SW-1:0], 4'd7}] = owed_next[{w[SW-1:0], 4'd7}] + 32'd1;
+                total_next = total_next + 32'd1;
+            end
+        end
+        if (increment_issue) begin
+            owed_next[issue_addr] = owed_next[issue_addr] - {21'd0, issue_amount};
+            total_next = total_next - {21'd0, issue_amount};
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            for (w = 0; w < WORDS; w = w + 1) owed_reg[w] <= 32'd0;
+            owed_total_reg <= 32'd0;
+            known_reg <= {WORDS{1'b0}};
+        end else begin
+            for (w = 0; w < WORDS; w = w + 1) owed_reg[w] <= owed_next[w];
+            owed_total_reg <= total_next;
+            if (wr_valid_reg) begin
+                shadow_reg[wr_addr_reg] <= wr_data_reg;
+                known_reg[wr_addr_reg] <= 1'b1;
+            end
+        end
+    end
+
+    // Issue only increments that a source asked for, once each
+    wire [31:0] owed_at_issue = owed_reg[issue_addr];
+    issue_was_owed :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+        increment_issue |-> owed_at_issue >= {21'd0, issue_amount});
+
+    // Owe nothing once the queues, timer bits and the increment in issue are empty
+    wire quiet = head_valid == 5'd0 && rto_pending_reg == '0 && give_up_pending_reg == '0 &&
+        push == 5'd0 && rto_set == '0 && give_up_set == '0;
+    nothing_lost :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) quiet |-> owed_total_reg == 32'd0);
+
+    // Start every read and increment from the newest value of its word
+    wire wr_at_s2 = wr_valid_reg && wr_addr_reg == s2_addr_reg;
+    wire [31:0] shadow_at_s2 = wr_at_s2 ? wr_data_reg : shadow_reg[s2_addr_reg];
+    newest_value :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+        s2_valid_reg && s2_op_reg != 2'd2 && (known_reg[s2_addr_reg] || wr_at_s2)
+        |-> counter_base == shadow_at_s2)
+    else
+        $error(
+            "coa_ctrl_counters: word %0d starts from %0h, last written %0h (known %0b, write %0b)",
+            s2_addr_reg,
+            counter_base,
+            shadow_at_s2,
+            known_reg[s2_addr_reg],
+            wr_at_s2
+        );
+
+    // ---- End of formal proof properties ----
+
 endmodule
 
 bind coa_ctrl_counters coa_ctrl_counters_checker #(
@@ -115,5 +231,18 @@ bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .s2_op_reg          (s2_op_reg),
     .error_status_reg   (error_status_reg),
     .error_enable       (error_enable),
-    .irq                (irq)
+    .irq                (irq),
+    .push_data          (push_data),
+    .rto_set            (rto_set),
+    .give_up_set        (give_up_set),
+    .head_valid         (head_valid),
+    .issue_addr         (issue_addr),
+    .issue_amount       (issue_amount),
+    .s2_addr_reg        (s2_addr_reg),
+    .counter_base       (counter_base),
+    .wr_valid_reg       (wr_valid_reg),
+    .wr_addr_reg        (wr_addr_reg),
+    .wr_data_reg        (wr_data_reg),
+    .s1_valid_reg       (s1_valid_reg),
+    .s1_op_reg          (s1_op_reg)
 );
