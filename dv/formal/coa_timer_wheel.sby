@@ -20,18 +20,14 @@ late: smtbmc yices
 cover: smtbmc yices
 
 [script]
-early: read_slang --top coa_timer_wheel_formal -G CHECK_LATE=0 -I . coa_ram_sp.v coa_timer_*.v coa_timer_wheel_formal.sv
-late: read_slang --top coa_timer_wheel_formal -I . coa_ram_sp.v coa_timer_*.v coa_timer_wheel_formal.sv
-cover: read_slang --top coa_timer_wheel_formal -I . coa_ram_sp.v coa_timer_*.v coa_timer_wheel_formal.sv
+early: read_slang --top coa_timer_wheel_formal -G CHECK_LATE=0 -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
+late: read_slang --top coa_timer_wheel_formal -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
+cover: read_slang --top coa_timer_wheel_formal -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
 hierarchy -top coa_timer_wheel_formal
 proc
 cutpoint a:src=*coa_timer_rtt.v*
 prep -top coa_timer_wheel_formal
 
 [files]
-rtl/coa_ram_sp.v
-rtl/coa_timer_rtt.v
-rtl/coa_timer_wheel.v
-rtl/coa_defs.vh
-rtl/coa_widths.vh
+rtl
 dv/formal/coa_timer_wheel_formal.sv
