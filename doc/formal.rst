@@ -41,8 +41,9 @@ Results
 
 Induction means k-induction with the depth given, which is a full proof.
 The times are the wall-clock times of each task in one run of ``make
-formal`` on a shared 8-core machine with a load average of about 40; the
-whole run took 3 minutes 38 seconds. They vary with load.
+formal`` on a shared 8-core machine with a load average of about 30; the
+whole run took 3 minutes 9 seconds (5 minutes of processor time). They
+vary with load. Every job has a time limit of 600 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -60,21 +61,21 @@ whole run took 3 minutes 38 seconds. They vary with load.
      - smtbmc yices
      - induction, 2
      - proved
-     - 58 s
+     - 67 s
    * - Every word leaves once, in order and unchanged (tracked word), and
        ``m_valid`` is high exactly while a word is held
      - ``coa_fifo``
      - smtbmc yices
      - induction, 8
      - proved (depth 2 and 4)
-     - 6 s
+     - 9 s
    * - SND.NXT is written exactly in the cycle after the transfer of a last
        beat without tuser, never otherwise
      - ``coa_launch``
      - smtbmc bitwuzla
      - induction, 6
      - proved
-     - 26 s (cover 173 s)
+     - 32 s (cover 147 s)
    * - A watched order whose decision is an abort ends with tuser, and a
        frame without tuser belongs to an order decided commit
      - ``coa_launch``
@@ -96,7 +97,7 @@ whole run took 3 minutes 38 seconds. They vary with load.
      - smtbmc yices
      - induction, 20
      - proved
-     - 10 s
+     - 14 s
    * - A waiting order is passed to the MAC in the cycle after the frame on
        the line ends (or the line is idle), so with launch's 3 cycles its
        first beat follows within the remainder of that frame plus 3 cycles
@@ -112,7 +113,7 @@ whole run took 3 minutes 38 seconds. They vary with load.
      - smtbmc bitwuzla
      - induction, 2
      - proved for the 22 counter words of unit amount (one task each)
-     - 164 s at most per word
+     - 137 s at most per word
    * - The same for ``BYTES_COMMITTED`` and ``BYTES_DELIVERED``
      - ``coa_ctrl_counters``
      - smtbmc bitwuzla
@@ -124,13 +125,13 @@ whole run took 3 minutes 38 seconds. They vary with load.
      - abc bmc3
      - bmc, 40
      - no counterexample within the depth (bounded, see below)
-     - 176 s
+     - 155 s
    * - A TIME_WAIT timer fires by the microsecond after its deadline
      - ``coa_timer_wheel``
      - smtbmc yices
      - bmc, 22
      - fails (counterexample below); the task expects the failure
-     - 217 s
+     - 186 s
    * - Every host beat belongs to a committed packet, and a watched packet
        leaves in commit order with exactly its word count, tlast on its last
        word, its session in tdest and tkeep from its byte count
@@ -138,7 +139,7 @@ whole run took 3 minutes 38 seconds. They vary with load.
      - smtbmc bitwuzla
      - induction, 4
      - proved (framing; the payload words are not covered, see below)
-     - 140 s
+     - 122 s
 
 Assumptions
 -----------

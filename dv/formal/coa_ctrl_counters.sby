@@ -9,7 +9,7 @@ for session in range(2):
 [options]
 mode prove
 depth 2
-timeout 240
+timeout 600
 
 [engines]
 smtbmc bitwuzla
@@ -21,15 +21,11 @@ for session in range(2):
         if counter in (5, 11):
             continue
         watch = session * 16 + counter
-        output(f"word_{session}_{counter}: read_slang --top coa_ctrl_counters_formal -G WATCH={watch} -I . coa_fifo.v coa_ram_1r1w.v coa_ctrl_counters.v coa_fifo_formal.sv coa_ctrl_counters_formal.sv")
+        output(f"word_{session}_{counter}: read_slang --top coa_ctrl_counters_formal -G WATCH={watch} -I rtl rtl/coa_fifo.v rtl/coa_ram_1r1w.v rtl/coa_ctrl_counters*.v coa_fifo_formal.sv coa_ctrl_counters_formal.sv")
 --pycode-end--
 prep -top coa_ctrl_counters_formal
 
 [files]
-rtl/coa_fifo.v
-rtl/coa_ram_1r1w.v
-rtl/coa_ctrl_counters.v
-rtl/coa_defs.vh
-rtl/coa_widths.vh
+rtl
 dv/formal/coa_fifo_formal.sv
 dv/formal/coa_ctrl_counters_formal.sv

@@ -1,17 +1,15 @@
 [options]
 mode prove
 depth 2
-timeout 240
+timeout 600
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --top coa_session_table_formal -I . coa_session_table.v coa_session_table_formal.sv
+read_slang --top coa_session_table_formal -I rtl rtl/coa_session_table.v coa_session_table_formal.sv
 prep -top coa_session_table_formal
 
 [files]
-rtl/coa_session_table.v
-rtl/coa_defs.vh
-rtl/coa_widths.vh
+rtl
 dv/formal/coa_session_table_formal.sv

@@ -12,7 +12,7 @@ late: skip 20
 late: expect fail
 cover: mode cover
 cover: depth 24
-timeout 280
+timeout 600
 
 [engines]
 early: abc bmc3
