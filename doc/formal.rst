@@ -10,8 +10,10 @@ by the unit's contract in the unit interfaces document, and states each
 property as a one-expression ``assert property`` that Yosys reads through
 ``read_slang``. The same properties are written as concurrent SVA in a block
 marked "Formal proof properties" in the unit's bound checker in
-``dv/checkers``, so every simulation checks them too, and every contract
-that a proof assumes is asserted there on the real neighbours.
+``dv/checkers``, so every simulation checks them too. Where a checker can
+see a contract that a proof assumes (the session table's write rules, the
+counter queues' room, the stream rules of the arbiter's sources, the word
+count of a receive commit), it asserts it on the real neighbours.
 
 You run the proofs with
 
@@ -30,9 +32,9 @@ Sizes
 -----
 
 Every harness uses one session bit (two sessions) and one template bit
-where the unit has them, and the ring of the small build (4 KiB). A proof
-over one session of two covers the interaction between sessions, because
-every table, bitmap and queue is indexed alike. Data widths are those of
+where the unit has them, and the ring of the small build (4 KiB). Two
+sessions show every interaction between sessions, because every table,
+bitmap and queue is indexed alike. Data widths are those of
 the design. ``coa_fifo`` is proved at depths 2 and 4, the depths the
 design uses, with 8-bit words.
 
@@ -185,7 +187,7 @@ Launch lemmas
 ~~~~~~~~~~~~~
 
 The launch proof closes at depth 6 because the harness also proves about
-forty invariants of launch's slot state (prefixed ``lemma_``): at most one
+fifty invariants of launch's slot state (prefixed ``lemma_``): at most one
 open order, slots checked and loaded in trigger order, the loader's
 position against the output register, the sequence number of each checked
 slot against SND.NXT plus an older committed order of the same session,
