@@ -9,7 +9,7 @@ BUILDS  := large small
 JOBS    ?= $(shell nproc)
 SYNTH_JOBS ?= 3
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr gate mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr gate mutants formal formal-open clean
 
 all: lint elab test mutants
 
@@ -40,6 +40,28 @@ elab:
 
 model:
 	$(MAKE) -C dv/murphi
+
+# SymbiYosys proofs at small sizes, one job per proof; an undecided proof or a time-out fails
+FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch coa_ctrl_counters coa_rx_fifo coa_timer_wheel
+FORMAL_OPEN   := coa_ctrl_counters_bytes
+FORMAL_JOBS   ?= 8
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) -k $(FORMAL_PROOFS:%=formal-%); \
+	  status=$$?; \
+	  for p in $(FORMAL_PROOFS); do grep -h "DONE" $(BUILD)/formal/$$p.log | sed "s/^/formal: $$p: /"; done; \
+	  exit $$status
+
+# Proofs that do not close yet, kept runnable outside CI
+formal-open:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k $(FORMAL_OPEN:%=formal-%)
+
+formal-%:
+	@echo "formal: proving $*"
+	@TMPDIR=/tmp sby -f -j 3 --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	  || { echo "formal: $* failed, see $(BUILD)/formal/$*.log"; grep -h "summary:" $(BUILD)/formal/$*.log; exit 1; }
 
 # Synthesize and time every unit of the large build, a few at a time on a shared machine
 synth:
