@@ -15,13 +15,6 @@ from sim import SMALL, run, sim_sources  # noqa: E402
 
 # Tests that fail on the design as it stands; delete a line once its fix is merged
 KNOWN_ISSUES = {
-    "resend_reset_sweep": "a resend already on the line is sent whole after its session is reset",
-    "resend_back_to_back": "the retransmit builder leaves idle MAC-ready cycles between resent frames",
-    "timer_under_refusals": "refusals for credit hold a transmit-timer expiry back without bound and stop the"
-                            " probe interval from doubling",
-    "counters_against_model": "FAST_RETRANSMITS counts a third duplicate ACK during a go-back,"
-                              " and ORDERS_ABORTED reads low after a younger order's forced abort",
-    "time_wait_fin_again": "a FIN retransmitted in TIME_WAIT does not restart the TIME_WAIT time",
 }
 
 # Every cocotb test of the module and the fix it checks
