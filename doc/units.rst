@@ -952,7 +952,7 @@ would need a 33rd is treated like one that does not fit in the 4 KiB.
 Control
 -------
 
-``coa_ctrl`` is the unit that the top instantiates. It only wires four
+``coa_ctrl`` is the unit that the top instantiates. It only wires three
 modules together:
 
 .. list-table::
@@ -961,15 +961,18 @@ modules together:
    * - Module
      - Job
    * - ``coa_ctrl_regs``
-     - AXI4-Lite, the configuration and open registers, the global read mux,
-       and the forwarding of host accesses to the template store
-       (``tpl_*``), the rings (``ring_*``), the session table, the counters
-       and the command sequencer
+     - AXI4-Lite, the address decode, and the forwarding of host accesses
+       to the template store (``tpl_*``), the rings (``ring_*``), the
+       session table, the counters and the command sequencer; it contains
+       ``coa_ctrl_config`` (the configuration and open registers and the
+       global read mux)
    * - ``coa_ctrl_cmd``
-     - open, close and abort, the connection state machine, the pending
-       FINs, and the ``state_wr_*``, ``reset_*``, ``cam_wr_*``, ``req_*``
-       and ``hdr_wr_*`` writes; it contains ``coa_ctrl_open`` (header words,
-       constant sums and window clamps of an open)
+     - the open, close and abort sequence and the ``hdr_wr_*`` and
+       ``init_*`` writes; it contains ``coa_ctrl_open`` (header words,
+       constant sums and window clamps of an open) and ``coa_ctrl_state``
+       (the table port owner, the connection state machine, the pending
+       FINs, and the ``state_wr_*``, ``reset_*``, ``cam_wr_*`` and
+       ``req_*`` writes)
    * - ``coa_ctrl_counters``
      - per-session counters, global drop counters, ``ERROR_STATUS``,
        ``SESSION_EVENTS``, ``SESSION_LAST_ERROR`` and ``irq``
@@ -1009,6 +1012,62 @@ Ports besides those of the other units' contracts:
      - one FIN request at a time, held until ``fin_req_ready`` unless the
        session is reset; it then falls in the cycle of the ``reset_valid``
        pulse
+
+Inner modules
+~~~~~~~~~~~~~
+
+``coa_ctrl_config`` takes a write in the cycle that ``coa_ctrl_regs``
+executes it. Its outputs come straight from the flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``config_write``, ``global_offset``, ``write_data``
+     - a full-word write of the global page register at ``global_offset``;
+       a register changes only with such a write or with reset
+   * - ``global_rdata``
+     - the read value of the global page register at ``global_offset``,
+       combinational; ``TIME_NOW`` is ``time_now`` and
+       ``COMMAND_STATUS`` carries ``command_result`` and ``busy``
+   * - ``cfg_*``, ``error_enable``, ``event_enable``, ``open_*``
+     - the registers as written, with ``BG_CAP`` clamped to 64 to 1518,
+       the RTO registers to 50 to 1,000,000 and bit 31 of
+       ``KEEPALIVE_IDLE``, ``KEEPALIVE_INTERVAL`` and ``TIME_WAIT_TIME``
+       cleared
+
+``coa_ctrl_state`` owns the table read port and makes every state change
+described below. Its other ports are those of ``coa_ctrl_cmd`` with the
+same names and timing. The command sequencer reaches it through these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Contract
+   * - ``command_port_request``, ``take_command``
+     - the sequencer asks for the table port for its check or its state
+       write; ``take_command`` grants it in the same cycle when no parser
+       event, timer expiry or finished FIN is waiting
+   * - ``sequence_check``, ``sequence_state_write``
+     - the sequencer is in its check or its state write step, one cycle
+       after the grant; the check applies an abort or a close, the state
+       write sets SYN_SENT and requests the SYN
+   * - ``command``, ``command_session``
+     - the command code and session that the sequencer holds
+   * - ``open_cam_load``
+     - enables the lookup key of ``command_session``; a change to CLOSED
+       in the same cycle takes the key write instead, so the sequencer
+       waits while ``session_closes`` is high
+   * - ``state_now``, ``closing_now``, ``state_is_open``
+     - state and closing flag of the session read in this cycle, with the
+       state write of the previous cycle forwarded; ``state_is_open`` is
+       ESTABLISHED or CLOSE_WAIT
+   * - ``session_closes``
+     - the session read in this cycle changes to CLOSED
+   * - ``request_idle``
+     - no SYN, FIN or RST request is on its way to ``req_*``
 
 State changes
 ~~~~~~~~~~~~~

@@ -24,8 +24,10 @@ coa_rx_fifo.v
 coa_rx_segment_decide.v
 coa_rx_segment.v
 coa_rx_parser.v
+coa_ctrl_config.v
 coa_ctrl_regs.v
 coa_ctrl_open.v
+coa_ctrl_state.v
 coa_ctrl_cmd.v
 coa_ctrl_counters.v
 coa_ctrl.v

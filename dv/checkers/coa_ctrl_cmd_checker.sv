@@ -1,83 +1,31 @@
 // Control command checker
 
-module coa_ctrl_cmd_checker #(
-    parameter SESSION_WIDTH = 6
-) (
-    input wire                          clk,
-    input wire                          rst,
-    input wire                          expire_valid,
-    input wire [     SESSION_WIDTH-1:0] expire_session,
-    input wire                          take_expire,
-    input wire [     SESSION_WIDTH-1:0] expire_pick,
-    input wire [(1<<SESSION_WIDTH)-1:0] expire_pending,
-    input wire                          fin_done_valid,
-    input wire                          fin_queue_ready,
-    input wire [                   2:0] owner_reg,
-    input wire                          state_wr_valid,
-    input wire [                   3:0] state_wr_state,
-    input wire                          state_wr_closing,
-    input wire                          command_start,
-    input wire                          busy,
-    input wire                          fin_req_valid,
-    input wire [     SESSION_WIDTH-1:0] fin_req_session,
-    input wire [(1<<SESSION_WIDTH)-1:0] fin_pending
+module coa_ctrl_cmd_checker (
+    input wire clk,
+    input wire rst,
+    input wire command_start,
+    input wire busy,
+    input wire init_valid,
+    input wire hdr_wr_valid
 );
-
-    `include "coa_defs.vh"
-
-    // Expiries and finished FINs are never lost
-    assert property (@(posedge clk) disable iff (rst)
-        expire_valid |-> !expire_pending[expire_session] ||
-            (take_expire && expire_pick == expire_session))
-    else $error("coa_ctrl_cmd: second timer expiry of a session before the first was applied");
-    assert property (@(posedge clk) disable iff (rst) fin_done_valid |-> fin_queue_ready)
-    else $error("coa_ctrl_cmd: FIN done queue full");
-
-    // One table port owner and state change per cycle
-    assert property (@(posedge clk) disable iff (rst) owner_reg <= 3'd5)
-    else $error("coa_ctrl_cmd: unknown table port owner");
-    assert property (@(posedge clk) disable iff (rst) state_wr_valid |-> $past(
-        owner_reg
-    ) != 3'd0 && $past(
-        owner_reg
-    ) != 3'd5)
-    else $error("coa_ctrl_cmd: state write without an owner that changes state");
-
-    // A closed session never carries the closing flag
-    assert property (@(posedge clk) disable iff (rst)
-        state_wr_valid && state_wr_state == STATE_CLOSED |-> !state_wr_closing)
-    else $error("coa_ctrl_cmd: CLOSED written with the closing flag");
-
-    // A session waits for launch or in the pending set, never both
-    assert property (@(posedge clk) disable iff (rst)
-        fin_req_valid |-> !fin_pending[fin_req_session])
-    else $error("coa_ctrl_cmd: FIN requested and still pending");
 
     // Commands start only when idle
     assert property (@(posedge clk) disable iff (rst) command_start |-> !busy)
     else $error("coa_ctrl_cmd: command started while busy");
 
+    // Table and header writes of an open only inside its command
+    assert property (@(posedge clk) disable iff (rst) init_valid |-> busy)
+    else $error("coa_ctrl_cmd: session initialized outside a command");
+    assert property (@(posedge clk) disable iff (rst) hdr_wr_valid |-> busy)
+    else $error("coa_ctrl_cmd: header template written outside a command");
+
 endmodule
 
-bind coa_ctrl_cmd coa_ctrl_cmd_checker #(
-    .SESSION_WIDTH(SESSION_WIDTH)
-) u_coa_ctrl_cmd_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .expire_valid    (expire_valid),
-    .expire_session  (expire_session),
-    .take_expire     (take_expire),
-    .expire_pick     (expire_pick),
-    .expire_pending  (expire_pending_reg),
-    .fin_done_valid  (fin_done_valid),
-    .fin_queue_ready (fin_queue_ready),
-    .owner_reg       (owner_reg),
-    .state_wr_valid  (state_wr_valid),
-    .state_wr_state  (state_wr_state),
-    .state_wr_closing(state_wr_closing),
-    .command_start   (command_start),
-    .busy            (busy),
-    .fin_req_valid   (fin_req_valid),
-    .fin_req_session (fin_req_session),
-    .fin_pending     (fin_pending_reg)
+bind coa_ctrl_cmd coa_ctrl_cmd_checker u_coa_ctrl_cmd_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .command_start(command_start),
+    .busy         (busy),
+    .init_valid   (init_valid),
+    .hdr_wr_valid (hdr_wr_valid)
 );

@@ -2064,10 +2064,11 @@ async def test_state_sources_random(dut):
     dut._log.info("%d state changes from three sources matched the model", len(writes))
 
 
-CTRL_SOURCES = ["coa_ram_1r1w.v", "coa_fifo.v", "coa_ctrl_regs.v", "coa_ctrl_open.v", "coa_ctrl_cmd.v",
-                "coa_ctrl_counters.v", "coa_ctrl.v"]
-CTRL_CHECKERS = ["coa_fifo_checker.sv", "coa_ctrl_checker.sv", "coa_ctrl_regs_checker.sv",
-                 "coa_ctrl_cmd_checker.sv", "coa_ctrl_counters_checker.sv"]
+CTRL_SOURCES = ["coa_ram_1r1w.v", "coa_fifo.v", "coa_ctrl_config.v", "coa_ctrl_regs.v", "coa_ctrl_open.v",
+                "coa_ctrl_state.v", "coa_ctrl_cmd.v", "coa_ctrl_counters.v", "coa_ctrl.v"]
+CTRL_CHECKERS = ["coa_fifo_checker.sv", "coa_ctrl_checker.sv", "coa_ctrl_config_checker.sv",
+                 "coa_ctrl_regs_checker.sv", "coa_ctrl_state_checker.sv", "coa_ctrl_cmd_checker.sv",
+                 "coa_ctrl_counters_checker.sv"]
 
 
 @pytest.mark.parametrize("build", ["small", "large"])
