@@ -852,6 +852,17 @@ segment rules read the session entry 5 cycles after the segment's last
 beat, and every effect of the segment comes 11 cycles after that beat, in
 one cycle.
 
+The parser needs the last beats of two frames at least 15 cycles apart.
+The rule of the MAC receive port gives exactly that, because a frame of
+at least 15 beats starts after the previous one has ended, so the closest
+case is a frame of 16 beats or more followed at once by a 60-byte frame.
+The segment rules hold SND.NXT, SEG.ACK, SND.UNA and RCV.NXT of one segment
+in single registers from its start to its write-back 6 cycles later, and
+they would be overwritten by starts less than 6 cycles apart. A frame
+shorter than 15 beats is dropped for its length or its headers while the
+15-cycle spacing of last beats holds, and the bound checker asserts that
+spacing.
+
 ``coa_rx_segment`` contains ``coa_rx_segment_decide``, which takes the
 entry and the segment fields at ``start``, forms the differences and
 sequence tests in two more stages and decides the segment from those
@@ -1139,8 +1150,9 @@ ahead of it take their share of the one increment per cycle:
      - 0.74
    * - ``seg_*``, with ``drop_*`` or ``rtx_fast_*`` of the same frame
      - 3, and 1 more for the drop or the fast retransmit
-     - one received frame every 16 cycles
-     - 0.25
+     - one received frame every 16 cycles on average, and two frames at
+       least 15 cycles apart
+     - 0.25 (0.27 for two frames 15 cycles apart)
    * - ``rtx_sent_*``
      - 1
      - one 54-byte frame every 14 cycles

@@ -182,6 +182,12 @@ module coa_rx_parser_checker #(
     // Finish every segment 11 cycles after its last beat, a taken FIN event one cycle later
     wire rx_last = s_axis_rx_tvalid && s_axis_rx_tready && s_axis_rx_tlast;
 
+    // Keep last beats 15 cycles apart, as the MAC receive rule does
+    // The segment rules hold one segment's fields until its write-back, so closer starts would
+    // overwrite them.
+    assert property (@(posedge clk) disable iff (rst) rx_last |=> !rx_last [* 14])
+    else $error("coa_rx_parser: last beats of two frames less than 15 cycles apart");
+
     assert property (@(posedge clk) disable iff (rst) segment_start |-> $past(rx_last, 5));
     assert property (@(posedge clk) disable iff (rst) rx_wr_valid |-> $past(segment_start, 6));
     assert property (@(posedge clk) disable iff (rst) req_valid |-> $past(segment_start, 6));

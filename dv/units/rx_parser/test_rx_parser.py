@@ -28,6 +28,9 @@ LOCAL_PORT_BASE = 40000
 PEER_PORT_BASE = 9000
 MIN_FRAME = 60
 
+# Closest last beats of two frames under the MAC receive rule (15 beats, first beats 16 cycles apart)
+LAST_BEAT_SPACING = 15
+
 
 def mac_text(value):
     return ":".join(f"{b:02x}" for b in value.to_bytes(6, "big"))
@@ -91,6 +94,7 @@ class Harness:
         self.valid_gap_rate = 0.0
         self.accepted_frames = 0
         self.last_beat_cycle = None
+        self.last_beat_cycles = []
         self.after_last = []
         self.nxt_writes = []
         self.result_cycles = []
@@ -186,6 +190,10 @@ class Harness:
                                  last, tuser and last))
         self.pending.extend([None] * gap)
         self.want.extend(self.model.receive(frame, tuser, fifo_free_words, fifo_free_packets))
+
+    def idle(self, cycles):
+        """Queue idle cycles on the MAC side."""
+        self.pending.extend([None] * cycles)
 
     def write_nxt_after_last(self, cycles, session, value, fin=False):
         """Drive a launch SND.NXT write a number of cycles after the next accepted last beat."""
@@ -319,6 +327,7 @@ class Harness:
         # Place launch writes that wait for this last beat
         if last and self.beat_ready:
             self.last_beat_cycle = self.cycle
+            self.last_beat_cycles.append(self.cycle)
             for cycles, session, value, fin in self.after_last:
                 self.nxt_writes.append((self.cycle + cycles, session, value, fin))
             self.after_last.clear()
@@ -667,15 +676,62 @@ async def test_line_rate(dut):
     await h.drain(200)
     h.check("line rate")
 
-    dut._log.info("unpadded 54-byte frames back to back")
+    dut._log.info("unpadded 54-byte frames back to back, then runts with last beats 15 cycles apart")
+    gap = 2
     for _ in range(40):
         p = h.rng.choice(peers)
         st = h.model.table[p.session]
-        h.send(p.frame(st.rcv_nxt, st.una, m.ACK, pad=False), gap=2)
+        h.send(p.frame(st.rcv_nxt, st.una, m.ACK, pad=False), gap=gap)
     for _ in range(10):
-        h.send(bytes(h.rng.getrandbits(8) for _ in range(h.rng.randint(1, 20))), gap=0)
+        runt = bytes(h.rng.getrandbits(8) for _ in range(h.rng.randint(1, 20)))
+        h.idle(LAST_BEAT_SPACING - gap - (len(runt) + 3) // 4)
+        h.send(runt, gap=0)
+        gap = 0
     await h.drain(200)
     h.check("short frames")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_closest_spacing(dut):
+    """Segments whose last beats are as close as the MAC receive rule allows, with launch writes."""
+    h = Harness(dut, 16)
+    await h.start()
+    peers = await open_sessions(h)
+    h.host_ready_rate = 0.7
+    for index in range(32):
+        p = h.rng.choice(peers)
+        q = p if index % 4 < 2 else h.rng.choice(peers)
+        long_first = index % 2 == 0
+        st = h.model.table[p.session]
+
+        # Write SND.NXT of the first session while the first segment is in the parser
+        new = m.seq_add(st.nxt, h.rng.choice((1, 64, 1000)))
+        cycles = h.rng.randrange(RESULT_DELAY + 3)
+        h.write_nxt_after_last(cycles, p.session, new)
+        if cycles < RESULT_DELAY:
+            st.nxt = new
+
+        # Send 16 beats or more and then 15 at once, or 15 and then more one cycle later
+        length = h.rng.choice((10, 11, 100, 600)) if long_first else 0
+        ack = h.rng.choice((st.una, new))
+        h.last_beat_cycles.clear()
+        h.result_cycles.clear()
+        h.send(p.frame(st.rcv_nxt, ack, m.ACK | (m.PSH if length else 0), window=st.wnd,
+                       payload=payload_bytes(h.rng, length)), gap=0 if long_first else 1)
+        st.nxt = new
+        second = h.model.table[q.session]
+        length = 0 if long_first else h.rng.choice((10, 100, 600))
+        h.send(q.frame(second.rcv_nxt, second.nxt, m.ACK | (m.PSH if length else 0), window=second.wnd,
+                       payload=payload_bytes(h.rng, length)), gap=20)
+        await h.drain()
+
+        # Expect each segment's results 11 cycles after its own last beat
+        first_end, second_end = h.last_beat_cycles
+        if long_first:
+            assert second_end - first_end == LAST_BEAT_SPACING, f"last beats {first_end} and {second_end}"
+        assert set(h.result_cycles) == {first_end + RESULT_DELAY, second_end + RESULT_DELAY}, \
+            f"results in cycles {sorted(set(h.result_cycles))}, last beats in {first_end} and {second_end}"
+        h.check(f"pair {index}, {'long' if long_first else 'short'} first, write at {cycles}")
 
 
 @cocotb.test(**WATCHDOG)
