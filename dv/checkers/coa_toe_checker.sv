@@ -55,7 +55,6 @@ module coa_toe_checker #(
     localparam [7:0] FLAG_PSH = 8'h08;
 
     // Frame and request tracking
-    reg started_reg;
     reg tx_in_frame_reg;
     reg host_in_frame_reg;
     reg [SESSION_WIDTH-1:0] host_dest_reg;
@@ -83,11 +82,7 @@ module coa_toe_checker #(
     wire [35:0] w_payload = {s_axil_wdata, s_axil_wstrb};
     wire [33:0] r_payload = {s_axil_rdata, s_axil_rresp};
 
-    // Skip the first edge, where $past and the outputs are not yet defined
-    initial started_reg = 1'b0;
-
     always @(posedge clk) begin
-        started_reg <= 1'b1;
         if (rst) begin
             tx_in_frame_reg   <= 1'b0;
             host_in_frame_reg <= 1'b0;
@@ -248,27 +243,25 @@ module coa_toe_checker #(
     // Readies in reset and in the first cycle after it
     ready_low_in_reset :
     assert property (@(posedge clk)
-        started_reg && rst |-> !s_trig_ready && !s_axis_rx_tready && !s_axil_awready
-        && !s_axil_wready && !s_axil_arready)
+        rst |-> !s_trig_ready && !s_axis_rx_tready && !s_axil_awready && !s_axil_wready &&
+            !s_axil_arready)
     else $error("a ready is high during reset");
 
     ready_low_after_reset :
-    assert property (@(posedge clk) started_reg && !rst && $past(
-        rst
-    ) |-> !s_trig_ready && !s_axis_rx_tready && !s_axil_awready && !s_axil_wready &&
-        !s_axil_arready)
+    assert property (@(posedge clk)
+        rst ##1 !rst |-> !s_trig_ready && !s_axis_rx_tready && !s_axil_awready &&
+            !s_axil_wready && !s_axil_arready)
     else $error("a ready is high in the first cycle after reset");
 
     rx_ready_after_reset :
-    assert property (@(posedge clk) started_reg && !rst && !$past(rst) |-> s_axis_rx_tready)
+    assert property (@(posedge clk) !rst ##1 !rst |-> s_axis_rx_tready)
     else $error("s_axis_rx_tready low outside reset");
 
     // Outputs quiet once reset has taken effect
     quiet_in_reset :
-    assert property (@(posedge clk) started_reg && rst && $past(
-        rst
-    ) |-> !m_axis_tx_tvalid && !m_axis_host_tvalid && !m_result_valid && !s_axil_bvalid &&
-        !s_axil_rvalid)
+    assert property (@(posedge clk)
+        rst ##1 rst |-> !m_axis_tx_tvalid && !m_axis_host_tvalid && !m_result_valid &&
+            !s_axil_bvalid && !s_axil_rvalid)
     else $error("an output is valid in reset");
 
 endmodule
