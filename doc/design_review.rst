@@ -1,9 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed three times against the requirements: once
-before design work, once more later, and a third time for loss recovery,
-the timers and control. Each finding below is a concrete case
+The architecture was reviewed four times against the requirements: once
+before design work, once more later, a third time for loss recovery,
+the timers and control, and a fourth time for the overlapped resend
+planning, the split timer wheel and the order result flag. Each finding below is a concrete case
 that breaks the unreviewed plan. The table
 gives the fix that the design carries and the test, assertion or model run
 that covers it.
@@ -403,3 +404,106 @@ are faults found in the landed design.
        restarts a TIME_WAIT timer with it.
      - Unit test ``time_wait_restart`` (timer wheel) with the
        ``time_wait_after_fin`` assertion.
+
+Fourth review
+-------------
+
+The overlapped planning of resent segments, the cut of an offered resend,
+the expiry bound of the timer wheel, the TIME_WAIT restart and the
+result flag behind ``ORDERS_ABORTED`` were reviewed from the interface
+specification and the unit contracts alone. The fixes below are
+proposed and not yet in the design. The forced-abort flag on results and
+the delayed-ACK report rule held in every case tried, as did the frame
+lengths of the resend spacing table, the 15-cycle margin of the discard
+rule and the visit budget of the wheel (at most 138 cycles against 160).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The last go-back segment of a session is in the builder, and the
+       next plan of the session has found the go-back over and waits for
+       that segment. A second RTO expiry is resolved meanwhile and sets
+       P to SND.UNA and the go-back work. When the segment completes, the
+       waiting plan clears the go-back work and asks for the FIN, so the
+       expiry resends no data but counts a retry. Earlier in a round the
+       same restart is lost another way: a plan chained behind the
+       builder's segment after the restart takes that segment's end, and
+       when its own frame completes P moves past every byte from
+       SND.UNA. Either way a second expiry does not start again from
+       SND.UNA, and the lost bytes wait for a third expiry at twice the
+       RTO.
+     - serious
+     - Record with every planned segment the go-back round of its session
+       (a bit that each restart, open and reset toggles). A chained plan,
+       a waiting plan's clear and a move of P take effect only when the
+       segment's round is the current one. Otherwise the plan is given up
+       and made again from SND.UNA.
+     - open
+   * - F2
+     - A go-back segment [3000, 3500) is planned with SND.UNA 1000 and a
+       peer window of 4000. Before it is offered, the peer sends ACK 1000
+       with window 1500, which the WL rule accepts. The discard rule
+       reacts only to SND.UNA, so the segment leaves past the new right
+       edge 2500, although the interface specification says resent
+       segments never pass the peer's last accepted window. A built
+       segment can wait behind orders for any time.
+     - minor
+     - State in the interface specification that a resent segment is
+       bounded by the window read when it is planned, as its RCV.NXT is
+       (RFC 9293 lets a sender resend old data past a shrunk window).
+       Optionally discard a segment that is not yet complete when a
+       window write of its session moves SND.UNA + SND.WND below its end.
+     - open
+   * - F3
+     - A resend of session 5 is offered while orders of other sessions
+       hold the line, and a host abort of session 5 cuts it before its
+       first beat is transferred. The RST goes first, and open proceeds
+       because it waits only for orders and control frames. The SYN of
+       the new connection also goes ahead of the cut frame. When that
+       frame's first beat is transferred, ``sent_valid`` drops the SYN's
+       RTT sample, so the RTO stays at ``RTO_INITIAL``, and its
+       ``ack_sent_value`` from the old connection can cancel a delayed
+       ACK of the new one.
+     - minor
+     - Open also waits until the session has no offered resend.
+       ``coa_rtx`` reports an offered frame per session, as the arbiter
+       reports pending control frames.
+     - open
+   * - F4
+     - The TIME_WAIT timer of a session is visited in cycle v and acts in
+       v + 3. A peer FIN whose last beat arrives between v - 19 and v + 2
+       is parsed in TIME_WAIT and acknowledged, but its restart reaches
+       the wheel with the segment's action, twelve cycles after
+       ``seg_valid`` and after the expiry has acted. Control writes CLOSED
+       from v + 7, so the session closes within about 26 cycles of that
+       FIN instead of ``TIME_WAIT_TIME`` after it.
+     - minor
+     - Apply the restart as a transmit-timer hit in the cycle of
+       ``seg_valid``, so it drops an expiry that has not acted. State in
+       the interface specification the few cycles that remain between the
+       expiry's action and the CLOSED write, in which a FIN is
+       acknowledged without a restart.
+     - open
+   * - F5
+     - A host abort writes CLOSED in the cycle after the session's RTO
+       timer is visited, with the retry count at ``RETRY_LIMIT``. The
+       interface specification says both that a state write meeting an
+       expiry is applied after the expiry, so the give-up is reported
+       (``ERROR_STATUS`` bit 0, ``SESSION_LAST_ERROR`` 2,
+       ``RTO_TIMEOUTS``), and that a timer stopped between its visit and
+       its expiry does not expire. The timer state contract drops the
+       item (``closed_hit``). A model written from the specification can
+       take either outcome.
+     - minor
+     - Limit the rule that an expiry is taken first to state writes other
+       than CLOSED and TIME_WAIT, and to refusals, and add a row to Where
+       requests meet: a write to CLOSED or TIME_WAIT cancels an expiry of
+       the session that has not acted.
+     - open
