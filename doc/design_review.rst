@@ -4,10 +4,10 @@ Design review
 The architecture was reviewed four times against the requirements: once
 before design work, once more later, a third time for loss recovery,
 the timers and control, and a fourth time for the overlapped resend
-planning, the split timer wheel and the order result flag. Each finding below is a concrete case
-that breaks the unreviewed plan. The table
-gives the fix that the design carries and the test, assertion or model run
-that covers it.
+planning, the split timer wheel and the order result flag. Each finding
+below is a concrete case that breaks the unreviewed plan. The table gives
+the fix that the design carries and the test, assertion or model run that
+covers it.
 
 First review
 ------------
