@@ -240,7 +240,15 @@ module coa_ctrl_counters #(
 
     // Keep timer expiries as one pending bit per session, because the wheel can fire every session
     // in consecutive cycles
-    integer i;
+    integer t;
+    integer k;
+    integer m;
+    integer n;
+    integer p;
+    integer r;
+    integer w;
+    integer d;
+    integer e;
     integer j;
     reg [SESSIONS-1:0] rto_pending_reg;
     reg [SESSIONS-1:0] give_up_pending_reg;
@@ -260,15 +268,15 @@ module coa_ctrl_counters #(
     always @* begin
         timer_pick = {SW{1'b0}};
         timer_pick_give_up = 1'b0;
-        for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
-            if (give_up_ready[i]) begin
-                timer_pick = i[SW-1:0];
+        for (t = SESSIONS - 1; t >= 0; t = t - 1) begin
+            if (give_up_ready[t]) begin
+                timer_pick = t[SW-1:0];
                 timer_pick_give_up = 1'b1;
             end
         end
-        for (i = SESSIONS - 1; i >= 0; i = i - 1) begin
-            if (rto_ready[i]) begin
-                timer_pick = i[SW-1:0];
+        for (t = SESSIONS - 1; t >= 0; t = t - 1) begin
+            if (rto_ready[t]) begin
+                timer_pick = t[SW-1:0];
                 timer_pick_give_up = 1'b0;
             end
         end
@@ -281,16 +289,16 @@ module coa_ctrl_counters #(
     reg [QUEUES-1:0] owed;
 
     always @* begin
-        for (i = 0; i < QUEUES; i = i + 1) begin
-            owed[i] = owed_reg[i*LEVEL_WIDTH+:LEVEL_WIDTH] != {LEVEL_WIDTH{1'b0}};
+        for (k = 0; k < QUEUES; k = k + 1) begin
+            owed[k] = owed_reg[k*LEVEL_WIDTH+:LEVEL_WIDTH] != {LEVEL_WIDTH{1'b0}};
         end
     end
 
     always @* begin
-        for (i = 0; i < QUEUES; i = i + 1) begin
-            level_next[i*LEVEL_WIDTH+:LEVEL_WIDTH] = level_reg[i*LEVEL_WIDTH+:LEVEL_WIDTH] +
-                {{(LEVEL_WIDTH - 1) {1'b0}}, push[i] && queue_ready[i]} -
-                {{(LEVEL_WIDTH - 1) {1'b0}}, pop[i]};
+        for (m = 0; m < QUEUES; m = m + 1) begin
+            level_next[m*LEVEL_WIDTH+:LEVEL_WIDTH] = level_reg[m*LEVEL_WIDTH+:LEVEL_WIDTH] +
+                {{(LEVEL_WIDTH - 1) {1'b0}}, push[m] && queue_ready[m]} -
+                {{(LEVEL_WIDTH - 1) {1'b0}}, pop[m]};
         end
     end
 
@@ -307,11 +315,11 @@ module coa_ctrl_counters #(
         pick_queue  = {QUEUES{1'b0}};
         pick_head   = {QW{1'b0}};
         pick_served = {COUNTS{1'b0}};
-        for (i = QUEUES - 1; i >= 0; i = i - 1) begin
-            if (head_ready[i]) begin
-                pick_queue  = {{(QUEUES - 1) {1'b0}}, 1'b1} << i;
-                pick_head   = head_data[i*QW+:QW];
-                pick_served = served_reg[i*COUNTS+:COUNTS];
+        for (n = QUEUES - 1; n >= 0; n = n - 1) begin
+            if (head_ready[n]) begin
+                pick_queue  = {{(QUEUES - 1) {1'b0}}, 1'b1} << n;
+                pick_head   = head_data[n*QW+:QW];
+                pick_served = served_reg[n*COUNTS+:COUNTS];
             end
         end
         pick_left  = pick_head[SW+:COUNTS] & ~pick_served;
@@ -378,9 +386,9 @@ module coa_ctrl_counters #(
 
     always @(posedge clk) begin
         level_reg <= level_next;
-        for (i = 0; i < QUEUES; i = i + 1) begin
-            if (pop[i] && owed[i]) begin
-                owed_reg[i*LEVEL_WIDTH+:LEVEL_WIDTH] <= owed_reg[i*LEVEL_WIDTH+:LEVEL_WIDTH] -
+        for (p = 0; p < QUEUES; p = p + 1) begin
+            if (pop[p] && owed[p]) begin
+                owed_reg[p*LEVEL_WIDTH+:LEVEL_WIDTH] <= owed_reg[p*LEVEL_WIDTH+:LEVEL_WIDTH] -
                     {{(LEVEL_WIDTH - 1) {1'b0}}, 1'b1};
             end
         end
@@ -401,9 +409,9 @@ module coa_ctrl_counters #(
 
     // Mark counters served until the head leaves its queue
     always @(posedge clk) begin
-        for (i = 0; i < QUEUES; i = i + 1) begin
-            if (pick_queue[i]) begin
-                served_reg[i*COUNTS+:COUNTS] <= pick_last ? {COUNTS{1'b0}} : pick_served | pick_bit;
+        for (r = 0; r < QUEUES; r = r + 1) begin
+            if (pick_queue[r]) begin
+                served_reg[r*COUNTS+:COUNTS] <= pick_last ? {COUNTS{1'b0}} : pick_served | pick_bit;
             end
         end
         if (rst) begin
@@ -503,8 +511,8 @@ module coa_ctrl_counters #(
 
     always @* begin
         event_sessions_wide = 64'd0;
-        for (i = 0; i < SESSIONS; i = i + 1) begin
-            event_sessions_wide[i] = event_sessions_reg[i];
+        for (w = 0; w < SESSIONS; w = w + 1) begin
+            event_sessions_wide[w] = event_sessions_reg[w];
         end
     end
 
@@ -573,11 +581,11 @@ module coa_ctrl_counters #(
         end else if (decision_event) begin
             decision_drops_reg <= decision_drops_reg + 32'd1;
         end
-        for (i = 0; i < DROP_REASONS; i = i + 1) begin
-            if (host_flop_write && host_drop_count && drop_index == i[3:0]) begin
-                drop_counts_reg[32*i+:32] <= 32'd0;
-            end else if (drop_counted && drop_slot == i[3:0]) begin
-                drop_counts_reg[32*i+:32] <= drop_counts_reg[32*i+:32] + 32'd1;
+        for (d = 0; d < DROP_REASONS; d = d + 1) begin
+            if (host_flop_write && host_drop_count && drop_index == d[3:0]) begin
+                drop_counts_reg[32*d+:32] <= 32'd0;
+            end else if (drop_counted && drop_slot == d[3:0]) begin
+                drop_counts_reg[32*d+:32] <= drop_counts_reg[32*d+:32] + 32'd1;
             end
         end
         if (rst) begin
@@ -631,8 +639,8 @@ module coa_ctrl_counters #(
 
     // Raise the interrupt two cycles after a status or enable change
     always @(posedge clk) begin
-        for (i = 0; i < SESSIONS; i = i + 1) begin
-            event_sessions_reg[i] <= |(session_events_reg[5*i+:5] & event_enable);
+        for (e = 0; e < SESSIONS; e = e + 1) begin
+            event_sessions_reg[e] <= |(session_events_reg[5*e+:5] & event_enable);
         end
         error_hit_reg <= |(error_status_reg & error_enable);
         irq_reg <= error_hit_reg || event_hit;
