@@ -482,6 +482,8 @@ module coa_launch #(
             load_slot_reg <= 1'b0;
             load_beat_reg <= {BEAT_W{1'b0}};
             out_valid_reg <= 1'b0;
+            out_last_reg  <= 1'b0;
+            out_user_reg  <= 1'b0;
         end else begin
             if (do_load && beat_last) begin
                 load_slot_reg <= ~load_slot;
@@ -493,6 +495,10 @@ module coa_launch #(
                 load_beat_reg <= {BEAT_W{1'b0}};
             end
             if (can_load) out_valid_reg <= do_load;
+            if (can_load && do_load) begin
+                out_last_reg <= beat_last;
+                out_user_reg <= beat_user;
+            end
         end
         if (do_load) begin
             load_carry_reg <= (load_beat_reg < BEAT_PAYLOAD) ? 16'd0 : src_data[31:16];
@@ -500,8 +506,6 @@ module coa_launch #(
         if (can_load && do_load) begin
             out_data_reg <= beat_data;
             out_keep_reg <= natural_last ? slot_last_keep_reg[load_slot] : 4'hF;
-            out_last_reg <= beat_last;
-            out_user_reg <= beat_user;
             out_slot_reg <= load_slot;
             out_beat_reg <= load_beat_reg;
         end
