@@ -574,6 +574,20 @@ module coa_launch #(
                 if (transfer_last && out_slot == u[0]) slot_tx_done_reg[u] <= 1'b1;
             end
         end
+
+        // Clear the order flags
+        if (rst) begin
+            slot_checked_reg   <= 2'b00;
+            slot_decided_reg   <= 2'b00;
+            slot_commit_reg    <= 2'b00;
+            slot_forced_reg    <= 2'b00;
+            slot_pending_reg   <= 2'b00;
+            slot_reset_hit_reg <= 2'b00;
+            slot_cut_reg       <= 2'b00;
+            slot_loaded_reg    <= 2'b00;
+            slot_first_tx_reg  <= 2'b00;
+            slot_tx_done_reg   <= 2'b00;
+        end
     end
 
     // Treat a template held for a host write as not valid
