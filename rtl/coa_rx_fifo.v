@@ -308,6 +308,13 @@ module coa_rx_fifo #(
                 out_dest_reg[j] <= out_dest_reg[j+1];
             end
         end
+
+        // Clear the last flags, because entry 0 drives tlast while the buffer is empty
+        if (rst) begin
+            for (j = 0; j < OUT_DEPTH; j = j + 1) begin
+                out_last_reg[j] <= 1'b0;
+            end
+        end
     end
 
     always @(posedge clk) begin
