@@ -358,11 +358,20 @@ module coa_rx_header (
         end
     end
 
+    // Start every walk from a cleared state
+    // Each lane of the walk muxes in the registers of the previous beat, and a gate netlist keeps an
+    // X there through those muxes, so every walker register is cleared at reset and at the window
+    // beat of each frame.
     always @(posedge clk) begin
-        if (at_beat_12) begin
+        if (rst || at_beat_12) begin
             opt_mode_reg     <= OPT_KIND;
+            opt_kind_reg     <= 8'd0;
+            opt_length_reg   <= 8'd0;
+            opt_index_reg    <= 8'd0;
             opt_mss_seen_reg <= 1'b0;
+            opt_mss_reg      <= 16'd0;
             opt_ws_seen_reg  <= 1'b0;
+            opt_ws_reg       <= 8'd0;
         end else if (beat && beat_index_reg > 9'd12) begin
             opt_mode_reg     <= walk_mode;
             opt_kind_reg     <= walk_kind;
