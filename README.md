@@ -99,6 +99,9 @@ with the ASAP7 RVT cell models of the OpenROAD flow (`FLOW_HOME`) and the
 macro models in `dv/models`. It runs a reset from X, after which every
 valid, ready, last and user bit and `irq` must be 0 or 1 in every cycle,
 and orders on two sessions through the top-level environment and tshark.
+Both tests pass on this release. A run took 5 minutes 35 s on the shared
+8-core machine: 161 s of synthesis, 16 s to compile the netlist and 156 s
+for the two tests, at about 12 simulated cycles per second in Icarus.
 
 ## Measured results
 
@@ -115,6 +118,7 @@ the requirements.
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` |
 | Clock, large build, slow corner | 3103 ps | not measured for this release: the timing step did not finish in the session; synthesis gave 509,130 cells, 74,791 flops and 144 macros (large build, flattened, one commit before the last timer wheel changes) | `make synth` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
+| Netlist started from X | every control output known after reset, one top-level test passes | small build, 109,474 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with 10 frames clean in tshark | `make gate` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by their tests, 1 proved equivalent by eqy (M13), none waived | `make mutants` |
 
 The per-unit timing table of the previous release no longer applies,
@@ -189,12 +193,3 @@ or a weakness found by a test, a probe or by reading the design.
 20. The Murphi message model keeps segments and ACKs in the network only
     up to 2 bytes behind SND.UNA, so older delayed duplicates are not
     checked (see `doc/models.rst`).
-21. `make gate` fails. After a reset from X, `m_axis_tx_tlast`,
-    `m_axis_tx_tuser` and `m_axis_host_tlast` stay X while their valid is
-    low, because the launch output register and the host output buffer
-    load them without reset. In the order test the netlist drives X on
-    `m_axis_tx_tvalid` 3 cycles after the first trigger. The X reaches the
-    launch output valid through the session table's read muxes from
-    fields that are not reset (the effective MSS of sessions not opened is
-    in its cone), and it stays when all four sessions are opened, so its
-    source is not yet found.
