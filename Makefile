@@ -1,16 +1,16 @@
 # Coari-TOE build and check targets
 
 PYTHON  ?= python3
-BUILD   ?= build
+BUILD   ?= $(if $(COA_BUILD),$(COA_BUILD),build)
 RTL_INC := -Irtl
 FLOW_HOME ?= /opt/orfs/flow
 LIBDIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILDS  := large small
 JOBS    ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang test test-long coverage elab model synth pnr mutants clean
 
-all: lint elab test mutants
+all: lint elab test coverage mutants
 
 lint: lint-verilator lint-slang
 
@@ -27,8 +27,18 @@ lint-slang:
 	  slang --top coa_toe $(RTL_INC) -F rtl/coa_toe_$$b.f dv/models/*.v -Werror --quiet || exit 1; \
 	done
 
+# One instrumented run: every simulation leaves its coverage data under $(BUILD)/coverage
 test:
-	$(PYTHON) -m pytest -q -rA -n $(JOBS) dv
+	rm -rf $(BUILD)/coverage
+	$(PYTHON) -m pytest -q -rA -n $(JOBS) -m "not long" --durations=15 dv
+
+# Tests that simulate about a second of idle time, outside CI
+test-long:
+	$(PYTHON) -m pytest -q -rA -n $(JOBS) -m long --durations=15 dv
+
+# Merge the coverage of make test and check figures and cover points
+coverage:
+	$(PYTHON) dv/coverage/report.py --build-dir $(BUILD)
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -14,6 +14,10 @@ BUILD = Path(os.environ.get("COA_BUILD", ROOT / "build"))
 LARGE = {"SESSION_WIDTH": 6, "TEMPLATE_WIDTH": 5, "RING_WIDTH": 13}
 SMALL = {"SESSION_WIDTH": 2, "TEMPLATE_WIDTH": 3, "RING_WIDTH": 12}
 
+# Collect line and cover-point coverage in every run unless COA_COVERAGE=0 (the mutant runs)
+COVERAGE = os.environ.get("COA_COVERAGE", "1") != "0"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 
 def file_list(name):
     """Return the source paths of rtl/<name>.f; -F entries are followed, other options skipped."""
@@ -37,8 +41,18 @@ def sim_sources(name="coa_toe"):
     return file_list(name) + models + checkers
 
 
+def coverage_file(build_name, stem, parameters):
+    """Return the coverage data path of one run, filed under the build its parameters belong to."""
+    width = parameters.get("SESSION_WIDTH")
+    build = {LARGE["SESSION_WIDTH"]: "large", SMALL["SESSION_WIDTH"]: "small"}.get(width, "common")
+    folder = BUILD / "coverage" / build
+    folder.mkdir(parents=True, exist_ok=True)
+    return folder / f"{build_name.replace('/', '_')}.{stem}.dat"
+
+
 def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
-        testcase=None, seed=None, extra_build_args=(), extra_env=None, timescale=("1ns", "1ps")):
+        testcase=None, seed=None, extra_build_args=(), extra_env=None, timescale=("1ns", "1ps"),
+        test_filter=None):
     """Build top with Verilator (assertions on, random initial state from a fixed seed) and run a cocotb module."""
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
@@ -61,13 +75,21 @@ def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
                 "--x-assign", "unique",
                 "--x-initial", "unique",
                 "-O2",
+                *(COVERAGE_ARGS if COVERAGE else []),
                 *extra_build_args,
             ],
             timescale=timescale,
         )
     env = dict(extra_env or {})
     name = test_module if isinstance(test_module, str) else "_".join(test_module)
-    results_xml = build_dir / f"{name}{'.' + testcase if isinstance(testcase, str) else ''}.results.xml"
+    case = testcase if isinstance(testcase, str) else "_".join(testcase or [])
+    stem = f"{name}{'.' + case if case else ''}"
+    results_xml = build_dir / f"{stem}.results.xml"
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{os.environ.get('COA_INIT_SEED', '1')}"]
+    if COVERAGE:
+        data = coverage_file(build_name, stem, parameters or {})
+        data.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{data}")
     results = runner.test(
         hdl_toplevel=top,
         test_module=test_module,
@@ -75,7 +97,8 @@ def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
         build_dir=str(build_dir),
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{os.environ.get('COA_INIT_SEED', '1')}"],
+        test_filter=test_filter,
+        plusargs=plusargs,
         extra_env=env,
         results_xml=str(results_xml),
     )

@@ -42,7 +42,7 @@ def run_one(row, timeout):
     shutil.copytree(ROOT / "rtl", copy / "rtl")
     if apply(row, copy) is None:
         return row, "stale", "line no longer matches"
-    env = dict(os.environ, COA_RTL=str(copy / "rtl"), COA_BUILD=str(copy / "build"))
+    env = dict(os.environ, COA_RTL=str(copy / "rtl"), COA_BUILD=str(copy / "build"), COA_COVERAGE="0")
     tests = row["test"].split()
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", *tests], cwd=ROOT, env=env,

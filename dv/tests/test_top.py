@@ -15,24 +15,36 @@ from sim import LARGE, SMALL, run, sim_sources  # noqa: E402
 BUILDS = {"large": LARGE, "small": SMALL}
 
 
-def cocotb_modules():
-    """Every cocotb module of dv/tests (any test_*.py that declares cocotb tests)."""
+# Tests that need minutes of simulated idle time run under make test-long only
+LONG = {"rto_one_second"}
+
+
+def cocotb_tests():
+    """Every (module, test) of dv/tests: each cocotb test runs in its own simulation."""
     found = []
     for path in sorted(HERE.glob("test_*.py")):
         if path.name == "test_top.py":
             continue
-        if re.search(r"^@cocotb\.test", path.read_text(), re.MULTILINE):
-            found.append(path.stem)
+        text = path.read_text()
+        declared = len(re.findall(r"^@cocotb\.test", text, re.MULTILINE))
+        pattern = r"^@cocotb\.test\(([^\n]*)\)\n(?:@[^\n]*\n)*async def (\w+)"
+        matches = list(re.finditer(pattern, text, re.MULTILINE))
+        assert len(matches) == declared, f"{path.name}: a cocotb test decorator spans lines"
+        for match in matches:
+            large = "COA_BUILD_SIZE\") == \"large\"" not in match.group(1)
+            marks = [pytest.mark.long] if match.group(2) in LONG else []
+            for size in ("large", "small") if large else ("small",):
+                found.append(pytest.param(size, path.stem, match.group(2), marks=marks,
+                                          id=f"{size}-{path.stem}-{match.group(2)}"))
     return found
 
 
-@pytest.mark.parametrize("module", cocotb_modules())
-@pytest.mark.parametrize("size", ["large", "small"])
-def test_top_runner(size, module):
+@pytest.mark.parametrize("size, module, name", cocotb_tests())
+def test_top_runner(size, module, name):
     parameters = BUILDS[size]
     pcap_dir = Path(os.environ.get("COA_BUILD", HERE.parents[1] / "build")) / f"top_{size}" / "pcap"
     pcap_dir.mkdir(parents=True, exist_ok=True)
-    print(f"running {module} on the {size} build")
+    print(f"running {module}.{name} on the {size} build")
     run(
         top="coa_toe",
         sources=sim_sources("coa_toe"),
@@ -40,6 +52,8 @@ def test_top_runner(size, module):
         build_name=f"top_{size}",
         parameters=parameters,
         test_dir=HERE,
+        testcase=name,
+        test_filter=rf"^{module}\.{name}(/.*)?$",
         extra_env={
             "COA_RING_WIDTH": str(parameters["RING_WIDTH"]),
             "COA_BUILD_SIZE": size,

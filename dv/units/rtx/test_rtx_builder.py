@@ -1266,7 +1266,7 @@ def test_rtx_builder_runner(build):
                                               "coa_rtx")]
     run(
         top="coa_rtx",
-        sources=[*sources, *models, DV / "checkers" / "coa_rtx_checker.sv"],
+        sources=[*sources, *models, DV / "checkers" / "coa_rtx_checker.sv", DV / "checkers" / "coa_cover.sv"],
         test_module="test_rtx_builder",
         build_name=f"core/rtx_builder_{build}",
         parameters={"SESSION_WIDTH": params["SESSION_WIDTH"], "RING_WIDTH": params["RING_WIDTH"]},

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+# Coverage merge and threshold check
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+EXCLUSIONS = Path(__file__).with_name("exclusions.txt")
+BUILDS = ("large", "small")
+THRESHOLD = 90.0
+KEY_FIELD = re.compile(r"\x01([^\x02]+)\x02([^\x01]*)")
+
+
+def read_exclusions():
+    """Return {(file, line)} from the exclusion list; every entry needs a reason."""
+    excluded = set()
+    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = re.fullmatch(r"(rtl/\S+\.v)\s+(\d+)(?:-(\d+))?\s+(\S.*)", text)
+        if not match:
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} is not 'file line[-line] reason'")
+        path, first, last = match.group(1), int(match.group(2)), int(match.group(3) or match.group(2))
+        if not (ROOT / path).exists():
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} names a missing file {path}")
+        excluded.update((path, line) for line in range(first, last + 1))
+    return excluded
+
+
+def normalize(files, excluded, output):
+    """Write the points of rtl/ and the checkers' cover points of every run, keyed by source only.
+
+    Verilator names each point after the module with its parameters mangled in (coa_rtx__S2_R12), so
+    a unit testbench and the top level would count one line twice. The module suffix and the
+    instance path are dropped, so every point is one source location of rtl/ or dv/checkers/.
+    """
+    counts = defaultdict(int)
+    for path in files:
+        for text in path.read_text(errors="surrogateescape").splitlines():
+            if not text.startswith("C '"):
+                continue
+            key, count = text[3:].rsplit("' ", 1)
+            fields = dict(KEY_FIELD.findall(key))
+            source = Path(fields["f"])
+            try:
+                relative = source.resolve().relative_to(ROOT).as_posix()
+            except ValueError:
+                continue
+            kind = fields.get("t")
+            if relative.startswith("rtl/") and kind in ("line", "branch"):
+                if (relative, int(fields["l"])) in excluded:
+                    continue
+            elif not (relative.startswith("dv/checkers/") and kind == "user"):
+                continue
+            fields["f"] = relative
+            fields["page"] = fields["page"].split("__")[0]
+            fields.pop("h", None)
+            counts["".join(f"\x01{k}\x02{v}" for k, v in fields.items())] += int(count)
+    with output.open("w", errors="surrogateescape") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for key, count in sorted(counts.items()):
+            out.write(f"C '{key}' {count}\n")
+    return counts
+
+
+def summary(path):
+    """Run verilator_coverage on merged data and return {kind: (hit, total)}."""
+    result = subprocess.run(["verilator_coverage", "--report", "summary", str(path)],
+                            capture_output=True, text=True, cwd=ROOT)
+    if result.returncode != 0:
+        sys.exit(f"coverage: verilator_coverage failed: {result.stderr.strip()}")
+    figures = {}
+    for text in result.stdout.splitlines():
+        match = re.fullmatch(r"\s*(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", text)
+        if match:
+            figures[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+        elif text.strip() and text.strip() != "Coverage Summary:":
+            sys.exit(f"coverage: unparsed summary line: {text}")
+    for kind in ("line", "branch", "user"):
+        if kind not in figures:
+            sys.exit(f"coverage: the summary has no {kind} figure")
+    return figures
+
+
+def per_file(counts, kind):
+    """Return {file: (hit, total)} for one point type."""
+    files = defaultdict(lambda: [0, 0])
+    for key, count in counts.items():
+        fields = dict(KEY_FIELD.findall(key))
+        if fields.get("t") == kind:
+            files[fields["f"]][1] += 1
+            files[fields["f"]][0] += count > 0
+    return files
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-dir", default=str(ROOT / "build"))
+    args = parser.parse_args()
+    data = Path(args.build_dir) / "coverage"
+    excluded = read_exclusions()
+    failures = []
+
+    for build in BUILDS:
+        files = sorted((data / build).glob("*.dat")) + sorted((data / "common").glob("*.dat"))
+        if not list((data / build).glob("*.dat")):
+            sys.exit(f"coverage: no coverage data for the {build} build in {data / build}; run make test first")
+        print(f"coverage: {build} build, {len(files)} runs")
+        merged = data / f"{build}.dat"
+        counts = normalize(files, excluded, merged)
+        figures = summary(merged)
+
+        # Report files under the threshold
+        for kind in ("line", "branch"):
+            for name, (hit, total) in sorted(per_file(counts, kind).items()):
+                if name.startswith("rtl/") and hit < total * THRESHOLD / 100:
+                    print(f"coverage:   {name} {kind} {hit}/{total}")
+
+        for kind in ("line", "branch"):
+            hit, total = figures[kind]
+            percent = 100.0 * hit / total if total else 0.0
+            verdict = "ok" if percent >= THRESHOLD else "below 90%"
+            print(f"coverage: {build} {kind} {hit}/{total} = {percent:.1f}% {verdict}")
+            if percent < THRESHOLD:
+                failures.append(f"{build} {kind} {percent:.1f}%")
+
+        # Every cover property of the checkers must be hit
+        missed = []
+        for key, count in counts.items():
+            fields = dict(KEY_FIELD.findall(key))
+            if fields.get("t") == "user" and count == 0:
+                missed.append(f"{fields['f']}:{fields['l']} {fields.get('o', '')}")
+        hit, total = figures["user"]
+        print(f"coverage: {build} cover points {hit}/{total} hit")
+        for name in sorted(missed):
+            print(f"coverage:   missed {name}")
+            failures.append(f"{build} cover point {name}")
+
+        # Annotated sources for finding the unhit lines
+        subprocess.run(["verilator_coverage", "--annotate", str(data / f"annotate_{build}"), str(merged)],
+                       capture_output=True, cwd=ROOT, check=True)
+
+    if failures:
+        print(f"coverage: {len(failures)} failed: " + ", ".join(failures))
+        return 1
+    print("coverage: every figure at or above 90% and every cover point hit")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
