@@ -8,7 +8,7 @@ LIBDIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILDS  := large small
 JOBS    ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test test-long coverage elab model synth pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants clean
 
 all: lint elab test coverage mutants
 
@@ -27,14 +27,16 @@ lint-slang:
 	  slang --top coa_toe $(RTL_INC) -F rtl/coa_toe_$$b.f dv/models/*.v -Werror --quiet || exit 1; \
 	done
 
+.PHONY: test-long coverage
+
 # One instrumented run: every simulation leaves its coverage data under $(BUILD)/coverage
 test:
 	rm -rf $(BUILD)/coverage
-	$(PYTHON) -m pytest -q -rA -n $(JOBS) -m "not long" --durations=15 dv
+	$(PYTHON) -m pytest -q -rA -n $(JOBS) -m "not long" --maxschedchunk 1 --durations=15 dv
 
 # Tests that simulate about a second of idle time, outside CI
 test-long:
-	$(PYTHON) -m pytest -q -rA -n $(JOBS) -m long --durations=15 dv
+	$(PYTHON) -m pytest -q -rA -n $(JOBS) -m long --maxschedchunk 1 --durations=15 dv
 
 # Merge the coverage of make test and check figures and cover points
 coverage:

@@ -75,6 +75,8 @@ def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
                 "--x-assign", "unique",
                 "--x-initial", "unique",
                 "-O2",
+                # Split the large evaluation functions, which gcc otherwise compiles for many minutes
+                "--output-split-cfuncs", "2000",
                 *(COVERAGE_ARGS if COVERAGE else []),
                 *extra_build_args,
             ],

@@ -2,6 +2,7 @@
 # Coverage merge and threshold check
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -61,6 +62,8 @@ def normalize(files, excluded, output):
             fields["page"] = fields["page"].split("__")[0]
             fields.pop("h", None)
             counts["".join(f"\x01{k}\x02{v}" for k, v in fields.items())] += int(count)
+    if output is None:
+        return counts
     with output.open("w", errors="surrogateescape") as out:
         out.write("# SystemC::Coverage-3\n")
         for key, count in sorted(counts.items()):
@@ -98,12 +101,29 @@ def per_file(counts, kind):
     return files
 
 
+def list_hits(data):
+    """Print every cover point with the runs that hit it."""
+    hits = defaultdict(set)
+    for path in sorted(data.glob("*/*.dat")):
+        for key, count in normalize([path], set(), None).items():
+            fields = dict(KEY_FIELD.findall(key))
+            if fields.get("t") == "user":
+                name = f"{fields['f']}:{fields['l']} {fields.get('o', '')}"
+                hits[name].update([f"{path.parent.name}/{path.stem}"] if count else [])
+    for name in sorted(hits):
+        print(f"{name}: {', '.join(sorted(hits[name])) or 'never hit'}")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build-dir", default=str(ROOT / "build"))
+    parser.add_argument("--build-dir", default=os.environ.get("COA_BUILD", str(ROOT / "build")))
+    parser.add_argument("--hits", action="store_true", help="list the runs that hit each cover point")
     args = parser.parse_args()
     data = Path(args.build_dir) / "coverage"
     excluded = read_exclusions()
+    if args.hits:
+        list_hits(data)
+        return 0
     failures = []
 
     for build in BUILDS:

@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -567,8 +568,8 @@ def run_build(name, parameters):
         extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])})
 
 
-def test_launch_runner():
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_launch_runner(build):
     sys.path.insert(0, str(HERE.parents[1]))
     from sim import LARGE, SMALL
-    run_build("large", LARGE)
-    run_build("small", SMALL)
+    run_build(build, LARGE if build == "large" else SMALL)

@@ -7,6 +7,7 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -1422,7 +1423,8 @@ async def test_hold_random(dut):
     )
 
 
-def test_template_store_runner():
+@pytest.mark.parametrize("size", ["small", "large"])
+def test_template_store_runner(size):
     from sim import DV, LARGE, RTL, SMALL, run
 
     sources = [
@@ -1431,16 +1433,16 @@ def test_template_store_runner():
         *sorted((DV / "models").glob("*.v")),
         DV / "checkers" / "coa_template_store_checker.sv",
     ]
-    for name, build in (("small", SMALL), ("large", LARGE)):
-        print(f"template store: {name} build")
-        run(
-            top="coa_template_store",
-            sources=sources,
-            test_module="test_template_store",
-            build_name=f"tstore/template_store_{name}",
-            parameters={
-                "SESSION_WIDTH": build["SESSION_WIDTH"],
-                "TEMPLATE_WIDTH": build["TEMPLATE_WIDTH"],
-            },
-            test_dir=Path(__file__).resolve().parent,
-        )
+    build = SMALL if size == "small" else LARGE
+    print(f"template store: {size} build")
+    run(
+        top="coa_template_store",
+        sources=sources,
+        test_module="test_template_store",
+        build_name=f"tstore/template_store_{size}",
+        parameters={
+            "SESSION_WIDTH": build["SESSION_WIDTH"],
+            "TEMPLATE_WIDTH": build["TEMPLATE_WIDTH"],
+        },
+        test_dir=Path(__file__).resolve().parent,
+    )
