@@ -14,7 +14,11 @@ Later draws only add rows, and a row leaves the table only if it does not
 build or its line is gone.
 
 ``make mutants`` applies each row to a copy of the RTL and runs the row's
-test on it. A failing test or the testbench's cycle watchdog is a kill. A
+test on it. The test is one pytest item, the small-build run of the unit
+testbench that kills the row, and the simulation stops at its first failing
+cocotb test, so a kill costs one build and one failure. The coverage
+instrumentation of ``make test`` is left out of these builds. A failing test
+or the testbench's cycle watchdog is a kill. A
 build error or a wall-clock time-out is not, and neither is a row whose line
 no longer matches: each of these fails the target until the row is dealt
 with.

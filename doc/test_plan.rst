@@ -107,6 +107,45 @@ Top level
        ``keepalive``, ``delayed_ack``, ``time_wait_expiry``, ``rtos_on_one_tick``
        (fourteen sessions on the large build)
 
+Coverage
+--------
+
+Every simulation of ``make test`` is built with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes its own data file
+under ``build/coverage``, filed by build: the top-level tests and the unit
+testbenches run at a build's parameters count for that build, and the FIFO
+and RAM testbenches, which have parameters of their own, count for both.
+``make coverage`` merges each build's files with ``verilator_coverage`` and
+requires 90% of the line points and 90% of the branch points of ``rtl/``,
+and every cover point below, in each build. It fails when a build has no
+data.
+
+The two figures are Verilator 5.052's own point types:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Points
+   * - Line
+     - One point per block: the body of every always block, if, else-if
+       and else arm and case item.
+   * - Branch
+     - Two points per decision: the taken and the not-taken arm of every
+       ``if`` (an ``if`` without ``else`` included) and both results of
+       every ``?:``.
+
+Expression coverage (``--coverage-expr``) and toggle coverage are not
+collected. Verilator names each point after the module with its parameters
+mangled in, so the merge keys every point by its source location alone: a
+line of ``coa_rtx_sched.v`` is one point whether the rtx testbench or the
+top level ran it, and whatever the number of its instances. Exclusions are
+listed, each with its reason, in ``dv/coverage/exclusions.txt`` and nowhere
+else. ``make coverage`` also writes annotated sources to
+``build/coverage/annotate_large`` and ``annotate_small``, and
+``python3 dv/coverage/report.py --hits`` lists the runs that hit each cover
+point.
+
 Not yet covered
 ---------------
 

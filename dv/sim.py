@@ -1,6 +1,7 @@
 # Verilator build and cocotb run helpers shared by every testbench
 
 import fcntl
+import hashlib
 import os
 from pathlib import Path
 
@@ -85,6 +86,9 @@ def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
     env = dict(extra_env or {})
     name = test_module if isinstance(test_module, str) else "_".join(test_module)
     case = testcase if isinstance(testcase, str) else "_".join(testcase or [])
+    if len(case) > 60:
+        # Keep file names short when a run names many tests
+        case = f"{case[:40]}-{hashlib.sha1(case.encode()).hexdigest()[:8]}"
     stem = f"{name}{'.' + case if case else ''}"
     results_xml = build_dir / f"{stem}.results.xml"
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{os.environ.get('COA_INIT_SEED', '1')}"]

@@ -42,7 +42,9 @@ def run_one(row, timeout):
     shutil.copytree(ROOT / "rtl", copy / "rtl")
     if apply(row, copy) is None:
         return row, "stale", "line no longer matches"
-    env = dict(os.environ, COA_RTL=str(copy / "rtl"), COA_BUILD=str(copy / "build"), COA_COVERAGE="0")
+    # Build without coverage and stop each simulation at its first failing test, which is the kill
+    env = dict(os.environ, COA_RTL=str(copy / "rtl"), COA_BUILD=str(copy / "build"), COA_COVERAGE="0",
+               COCOTB_MAX_FAILURES="1")
     tests = row["test"].split()
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", *tests], cwd=ROOT, env=env,

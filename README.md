@@ -79,21 +79,38 @@ Software uses `sw/coa_toe_regs.h`.
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with read_slang, eqy, tshark
-and the Python packages in `dv/requirements.txt`. The test command is
+The checks need Verilator 5.052, slang, Yosys with read_slang, eqy,
+SymbiYosys, tshark and the Python packages in `dv/requirements.txt`. The
+test command is
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` has
 Yosys look for latches, combinational loops, undriven and multiply driven
 nets on both builds, `make test` runs the unit and top-level cocotb tests
-with pytest, and `make mutants` runs every row of the mutant table against
-its test. `bash .ci/run` installs what these need and runs them. Outside CI,
-`make model` runs the Murphi protocol models (Debian package rumur), and
-`make synth` synthesizes the large build for ASAP7 with Yosys and times it
-in OpenROAD's OpenSTA after pre-placement buffering.
+with pytest, `make coverage` checks the coverage that `make test` collected,
+`make formal` runs the SymbiYosys proofs and `make mutants` runs every row
+of the mutant table against its test. `bash .ci/run` installs what these
+need and runs them.
+
+Every simulation of `make test` is built with Verilator line and cover-point
+coverage, so the suite runs once for both targets. `make coverage` merges
+the runs of each build and fails if no data exists, if lines or branches of
+`rtl/` are under 90%, or if a cover point of the test plan was missed. The
+method, the exclusions and the cover points are given in the test plan.
+
+Each top-level cocotb test runs in a simulation of its own. One test is
+left out of `make test` because it simulates a second of idle time:
+
+| Test | Target | Reason |
+|---|---|---|
+| `rto_one_second` (top level, small build) | `make test-long` | an RTO of 1 s with its give-up, about 4 million cycles |
+
+Outside CI, `make model` runs the Murphi protocol models (Debian package
+rumur), and `make synth` synthesizes the large build for ASAP7 with Yosys
+and times it in OpenROAD's OpenSTA after pre-placement buffering.
 
 ## Measured results
 
@@ -175,8 +192,9 @@ or a weakness found by a test, a probe or by reading the design.
     one frame time.
 17. The top-level test of an ACK that lands while a go-back segment is read
     from the ring (`ack_during_go_back`) reaches the case statistically,
-    because the read position cannot be seen at the ports; the unit test
-    `ack_during_read` drives it exactly.
+    because the read position cannot be seen at the ports. The unit test
+    `ack_during_read` drives it exactly, and `make coverage` fails unless its
+    cover point (`cover_ack_during_read`) is hit.
 18. The loss and latency tests do not saturate the line (about 8,000 to
     19,000 background beats per run).
 19. Mutant M08 was removed because it did not build. Mutant results are in
