@@ -276,12 +276,12 @@ module coa_rx_fifo_cover #(
     input wire clk,
     input wire rst,
 
-    input wire [PACKET_ADDR_WIDTH:0] packet_count
+    input wire [PACKET_ADDR_WIDTH:0] held_count
 );
 
-    // Every packet slot of the receive FIFO taken
+    // Every packet slot of the receive FIFO held, so no segment has room
     cover_receive_fifo_full: cover property (@(posedge clk) disable iff (rst)
-        packet_count == (1 << PACKET_ADDR_WIDTH));
+        held_count == (1 << PACKET_ADDR_WIDTH));
 
 endmodule
 
@@ -371,5 +371,5 @@ bind coa_rx_fifo coa_rx_fifo_cover #(
 ) u_cover (
     .clk         (clk),
     .rst         (rst),
-    .packet_count(packet_count_reg)
+    .held_count  (held_count_reg)
 );

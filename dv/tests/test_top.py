@@ -15,8 +15,13 @@ from sim import LARGE, SMALL, run, sim_sources  # noqa: E402
 BUILDS = {"large": LARGE, "small": SMALL}
 
 
-# Tests that need minutes of simulated idle time run under make test-long only
-LONG = {"rto_one_second"}
+# Runs of several minutes that make test-long takes instead of make test, by build
+LONG = {
+    "rto_one_second": {"small"},
+    "loss_reorder_duplicate": {"large"},
+    "heavy_loss": {"large"},
+    "ack_loss_only": {"large"},
+}
 
 
 def cocotb_tests():
@@ -32,8 +37,8 @@ def cocotb_tests():
         assert len(matches) == declared, f"{path.name}: a cocotb test decorator spans lines"
         for match in matches:
             large = "COA_BUILD_SIZE\") == \"large\"" not in match.group(1)
-            marks = [pytest.mark.long] if match.group(2) in LONG else []
             for size in ("large", "small") if large else ("small",):
+                marks = [pytest.mark.long] if size in LONG.get(match.group(2), ()) else []
                 found.append(pytest.param(size, path.stem, match.group(2), marks=marks,
                                           id=f"{size}-{path.stem}-{match.group(2)}"))
     return found

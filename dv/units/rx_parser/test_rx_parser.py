@@ -1068,6 +1068,7 @@ def test_rx_parser_runner(build):
                ("coa_rx_parser", "coa_rx_header", "coa_rx_segment", "coa_rx_cam", "coa_rx_fifo", "coa_ram_1r1w")]
     sources += sorted((DV / "models").glob("fakeregfile*.v"))
     sources.append(DV / "checkers" / "coa_rx_parser_checker.sv")
+    sources.append(DV / "checkers" / "coa_cover.sv")
     run(
         top="coa_rx_parser",
         sources=sources,

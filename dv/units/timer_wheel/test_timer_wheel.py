@@ -862,8 +862,10 @@ GROUPS = {
 }
 
 
-@pytest.mark.parametrize("group", list(GROUPS))
-@pytest.mark.parametrize("build", ["large", "small"])
+# The large build's 1 s RTO runs under make test-long; the small build's stays in make test
+@pytest.mark.parametrize("build, group", [
+    pytest.param(build, group, marks=[pytest.mark.long] if (build, group) == ("large", "rto_one_second") else [])
+    for build in ("large", "small") for group in GROUPS])
 def test_timer_wheel_runner(build, group):
     from sim import DV, LARGE, RTL, SMALL, run
 

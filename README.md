@@ -101,12 +101,15 @@ the runs of each build and fails if no data exists, if lines or branches of
 `rtl/` are under 90%, or if a cover point of the test plan was missed. The
 method, the exclusions and the cover points are given in the test plan.
 
-Each top-level cocotb test runs in a simulation of its own. One test is
-left out of `make test` because it simulates a second of idle time:
+Each top-level cocotb test runs in a simulation of its own. These runs are
+left out of `make test` and run under `make test-long`, because each takes
+several minutes:
 
-| Test | Target | Reason |
+| Test | Build | Reason |
 |---|---|---|
-| `rto_one_second` (top level, small build) | `make test-long` | an RTO of 1 s with its give-up, about 4 million cycles |
+| `rto_one_second` (top level) | small | an RTO of 1 s with its give-up, about 4 million cycles |
+| `rto_one_second` (timer wheel unit) | large | an RTO of 1 s; the small build's run stays in `make test` |
+| `loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only` | large | the longest runs of the suite, 5 to 12 minutes each; their small-build runs stay in `make test` |
 
 Outside CI, `make model` runs the Murphi protocol models (Debian package
 rumur), and `make synth` synthesizes the large build for ASAP7 with Yosys
@@ -124,7 +127,7 @@ the requirements.
 | Late field at byte offset B | accepted up to cycle B/4 - 2 | accepted at B/4 - 2 and forced abort at B/4 - 1, both modes, even and odd B (`late_field_deadline`) | `make test` |
 | First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 372 cycles behind a retransmitted frame against a bound of 382 (large), 342 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
 | Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`) | `make test` |
-| Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` |
+| Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` (small build), `make test-long` (large build) |
 | Clock, large build, slow corner | 3103 ps | not measured for this release: the timing step did not finish in the session; synthesis gave 509,130 cells, 74,791 flops and 144 macros (large build, flattened, one commit before the last timer wheel changes) | `make synth` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 1,117,536 states, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by their tests, 1 proved equivalent by eqy (M13), none waived | `make mutants` |
