@@ -20,7 +20,8 @@ tick (fewer than 160 cycles per microsecond) the wheel has no bound, and the
 tests allow 1% of the timer on top. The timer tests
 let the clock run without the cycle loop while every port is idle. Even so,
 ``rto_one_second`` takes about six minutes on the small build, so it is not
-run on the large one.
+run on the large one, and it runs under ``make test-long`` with the
+large-build runs of the loss tests and of the timer wheel's 1 s RTO.
 
 Top level
 ---------
@@ -99,7 +100,8 @@ Top level
        ``latency_under_retransmission`` (caps 1518 and 128)
    * - Loss
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
-       ``ack_loss_only``
+       ``ack_loss_only`` (small build in ``make test``, large build in
+       ``make test-long``)
    * - Timers
      - ``tick_rate``, ``rto_give_up``, ``rto_one_second`` (small build),
        ``zero_window_probe``, ``zero_window_with_data_outstanding``,
@@ -145,6 +147,81 @@ else. ``make coverage`` also writes annotated sources to
 ``build/coverage/annotate_large`` and ``annotate_small``, and
 ``python3 dv/coverage/report.py --hits`` lists the runs that hit each cover
 point.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in bound cover modules
+(``dv/checkers/coa_cover.sv``) and in the arbiter checker. The rtx and
+receive parser testbenches load the cover modules as well, so the unit test
+``ack_during_read`` counts its ACK during a ring read in every run, in
+both builds. ``make coverage`` fails if any cover point was missed in
+either build. ``python3 dv/coverage/report.py --hits`` lists every run that
+hit each point; the table names the tests that hit it on purpose.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cover points
+     - Tests
+   * - Abort on the last beat
+     - ``cover_abort_on_last_beat``: abort strobe in the cycle the last beat is loaded
+     - ``abort_on_last_beat``, ``test_order_random``
+   * - Sequence wrap inside an order
+     - ``cover_sequence_wrap``: a committed order whose bytes cross 2^32
+     - ``sequence_wrap``
+   * - Late field one cycle past its deadline
+     - ``cover_field_one_cycle_late_pad``, ``cover_field_one_cycle_late_in_order``: a field refused in the first late cycle, by the beat rule and by the cycle-10 rule
+     - ``late_field_deadline``, ``test_order_random``
+   * - ACK covering a segment while it is read
+     - ``cover_ack_during_read``: the builder discards a segment in its ring read
+     - ``ack_during_read`` (rtx unit, both builds), ``ack_during_go_back``
+   * - RST during a speculative frame
+     - ``cover_reset_during_speculative_frame``: a session reset hits an undecided order after its first beat
+     - ``rst_during_frame``, ``test_rst_meets_trigger``
+   * - Order results
+     - ``cover_result_*``: every result code, the five refusals, committed, aborted and the seven forced codes
+     - ``refusal_reasons``, ``refusal_closing``, ``forced_field_codes``, ``late_field_deadline``, ``abort_on_last_beat``, ``rst_during_frame``
+   * - Command results
+     - ``cover_command_*``: a command ends with each of the results 0 to 5
+     - ``test_command_results``
+   * - Frame classes at the arbiter
+     - ``cover_frame_*``: an order, RST, RST at a sequence number, SYN, FIN, ACK and probe, a control frame and a retransmitted frame started; ``cover_order``, ``cover_rtx``, ``cover_order_after_frame``, ``cover_ack_report`` and ``cover_probe_with_ack`` of the arbiter checker
+     - ``test_control``, ``test_syn_sent_old_connection``, ``zero_window_probe``, ``go_back_after_lost_acks``
+   * - Timer expiries
+     - ``cover_timer_*``: RTO, delayed ACK, probe, keepalive, TIME_WAIT and both give-ups
+     - ``go_back_after_lost_acks``, ``delayed_ack``, ``zero_window_probe``, ``keepalive``, ``time_wait_expiry``, ``rto_give_up``
+   * - RTO at its maximum after backoff
+     - ``cover_rto_max_after_backoff``: a doubled RTO clamped to ``RTO_MAX``
+     - ``rto_give_up``, ``test_retransmission_give_up``
+   * - Give-up at the retry limit
+     - ``cover_timer_retransmission_give_up``
+     - ``rto_give_up``, ``test_retransmission_give_up``
+   * - Fast retransmit
+     - ``cover_fast_retransmit``
+     - ``fast_retransmit_once``, ``test_fast_retransmit_counters``
+   * - Go-back cut by the peer's window
+     - ``cover_go_back_cut_by_window``: a segment length taken from the window room
+     - ``test_rtx_builder`` (rtx unit, both builds)
+   * - Full ring
+     - ``cover_full_ring``: a go-back or fast retransmit resolved with SND.NXT at the ring edge
+     - ``ack_during_go_back``, ``test_rtx_builder``
+   * - Receive FIFO full
+     - ``cover_receive_fifo_full``: all 32 packet slots held; ``cover_drop_fifo_full``
+     - ``test_receive_fifo_packet_limit``, ``test_receive_fifo_full``, ``test_rx_parser``
+   * - Receive drop reasons
+     - ``cover_drop_*``: every reason 1 to 12
+     - ``test_receive_corrupted``, ``test_counters_random``
+   * - Window scale 14
+     - ``cover_peer_scale_14``, ``cover_receive_scale_14``
+     - ``caps_mss_scale``, ``test_syn_ack_options``
+   * - MSS 64 and 1,460
+     - ``cover_mss_64``, ``cover_mss_1460``: the effective MSS taken from the SYN-ACK
+     - ``caps_mss_scale``
+   * - Caps 64 and 1,518
+     - ``cover_cap_64``, ``cover_cap_1518``: a retransmitted frame ends at that cap
+     - ``caps_mss_scale``, ``latency_under_retransmission``
 
 Not yet covered
 ---------------

@@ -130,6 +130,7 @@ the requirements.
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` (small build), `make test-long` (large build) |
 | Clock, large build, slow corner | 3103 ps | not measured for this release: the timing step did not finish in the session; synthesis gave 509,130 cells, 74,791 flops and 144 macros (large build, flattened, one commit before the last timer wheel changes) | `make synth` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 1,117,536 states, no error | `make model` |
+| Coverage of `rtl/` | 90% of lines and branches, every cover point of the test plan | large: lines 783/788 (99.4%), branches 1,304/1,314 (99.2%); small: lines 784/788 (99.5%), branches 1,304/1,314 (99.2%); 70 of 70 cover points in each build | `make test`, `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by their tests, 1 proved equivalent by eqy (M13), none waived | `make mutants` |
 
 The per-unit timing table of the previous release no longer applies,
@@ -153,11 +154,16 @@ or a weakness found by a test, a probe or by reading the design.
    started on the integrated design but its timing step did not finish
    within the session, so there is no slack figure for the retransmit
    builder, the timer wheel, the counters or the narrow table ports.
-3. CI runs much longer than the ten minutes aimed at: `bash .ci/run` took
-   34 minutes on 8 cores (175 CPU minutes, 162 test items and 30 mutants),
-   because the top-level loss, retransmission and timer tests and the 1 s
-   RTO tests simulate millions of cycles. The 1 s RTO top test runs on the
-   small build only.
+3. The half hour aimed at for CI is not shown. The instrumented `make test`
+   (334 items, before three large-build loss runs and the large-build 1 s
+   RTO unit run moved to `make test-long`) took 69 minutes with
+   `pytest -n 4` on a machine shared with other builds at a load of 25 to
+   40. Its items add up to 276 minutes, 247 without the moved runs. The slowest items are the
+   first large top-level test, which waits for the 13-minute coverage build
+   of the large model, the timer wheel's large-build timing group (14
+   minutes with its build), `test_counters_random` on the small build (7
+   minutes) and the rtx builder testbench on the large build (10 minutes
+   with its build). `bash .ci/run` was not run on a quiet machine.
 4. `coa_timer_wheel.v` has about 900 lines of code, `coa_rx_segment.v` about
    700 and `coa_launch.v` and two control modules about 650, above the split
    guide of about 600 lines of logic.
