@@ -1126,6 +1126,7 @@ def test_rx_parser_runner(build):
     sources += sorted((DV / "models").glob("fakeregfile*.v"))
     sources.append(DV / "checkers" / "coa_rx_parser_checker.sv")
     sources.append(DV / "checkers" / "coa_rx_segment_decide_checker.sv")
+    sources.append(DV / "checkers" / "coa_cover.sv")
     run(
         top="coa_rx_parser",
         sources=sources,

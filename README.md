@@ -81,11 +81,12 @@ Software uses `sw/coa_toe_regs.h`.
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with read_slang, eqy, tshark
-and the Python packages in `dv/requirements.txt`. The test command is
+The checks need Verilator 5.052, slang, Yosys with read_slang, eqy,
+SymbiYosys, tshark and the Python packages in `dv/requirements.txt`. The
+test command is
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` has
@@ -123,7 +124,7 @@ the requirements.
 | Late field at byte offset B | accepted up to cycle B/4 - 2 | accepted at B/4 - 2 and forced abort at B/4 - 1, both modes, even and odd B (`late_field_deadline`) | `make test` |
 | First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 375 cycles behind a retransmitted frame against a bound of 382 (large), 337 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
 | Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`) | `make test` |
-| Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` |
+| Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`) | `make test` (small build), `make test-long` (large build) |
 | Clock, large build, slow corner | 3103 ps | not measured for this release: the timing step did not finish in the session; synthesis gave 509,130 cells, 74,791 flops and 144 macros (large build, flattened, one commit before the last timer wheel changes) | `make synth` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 109,474 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with 10 frames clean in tshark | `make gate` |
