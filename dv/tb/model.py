@@ -563,6 +563,7 @@ class Session:
     rcv_wnd: int = 0
     inflight_length: int = 0
     ack_full_segments: int = 0
+    time_wait_since: int = None
 
     def right_edge(self, ring_bytes):
         peer_edge = seq_add(self.snd_una, self.snd_wnd)
@@ -602,6 +603,8 @@ class RxOutcome:
     rst_seq: int = None
     closed: bool = False
     payload_lost: bool = False
+    time_wait_started: bool = False
+    fast_retransmit: str = None
     notes: list = field(default_factory=list)
 
 
@@ -780,6 +783,7 @@ class EngineModel:
         self.events = {s: 0 for s in range(self.build.sessions)}
         self.last_error = {s: LAST_ERROR_NONE for s in range(self.build.sessions)}
         self.recover = {}
+        self.go_back = {}
         self.delack_time = DELACK_TIME_RESET
 
     @property
@@ -1021,6 +1025,7 @@ class EngineModel:
             return CMD_NOT_CLOSED
         isn = o["isn"]
         self.recover[session] = None
+        self.go_back.pop(session, None)
         self.sessions[session] = Session(
             index=session, state=SYN_SENT, snd_una=isn, snd_nxt=seq_add(isn, 1), isn=isn,
             loc_mss=o["mss"], eff_mss=o["mss"], rcv_scale=o["scale"],
@@ -1262,8 +1267,11 @@ class EngineModel:
         if not seg.payload and not seg.has(FIN) and seg.ack == una_before and same_window \
                 and s.snd_una != s.snd_nxt:
             s.dup_count = min(s.dup_count + 1, 3)
+        state_before = s.state
         if self.fin_acknowledged(s, seg):
             return
+        if state_before == CLOSING and s.state == TIME_WAIT:
+            out.time_wait_started = True
 
         # Payload and FIN
         length = len(seg.payload)
@@ -1272,6 +1280,9 @@ class EngineModel:
         if s.state not in (ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2):
             out.ack = True
             out.notes.append("payload or fin in a state without receive")
+            if s.state == TIME_WAIT and seg.has(FIN):
+                self._start_time_wait(s, out)
+                out.notes.append("TIME_WAIT restarted")
             return
         at_edge = seg.seq == s.rcv_nxt or (
             seq_le(seg.seq, s.rcv_nxt) and seq_lt(s.rcv_nxt, seq_add(seg.seq, length)))
@@ -1290,6 +1301,13 @@ class EngineModel:
         if seg.has(FIN) and seq_add(seg.seq, length) == s.rcv_nxt:
             s.rcv_nxt = seq_add(s.rcv_nxt, 1)
             s.state = {ESTABLISHED: CLOSE_WAIT, FIN_WAIT_1: CLOSING, FIN_WAIT_2: TIME_WAIT}[s.state]
+            if s.state == TIME_WAIT:
+                self._start_time_wait(s, out)
+
+    def _start_time_wait(self, s, out):
+        """TIME_WAIT runs from this segment; the bench gives its cycle to time_wait_started()."""
+        s.time_wait_since = None
+        out.time_wait_started = True
 
     def _delay_ack(self, s, seg, delivered, out):
         """New in-order payload without a FIN waits DELACK_TIME, except at the second full-size segment."""
@@ -1302,9 +1320,15 @@ class EngineModel:
 
     def session_reset(self, session):
         """Close a session after an accepted RST or a host abort."""
-        s = self.sessions[session]
+        self._enter_closed(self.sessions[session])
+
+    def _enter_closed(self, s):
+        """Entering CLOSED ends recovery, a go-back and TIME_WAIT."""
         s.state = CLOSED
         s.closing = False
+        s.time_wait_since = None
+        self.recover[s.index] = None
+        self.go_back.pop(s.index, None)
 
     # Close, abort and timer expiries
 
@@ -1344,9 +1368,9 @@ class EngineModel:
             s.state = FIN_WAIT_2
         elif s.state == CLOSING:
             s.state = TIME_WAIT
+            s.time_wait_since = None
         elif s.state == LAST_ACK:
-            s.state = CLOSED
-            s.closing = False
+            self._enter_closed(s)
             return True
         return False
 
@@ -1362,12 +1386,49 @@ class EngineModel:
             self.set_event(session, EVENT_GIVE_UP | EVENT_CLOSED, LAST_ERROR_RTX_GIVE_UP)
         return rst
 
+    def time_wait_started(self, session, cycle):
+        """Give the cycle in which the segment that started or restarted TIME_WAIT took effect."""
+        self.sessions[session].time_wait_since = cycle
+
+    def time_wait_deadline(self, session):
+        """TIME_WAIT of a session as (cycle it last started, microseconds to wait); TIME_WAIT_TIME 0 waits 1 us."""
+        s = self.sessions[session]
+        if s.state != TIME_WAIT:
+            return None
+        return s.time_wait_since, max(self.regs[REG_TIME_WAIT_TIME], 1)
+
     def time_wait_expired(self, session):
         s = self.sessions[session]
         if s.state == TIME_WAIT:
-            s.state = CLOSED
-            s.closing = False
+            self._enter_closed(s)
             self.set_event(session, EVENT_CLOSED)
+
+    # Go-back
+
+    def go_back_started(self, session):
+        """A retransmission-timer expiry starts a go-back of [SND.UNA, SND.NXT); returns its end E."""
+        s = self.sessions[session]
+        self.go_back[session] = s.snd_nxt
+        return s.snd_nxt
+
+    def go_back_ended(self, session):
+        """The bench saw the go-back's last segment start; third duplicate ACKs count again."""
+        self.go_back.pop(session, None)
+
+    def fast_retransmit_plan(self, s):
+        """What a fast retransmit of a session sends: "data", "fin", "nothing" (window closed) or "unknown".
+
+        Data runs from SND.UNA to min(E, SND.UNA + SND.WND), with E one below SND.NXT once the FIN was sent.
+        A lone FIN is sent when only the FIN is outstanding. Whether a zero window holds back a lone FIN is
+        not stated, so that case is unknown.
+        """
+        data_end = seq_add(s.snd_nxt, -1) if s.fin_sent else s.snd_nxt
+        window_end = seq_add(s.snd_una, s.snd_wnd)
+        if seq_lt(s.snd_una, data_end):
+            return "data" if seq_lt(s.snd_una, seq_min(data_end, window_end)) else "nothing"
+        if s.fin_sent and s.snd_una == data_end:
+            return "fin" if s.snd_wnd else "unknown"
+        return "nothing"
 
     # Counters and status
 
@@ -1478,14 +1539,14 @@ class EngineModel:
         self.count(session, BYTES_DELIVERED, len(out.delivered))
 
         # Duplicate ACKs and fast retransmit
+        if session in self.go_back and seq_le(self.go_back[session], s.snd_una):
+            self.go_back.pop(session)
         if self.is_duplicate_ack(before, seg):
             self.count(session, DUP_ACKS)
             recover = self.recover.get(session)
             if before.dup_count == 2 and (recover is None or seq_le(recover, before.snd_una)):
                 self.recover[session] = before.snd_nxt
-                out.notes.append("fast retransmit")
-                self.count(session, FAST_RETRANSMITS)
-                self.count(session, SEGMENTS_RETRANSMITTED)
+                self._fast_retransmit(session, before, out)
 
         # Session events
         if before.state == SYN_SENT and s.state == ESTABLISHED:
@@ -1498,6 +1559,33 @@ class EngineModel:
             self.set_event(session, EVENT_RST | EVENT_CLOSED, LAST_ERROR_RST)
         elif before.state != CLOSED and s.state == CLOSED:
             self.set_event(session, EVENT_CLOSED)
+
+    def _fast_retransmit(self, session, before, out):
+        """Count a fast retransmit by what it resends.
+
+        Only a segment that is resent counts, at its first beat, so the bench must let the resend start
+        before the next segment of the session takes effect. A third duplicate ACK during a go-back only
+        enters recovery.
+        """
+        if session in self.go_back:
+            out.fast_retransmit = "go-back"
+            out.notes.append("third duplicate ACK during a go-back")
+            return
+        plan = self.fast_retransmit_plan(before)
+        out.fast_retransmit = plan
+        if plan == "data":
+            out.notes.append("fast retransmit")
+            self.count(session, FAST_RETRANSMITS)
+            self.count(session, SEGMENTS_RETRANSMITTED)
+        elif plan == "fin":
+            out.notes.append("fast retransmit of the FIN")
+            self.count(session, FAST_RETRANSMITS)
+        elif plan == "unknown":
+            out.notes.append("fast retransmit of the FIN into a closed window")
+            if self.counters.get((session, FAST_RETRANSMITS)) is not None:
+                self.counters[(session, FAST_RETRANSMITS)] = None
+        else:
+            out.notes.append("fast retransmit with nothing to send")
 
     def interrupt_register(self, register):
         """Return (value, known mask) of IRQ_STATUS, EVENT_SESSIONS_LO or EVENT_SESSIONS_HI."""

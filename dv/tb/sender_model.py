@@ -394,7 +394,8 @@ def fast_retransmits(snd_una, snd_nxt, snd_wnd, wl1, wl2, writes, segments, span
     unscaled window, spans the session's GoBackSpan list. A write is seen by a segment that takes effect
     in a later cycle. Returns (cycle, outcome) for each duplicate ACK that brings the count to 3 outside
     recovery: "fast" when a fast retransmit is taken and counted, "go-back" when it only enters recovery
-    during a go-back, and "either" when it lies within near of a go-back's end.
+    during a go-back, "closed" when the peer's zero window leaves it nothing to send, and "either" when it
+    lies within near of a go-back's end. The FIN is not replayed, so data is taken to end at SND.NXT.
     """
     # A write in the cycle a segment takes effect counts as later
     events = [(cycle, 2, value) for cycle, value in writes] + [(cycle, 1, seg) for cycle, seg in segments]
@@ -433,6 +434,8 @@ def fast_retransmits(snd_una, snd_nxt, snd_wnd, wl1, wl2, writes, segments, span
             states = {span.state(cycle, *near) for span in spans}
             if "in" in states:
                 out.append((cycle, "go-back"))
+            elif snd_wnd == 0:
+                out.append((cycle, "closed"))
             elif "near" in states:
                 out.append((cycle, "either"))
             else:

@@ -747,7 +747,7 @@ class CounterRun:
         outcomes = sm.fast_retransmits(info.first_seq, info.first_seq, info.peer.window, info.peer.isn,
                                        info.first_seq, writes, segments, self.spans.get(session, []))
         return [(cycle, cycle + FAST_COUNT_CYCLES, outcome == "fast") for cycle, outcome in outcomes
-                if outcome != "go-back"], outcomes
+                if outcome in ("fast", "either")], outcomes
 
     def aborted_events(self, session):
         """Final ABORTED results of orders without a forced abort, as count events."""

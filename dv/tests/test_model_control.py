@@ -160,6 +160,94 @@ def test_counters_unknown_until_cleared():
     print("counters survive reset and start unknown")
 
 
+def outstanding(e, length=100, window=8192):
+    """Put length bytes in flight on session 0 and take the peer's window."""
+    s = e.sessions[0]
+    ack(e, ack_value=s.snd_nxt, window=window)
+    s.snd_nxt = m.seq_add(s.snd_nxt, length)
+    return s.snd_una
+
+
+def test_fast_retransmit_into_a_closed_window_is_not_counted():
+    e = with_counters(established())
+    una = outstanding(e, window=0)
+    outcomes = [ack(e, ack_value=una, window=0).fast_retransmit for _ in range(3)]
+    assert outcomes == [None, None, "nothing"]
+    assert e.counter(0, m.DUP_ACKS) == 3 and e.counter(0, m.FAST_RETRANSMITS) == 0
+    assert e.counter(0, m.SEGMENTS_RETRANSMITTED) == 0
+    # Recovery was entered, so the window opening and three more duplicates take none
+    ack(e, ack_value=una, seq=PEER_ISN + 1, window=8192)
+    assert [ack(e, ack_value=una).fast_retransmit for _ in range(3)] == [None, None, None]
+    print("a fast retransmit into a zero window enters recovery and counts nothing")
+
+
+def test_fast_retransmit_during_a_go_back_is_not_counted():
+    e = with_counters(established())
+    una = outstanding(e)
+    end = e.go_back_started(0)
+    assert [ack(e, ack_value=una).fast_retransmit for _ in range(3)][-1] == "go-back"
+    assert e.counter(0, m.DUP_ACKS) == 3 and e.counter(0, m.FAST_RETRANSMITS) == 0
+    # An ACK of everything ends recovery and the go-back, and the next one counts
+    ack(e, ack_value=end)
+    assert not e.go_back
+    una = outstanding(e)
+    assert [ack(e, ack_value=una).fast_retransmit for _ in range(3)][-1] == "data"
+    assert e.counter(0, m.FAST_RETRANSMITS) == 1 and e.counter(0, m.SEGMENTS_RETRANSMITTED) == 1
+    print("a third duplicate ACK during a go-back only enters recovery")
+
+
+def test_fast_retransmit_of_a_lone_fin():
+    e = with_counters(established())
+    e.close(0)
+    e.send_fin(0)
+    una = e.sessions[0].snd_una
+    assert [ack(e, ack_value=una).fast_retransmit for _ in range(3)][-1] == "fin"
+    assert e.counter(0, m.FAST_RETRANSMITS) == 1 and e.counter(0, m.SEGMENTS_RETRANSMITTED) == 0
+    # With the window closed the outcome is not stated, so the counter becomes unknown
+    e = with_counters(established())
+    e.close(0)
+    e.send_fin(0)
+    ack(e, ack_value=una, window=0)
+    assert [ack(e, ack_value=una, window=0).fast_retransmit for _ in range(3)][-1] == "unknown"
+    assert e.counter(0, m.FAST_RETRANSMITS) is None
+    print("a lone FIN resent by fast retransmit counts as one")
+
+
+def test_fin_in_time_wait_restarts_it():
+    e = with_counters(established())
+    e.write(m.REG_TIME_WAIT_TIME, 0)
+    e.close(0)
+    e.send_fin(0)
+    ack(e)
+    out = ack(e, flags=m.ACK | m.FIN)
+    assert out.time_wait_started and e.sessions[0].state == m.TIME_WAIT
+    e.time_wait_started(0, 1000)
+    assert e.time_wait_deadline(0) == (1000, 1)
+    out = ack(e, flags=m.ACK | m.FIN)
+    assert out.ack and out.time_wait_started and "TIME_WAIT restarted" in out.notes
+    e.time_wait_started(0, 5000)
+    assert e.time_wait_deadline(0)[0] == 5000
+    # A FIN whose ACK is above SND.NXT, or without ACK, restarts nothing
+    for flags, ack_value in ((m.ACK | m.FIN, m.seq_add(e.sessions[0].snd_nxt, 1)), (m.FIN, None)):
+        out = ack(e, seq=PEER_ISN + 1, flags=flags, ack_value=ack_value)
+        assert not out.time_wait_started and e.time_wait_deadline(0)[0] == 5000
+    out = ack(e, seq=PEER_ISN + 2)
+    assert not out.time_wait_started and not out.ack
+    e.time_wait_expired(0)
+    assert e.sessions[0].state == m.CLOSED and e.time_wait_deadline(0) is None
+    print("a FIN again in TIME_WAIT is acknowledged and restarts the time")
+
+
+def test_closing_to_time_wait_starts_it():
+    e = established()
+    e.close(0)
+    e.send_fin(0)
+    ack(e, ack_value=ISN + 1, flags=m.ACK | m.FIN)
+    out = ack(e, seq=PEER_ISN + 2)
+    assert e.sessions[0].state == m.TIME_WAIT and out.time_wait_started
+    print("the ACK of our FIN in CLOSING starts TIME_WAIT")
+
+
 def test_result_counting():
     e = with_counters(established())
     e.count_results([(m.COMMITTED, 0, 1, 64)])

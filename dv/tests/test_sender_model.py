@@ -310,3 +310,9 @@ def test_duplicates_need_the_same_window_and_data_outstanding():
     idle = [(100 + 20 * k, dup_ack(1000)) for k in range(3)]
     assert replay(idle, writes=((140, 1500),)) == []
     assert replay(idle, writes=((99, 1500),)) == [(140, "fast")]
+
+
+def test_third_duplicate_into_a_closed_window_sends_nothing():
+    closed = [(100 + 20 * k, dup_ack(1000, window=0)) for k in range(3)]
+    segments = [(90, dup_ack(1000, window=0, seq=5001))] + closed
+    assert replay(segments) == [(140, "closed")]
