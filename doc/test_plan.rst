@@ -55,7 +55,8 @@ Top level
    * - Connection states and commands
      - ``test_active_close`` (TIME_WAIT timed against
        ``TIME_WAIT_TIME``), ``test_passive_close``,
-       ``test_simultaneous_close``, ``test_peer_fin_while_fin_waits``,
+       ``test_simultaneous_close`` (a FIN again 5 us into TIME_WAIT restarts
+       it), ``test_peer_fin_while_fin_waits``,
        ``test_rst_in_every_state``,
        ``test_abort_in_every_state``, ``test_command_results`` (results 0
        to 5), ``test_keepalive_give_up``, ``test_retransmission_give_up``,
@@ -67,6 +68,8 @@ Top level
      - ``test_counters_random`` (two seeds, every counter, every drop
        reason and every error bit the traffic reaches),
        ``test_fast_retransmit_counters``,
+       ``test_fast_retransmit_counts_what_is_resent`` (nothing sent or counted
+       into a zero window, one count for a lone FIN),
        ``test_counters_consecutive_and_clear`` (refusals and segments of
        one session in consecutive cycles, and a clear in the middle)
    * - Interrupt

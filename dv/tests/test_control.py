@@ -138,10 +138,27 @@ async def test_simultaneous_close(dut):
     await bench.check_session(0)
     await bench.peer_send(0, m.ACK | m.FIN, seq=m.seq_add(peer.seq, -1),
                           ack=m.seq_add(bench.model.sessions[0].snd_nxt, -1), note="FIN again in CLOSING")
-    await bench.peer_send(0, m.ACK, note="ACK of our FIN")
+    outcome = await bench.peer_send(0, m.ACK, note="ACK of our FIN")
     await bench.expect_state(0, m.TIME_WAIT, "FIN acknowledged in CLOSING")
-    await bench.peer_send(0, m.ACK | m.FIN, seq=m.seq_add(peer.seq, -1), note="FIN again in TIME_WAIT")
-    await bench.wait_state(0, m.CLOSED, timeout=int(20 * CYCLES_PER_US))
+    if not outcome.time_wait_started:
+        raise BenchError("the model does not start TIME_WAIT at the ACK of our FIN in CLOSING")
+    entered = bench.rx.sent[-1].end_cycle + 11
+    bench.model.time_wait_started(0, entered)
+
+    # Send the FIN again 5 us in, so the restarted time ends well after the first one would have
+    await bench.cycles(max(int(5 * CYCLES_PER_US) - (bench.cycle - entered), 1))
+    outcome = await bench.peer_send(0, m.ACK | m.FIN, seq=m.seq_add(peer.seq, -1), note="FIN again in TIME_WAIT")
+    if not outcome.time_wait_started:
+        raise BenchError("the model does not restart TIME_WAIT at a FIN received in it")
+    bench.model.time_wait_started(0, bench.rx.sent[-1].end_cycle + 11)
+    since, wait_us = bench.model.time_wait_deadline(0)
+    closed = await bench.wait_state(0, m.CLOSED, timeout=int(20 * CYCLES_PER_US))
+    low, high = since + (wait_us - 1) * CYCLES_PER_US, since + (wait_us + 2) * CYCLES_PER_US + 120
+    dut._log.info("TIME_WAIT entered in cycle %d, restarted in cycle %d, CLOSED seen in cycle %d (allowed %d to"
+                  " %d)", entered, since, closed, low, high)
+    if not low <= closed <= high:
+        raise BenchError(f"CLOSED seen in cycle {closed}, expected {low:.0f} to {high:.0f} after the FIN that"
+                         f" restarted TIME_WAIT in cycle {since}")
     bench.model.time_wait_expired(0)
     await bench.check_status((0,), "after CLOSING")
     await bench.check_counters(0, "after CLOSING")

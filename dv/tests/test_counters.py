@@ -177,6 +177,56 @@ async def test_fast_retransmit_counters(dut):
     bench.finish("fast_retransmit_counters")
 
 
+async def duplicates(bench, session, una, count, window, what):
+    """Send count duplicate ACKs of una with window; return the model's outcome of the last one."""
+    bench.peers[session].window = window
+    outcome = None
+    for index in range(count):
+        outcome = await bench.peer_send(session, m.ACK, ack=una, check=False, note=f"{what} {index + 1}")
+        await bench.settle()
+    return outcome
+
+
+@cocotb.test()
+async def test_fast_retransmit_counts_what_is_resent(dut):
+    """A fast retransmit into a zero window sends and counts nothing, and one of a lone FIN counts one."""
+    bench = await started(dut, 66)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(120, 5))
+    for _ in range(2):
+        await bench.run_order(0, 0)
+    s = bench.model.sessions[0]
+    una = s.snd_una
+
+    # The peer closes its window without acknowledging, then repeats that ACK three times
+    bench.peers[0].window = 0
+    await bench.peer_send(0, m.ACK, ack=una, check=False, note="window 0")
+    await bench.settle()
+    outcome = await duplicates(bench, 0, una, 3, 0, "duplicate into a zero window")
+    frames = bench.new_frames()
+    dut._log.info("third duplicate ACK into a zero window: model %s, %d frames", outcome.fast_retransmit,
+                  len(frames))
+    if outcome.fast_retransmit != "nothing":
+        raise BenchError(f"the model takes {outcome.fast_retransmit} at a third duplicate ACK into a zero window")
+    if frames:
+        raise BenchError(f"a fast retransmit into a zero window sent {len(frames)} frame(s)")
+    await bench.check_counters(0, "after three duplicate ACKs into a zero window")
+
+    # Acknowledge everything with the window open, close and leave only the FIN outstanding
+    bench.peers[0].window = 8000
+    await bench.peer_send(0, m.ACK, note="ACK of everything")
+    await bench.close(0)
+    una = s.snd_una
+    outcome = await duplicates(bench, 0, una, 3, 8000, "duplicate of the FIN")
+    if outcome.fast_retransmit != "fin":
+        raise BenchError(f"the model takes {outcome.fast_retransmit} at a third duplicate ACK of a lone FIN")
+    await bench.wait_until(lambda: len(bench.tx.passed()) > bench.frame_cursor, 3000, "the FIN sent again")
+    bench.compare_frames(bench.new_frames(), [bench.model.fin_frame(0)])
+    dut._log.info("lone FIN sent again at the third duplicate ACK")
+    await bench.check_counters(0, "after the fast retransmit of the FIN")
+    bench.finish("fast_retransmit_counts_what_is_resent")
+
+
 @cocotb.test()
 async def test_counters_consecutive_and_clear(dut):
     """Refusals and segments of one session land in consecutive cycles; a clear in the middle loses none."""
