@@ -353,17 +353,17 @@ bind coa_rtx coa_rtx_cover #(
     .plan_abandon       (u_sched.plan_abandon),
     .plan_empty         (u_sched.plan_empty),
     .window_first       (u_sched.window_first_reg),
-    .resolve_stage      (u_sched.res_stage_reg),
-    .resolve_una        (u_sched.res_una_reg),
-    .resolve_outstanding(u_sched.res_outstanding_reg)
+    .resolve_stage      (u_sched.u_resolve.stage_reg),
+    .resolve_una        (u_sched.u_resolve.una_reg),
+    .resolve_outstanding(u_sched.u_resolve.outstanding_reg)
 );
 
 bind coa_timer_wheel coa_timer_cover u_cover (
     .clk        (clk),
     .rst        (rst),
-    .rto_out    (act_rto_out),
-    .rto_current(two_rto_reg),
-    .rto_high   (rto_high_reg)
+    .rto_out    (u_expiry.act_rto_out),
+    .rto_current(u_expiry.two_rto_reg),
+    .rto_high   (u_tick.rto_high_reg)
 );
 
 bind coa_rx_fifo coa_rx_fifo_cover #(
