@@ -410,10 +410,12 @@ A forced abort is reported at once and the order stays open until your
 decision, which is then consumed whatever it says. Fields for an order
 that has been force-aborted are ignored without a count.
 
-A session reset reaches every in-flight order of that session whose check
-is in the reset's cycle or earlier as ``FORCED_RESET``, unless the order's
-last beat was loaded into the output register before the reset's cycle.
-Such a beat can no longer change, so the order completes as it was
+A session reset takes effect in one cycle, the reset's cycle, which is 13
+cycles after the last beat of an accepted RST (for a host abort see Where
+requests meet). A session reset reaches every in-flight order of that
+session whose check is in the reset's cycle or earlier as
+``FORCED_RESET``, unless the order's last beat was loaded into the output
+register before the reset's cycle. Such a beat can no longer change, so the order completes as it was
 decided (``COMMITTED`` and SND.NXT advanced, or ``ABORTED`` with
 ``tuser``), and the RST that follows takes the advanced SND.NXT. A trigger whose
 check comes after the reset's cycle is refused with ``REFUSED_STATE``.
@@ -667,8 +669,11 @@ takes to send.
 
 A retransmitted frame is offered from the cycle its first beat waits for
 the line, which can be before the arbiter takes it, for example while an
-order or a control frame has the line. When the session of an offered
-frame is reset (RST accepted, host abort or give-up) or enters CLOSED,
+order or a control frame has the line. Its first beat is valid in the
+cycle after the offer on a free line, and otherwise in the cycle after
+the last beat of the frame ahead is transferred, unless an order waits or
+a control frame is ready then. When the session of an offered frame is
+reset (RST accepted, host abort or give-up) or enters CLOSED,
 the frame is ended like an aborted order: the next beat loaded into the
 output register carries ``tlast`` and ``tuser``, so the MAC poisons the
 frame. The beat already held in the output register, by MAC backpressure
@@ -719,6 +724,9 @@ and enters recovery. An ACK with SND.UNA at or above the recovery point
 ends recovery. No further fast retransmit is taken in recovery. A fast
 retransmit during a go-back only enters recovery, because the go-back
 already resends SND.UNA, and it is not counted in ``FAST_RETRANSMITS``.
+When only the FIN is outstanding and the peer's window is zero, a third
+duplicate ACK still resends the FIN and counts it, while a retransmission
+timer expiry sends a probe and the FIN waits for the window to open.
 Open and entering CLOSED end recovery.
 
 Timers
@@ -792,9 +800,19 @@ change it, from the session state as written by that event: an SND.NXT
 write, an ACK, a window update, a state write (ESTABLISHED and CLOSE_WAIT
 included) and a refusal for credit. An SND.NXT write and an ACK of the
 same session in one cycle are combined, so an ACK that empties the flight
-while an order ends leaves the RTO running for the new order. The first
-probe interval is the current RTO. The probe interval doubles with the
-RTO backoff and returns to the RTO when the probe condition ends. A
+while an order ends leaves the RTO running for the new order. The probe
+and keepalive timers are set as follows. A received segment that finds the
+probe condition with no probe running arms the probe at now plus the
+current RTO, which is the first probe interval. A received segment that
+finds keepalive the use arms it at now plus ``KEEPALIVE_IDLE``, also when
+a keepalive is already running. A refusal for credit while the timer is
+stopped or in keepalive use, or a state write while it is stopped, chooses
+the use again at the next visit of the session and arms the new use at
+that time plus its interval (the current RTO for a probe,
+``KEEPALIVE_IDLE`` for a keepalive). A probe expiry arms the next probe
+at now plus the doubled interval, and a keepalive expiry the next
+keepalive at now plus ``KEEPALIVE_INTERVAL``. The probe interval doubles
+with the RTO backoff and returns to the RTO when the probe condition ends. A
 retransmission-timer expiry that finds the peer's window zero sends a
 probe, doubles the RTO (up to ``RTO_MAX``) and takes precedence over the
 retry limit. A refusal for credit marks the probe due until a segment of
@@ -851,9 +869,13 @@ from the arbiter is sent even when an order carries the acknowledgment
 first. Segments that are out of order, old, or carry a FIN, and challenge
 ACKs, are answered at once as described in The receive path.
 
-A frame that leaves in the same cycle as the segment that arms or raises
-the pending ACK is compared with the RCV.NXT after that segment. If its
-acknowledgment reaches it, the pending ACK is cancelled, so the segment
+A control frame or a retransmitted segment leaves when its first beat is
+transferred, and an order when its last beat is transferred without
+``tuser``, so an aborted order cancels nothing. A frame that leaves 10
+cycles after the last beat of a segment leaves in the same cycle as that
+segment for this purpose. A frame that leaves in the same cycle as the
+segment that arms or raises the pending ACK is compared with the RCV.NXT
+after that segment. If its acknowledgment reaches it, the pending ACK is cancelled, so the segment
 is acknowledged exactly once. A frame that leaves in the cycle before
 such a segment is compared with the RCV.NXT before it, and the segment
 then arms the ACK timer afresh for ``DELACK_TIME``.
@@ -913,8 +935,9 @@ A FIN received in TIME_WAIT (the peer's retransmission of its FIN) is
 acknowledged again and restarts the TIME_WAIT time, so the session
 closes ``TIME_WAIT_TIME`` after the last FIN it received, as RFC 9293
 asks. This holds for every segment with FIN that passes the checks of
-The receive path and whose ACK is at most SND.NXT. Entering CLOSED for
-any reason disables the receive lookup key and stops every timer of the
+The receive path and whose ACK is at most SND.NXT. A FIN without ACK, or
+with SYN, is dropped there and does not restart the time. Entering CLOSED
+for any reason disables the receive lookup key and stops every timer of the
 session. Only an RST accepted from the peer and a host abort force-abort
 in-flight orders and drop pending control frames; a give-up does the same
 and then sends an RST.
@@ -968,7 +991,8 @@ is lost.
      - retransmitted data segments sent on the line
    * - ``0x1C``
      - ``RTO_TIMEOUTS``
-     - retransmission timer expiries, give-ups included
+     - retransmission timer expiries, give-ups included. An expiry that
+       sends a zero-window probe instead of data is not counted.
    * - ``0x20``
      - ``FAST_RETRANSMITS``
      - segments resent by fast retransmit: a data segment when its first
@@ -990,6 +1014,33 @@ is lost.
      - ``SEGMENTS_DROPPED``
      - segments of the session dropped for any reason from
        ``DROP_TCP_CHECKSUM`` on
+
+A read returns the counter as it stands in one cycle between 1 cycle
+after its AR handshake and its R response, so an event taken up to the
+first of these is always included and one taken after the second never
+is. Events are taken in these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event cycle
+   * - ``ORDERS_*``, ``BYTES_COMMITTED``
+     - the result's ``m_result_valid`` cycle
+   * - ``SEGMENTS_RECEIVED``, ``DUP_ACKS``, ``BYTES_DELIVERED``,
+       ``SEGMENTS_DROPPED``, ``DROP_COUNT``
+     - 11 cycles after the segment's last beat
+   * - ``SEGMENTS_RETRANSMITTED``
+     - the cycle after the segment's first beat is transferred
+   * - ``FAST_RETRANSMITS`` of a data segment
+     - 2 cycles after the segment's first beat is transferred
+   * - ``FAST_RETRANSMITS`` of a lone FIN
+     - 2 cycles after the third duplicate ACK is judged (see Where
+       requests meet), or 3 when a data segment is counted in that cycle
+   * - ``RTO_TIMEOUTS``
+     - at the expiry, before the first resent beat
+   * - ``FIELD_DROPS``, ``DECISION_DROPS``
+     - the cycle after the field or decision
 
 The global drop counters count every dropped frame by its reason, whether
 or not it matched a session, and wrap. ``FIELD_DROPS`` and
@@ -1042,6 +1093,10 @@ Register map
 ------------
 
 Registers are 32 bits wide and must be written with all four strobes set.
+The port serves one transfer at a time and raises ``awready`` and
+``wready`` together, so AW and W are always accepted in the same cycle,
+which is the write handshake. A transfer ends with its B or R handshake
+before the port accepts the next one.
 A write with any strobe clear, or a read or write of an address in a
 session or template that the build does not have, is answered ``SLVERR``
 and has no effect. Reads and writes of reserved addresses answer ``OKAY``,
@@ -1282,8 +1337,10 @@ Opening a session
 -----------------
 
 Write the open registers, then ``COMMAND`` with command 1. ``busy`` is
-set until the command is done. While busy, further ``COMMAND`` writes are
-held. Open is refused if the session is not CLOSED. Otherwise it waits
+set from the cycle in which the B response of the ``COMMAND`` write is
+valid until the command is done, so a read issued after that response
+returns busy or the new result, never the previous one. While busy,
+further ``COMMAND`` writes are held. Open is refused if the session is not CLOSED. Otherwise it waits
 until the session has no order in flight and no pending control frame,
 then initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
 credit, RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive
@@ -1343,7 +1400,10 @@ Where requests meet
    * - session reset or CLOSED and a retransmitted frame of the session
      - a frame not yet offered is dropped; an offered one ends with
        ``tlast`` and ``tuser`` on the next beat loaded, unless its last
-       beat was loaded before the reset's cycle
+       beat was loaded before the reset's cycle. When the frame has the
+       line and the MAC is ready, that beat is valid in the cycle after the
+       reset's cycle (the RST's last beat + 14, the abort's write handshake
+       + 6 at the earliest)
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
      - control applies one state change per cycle, in that order, and a
@@ -1351,6 +1411,62 @@ Where requests meet
    * - close and a peer RST, a give-up or an abort of the same session
      - whichever comes first wins, and a session that has become CLOSED
        drops its pending FIN and sends none
+   * - host abort or close and a trigger of the session
+     - the abort takes effect (the reset's cycle) and close sets the
+       closing flag 5 cycles after the ``COMMAND`` write handshake, 3
+       cycles after its B response is valid, and one cycle later for each
+       receive event, timer expiry or sent FIN that control applies first.
+       A trigger whose handshake is at least 2 cycles before that cycle is
+       checked first (an abort then ends it with ``FORCED_RESET`` unless
+       its last beat was loaded), and a later one is refused
+       (``REFUSED_STATE`` or ``REFUSED_CLOSING``). A status read issued
+       after the B response sees the change
+   * - RCV.NXT write and a frame that carries the acknowledgment
+     - a segment writes RCV.NXT, and for a SYN-ACK the scale agreement
+       that picks the advertised window, 11 cycles after its last beat. A
+       control frame reads acknowledgment and window in the cycle before
+       its first beat is valid, and an order in its cycle 2. A
+       retransmitted segment reads them when it is planned, which is
+       before its build and after the third retransmitted frame before it
+       has left (its last beat transferred, or dropped). A write in the
+       reading cycle counts as later
+   * - third duplicate ACK and a go-back of the session
+     - the duplicate ACK is judged 15 cycles after its last beat, later by
+       up to 4 cycles for each retransmission event of another session
+       ahead of it. The go-back lasts until the engine plans the session
+       again after the last segment of the round has been built and finds
+       nothing left before E and inside the peer's window, also when the
+       window cut the round short. With no other session in a go-back,
+       this is the cycle in which that segment's build completes, before
+       its first beat is valid. A third duplicate ACK judged later is a
+       counted fast retransmit
+   * - ACK that advances SND.UNA and a fast-retransmit segment read from
+       the ring
+     - the segment is discarded and planned again at the new SND.UNA. If
+       data is still outstanding, that segment is sent and counted once in
+       ``FAST_RETRANSMITS`` when its first beat is transferred. Otherwise
+       nothing is sent or counted
+   * - AXI4-Lite write and read waiting together
+     - the write goes first when AW and W are both valid as the port
+       becomes free, otherwise the read
+   * - ``RING`` read and an order writing that word
+     - the read sees the ring as it stands 2 cycles after its AR
+       handshake, or later
+       while order bytes are being written. A word completed by a beat
+       transferred at least 3 cycles before the AR handshake reads new
+   * - write of a global register and its users
+     - timer registers (``RTO_*``, ``RETRY_LIMIT``, ``DELACK_TIME``,
+       ``KEEPALIVE_*``, ``TIME_WAIT_TIME``) are read when a timer is set or
+       expires, from 2 cycles after the B response, so an armed deadline
+       never moves. A session's RTO meets new ``RTO_MIN`` and ``RTO_MAX``
+       at its next sample or backoff, and a keepalive that expires with
+       ``KEEPALIVE_IDLE`` at zero sends nothing and stops. ``TICK_*`` apply
+       from 2 cycles after the B response without resetting the phase or
+       ``TIME_NOW``. ``BG_CAP`` applies to segments planned from the
+       cycle after the B response, and a segment already planned keeps its length.
+       ``LOCAL_MAC`` and ``LOCAL_IP`` are checked on receive from the B
+       response on, but an open session keeps sending the addresses it
+       was opened with, so change them only while every session is CLOSED
    * - counter clear and increments of that counter
      - the clear follows every increment whose event came before it
    * - sticky bit set and a write of 1 to it in one cycle
