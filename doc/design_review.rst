@@ -490,7 +490,9 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        the interface specification the few cycles that remain between the
        expiry's action and the CLOSED write, in which a FIN is
        acknowledged without a restart.
-     - open
+     - Unit test ``time_wait_fin_meets_expiry`` (timer wheel, the FIN swept
+       from 16 cycles before to 5 after the expiry's action) with the
+       ``time_wait_after_fin`` assertion.
    * - F5
      - A host abort writes CLOSED in the cycle after the session's RTO
        timer is visited, with the retry count at ``RETRY_LIMIT``. The

@@ -913,9 +913,16 @@ A FIN received in TIME_WAIT (the peer's retransmission of its FIN) is
 acknowledged again and restarts the TIME_WAIT time, so the session
 closes ``TIME_WAIT_TIME`` after the last FIN it received, as RFC 9293
 asks. This holds for every segment with FIN that passes the checks of
-The receive path and whose ACK is at most SND.NXT. Entering CLOSED for
-any reason disables the receive lookup key and stops every timer of the
-session. Only an RST accepted from the peer and a host abort force-abort
+The receive path and whose ACK is at most SND.NXT. The restart takes
+effect 11 cycles after the FIN's last beat and cancels a TIME_WAIT
+expiry that has not acted by then (see Timers). An expiry that has acted
+leads to the CLOSED write at least 4 cycles later. A FIN that arrives in
+between still finds TIME_WAIT and is acknowledged, but the session
+closes without a restart. With control otherwise idle, this is a FIN
+whose last beat arrives 14 to 5 cycles before the CLOSED write.
+
+Entering CLOSED for any reason disables the receive lookup key and stops
+every timer of the session. Only an RST accepted from the peer and a host abort force-abort
 in-flight orders and drop pending control frames; a give-up does the same
 and then sends an RST.
 
@@ -1348,6 +1355,11 @@ Where requests meet
        cycle
      - control applies one state change per cycle, in that order, and a
        later change sees the state that an earlier one wrote
+   * - FIN received in TIME_WAIT and the TIME_WAIT expiry
+     - the FIN restarts the timer 11 cycles after its last beat and
+       cancels an expiry that has not acted by then; a later FIN that
+       still finds TIME_WAIT is acknowledged, and the session closes (see
+       Closing a session)
    * - close and a peer RST, a give-up or an abort of the same session
      - whichever comes first wins, and a session that has become CLOSED
        drops its pending FIN and sends none

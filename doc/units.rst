@@ -678,7 +678,7 @@ wheel), ``coa_timer_expiry`` (the expiry pipeline) and ``coa_timer_rtt``
        outstanding, starts an RTT sample if none is running
    * - ``seg_*``
      - from the parser (see Receive parser), at least 16 cycles apart;
-       ``seg_fin`` restarts a TIME_WAIT timer
+       ``seg_fin`` restarts a running TIME_WAIT timer in its own cycle
    * - ``rtx_sent_valid``, ``rtx_sent_session``
      - retransmission sent: drops the session's RTT sample
    * - ``launch_ack_*``, ``arb_ack_*``, ``rtx_ack_*``
@@ -757,7 +757,10 @@ port (``read_session`` and ``read_*``, a 64-way mux in the large build).
 Arming writes the deadline and sets the slot bit ``deadline mod 32`` in
 the same cycle. When several sources write the transmit timer of one
 session in one cycle, the first of these wins: open, CLOSED, TIME_WAIT,
-an SND.NXT advance, a re-evaluation, the expiry pipeline.
+an SND.NXT advance, a re-evaluation, the expiry pipeline. A segment with
+``seg_fin`` restarts a TIME_WAIT timer for ``TIME_WAIT_TIME`` in the
+cycle of ``seg_valid``, as a TIME_WAIT write does. Once the TIME_WAIT
+expiry has acted the timer is stopped, and a FIN restarts nothing.
 
 A state write other than CLOSED or TIME_WAIT to a session with its
 transmit timer stopped, and a ``REFUSED_CREDIT`` result with the timer
@@ -766,9 +769,9 @@ finds the timer running leaves it alone, so it never moves a deadline.
 
 It also reports, as SESSIONS-bit vectors, the writes that set a timer in
 this cycle and so drop a pipeline item of the session: ``closed_hit``
-(open or CLOSED), ``tx_hit`` (also TIME_WAIT, an SND.NXT arm and the
-re-evaluations above) and ``ack_hit`` (also an immediate ACK and a
-cancel). Its checker asserts that a closed session holds no timer and no
+(open or CLOSED), ``tx_hit`` (also TIME_WAIT, a FIN restart, an SND.NXT
+arm and the re-evaluations above) and ``ack_hit`` (also an immediate
+ACK and a cancel). Its checker asserts that a closed session holds no timer and no
 refusal flag, and that a report at or above the RCV.NXT of a delayed-ACK
 segment in the same cycle leaves no ACK pending.
 
@@ -839,8 +842,8 @@ RTT sample is taken. It clears the keepalive count. If SND.UNA advanced,
 or nothing is outstanding any more, the RTO returns to the estimate and
 the retry count to 0. Then:
 
-- in TIME_WAIT, a segment with ``seg_fin`` restarts the TIME_WAIT timer
-  for ``TIME_WAIT_TIME``, and any other segment leaves it;
+- in TIME_WAIT, the segment leaves the timer, because a FIN has
+  restarted it already at ``seg_valid``;
 - with data outstanding, an SND.UNA advance restarts the RTO;
 - with nothing outstanding in ESTABLISHED or CLOSE_WAIT and the credit
   below the effective MSS, a running probe is kept and otherwise started;

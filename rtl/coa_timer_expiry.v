@@ -62,7 +62,6 @@ module coa_timer_expiry #(
     input wire                     seg_valid,
     input wire [SESSION_WIDTH-1:0] seg_session,
     input wire                     seg_una_en,
-    input wire                     seg_fin,
     input wire                     seg_ack_now_valid,
 
     // Writes to the timer state
@@ -110,7 +109,6 @@ module coa_timer_expiry #(
     reg [SESSION_WIDTH-1:0] seg_session_reg;
     reg seg_refused_reg;
     reg seg_ack_now_reg;
-    reg seg_fin_reg;
 
     // Pipeline stage one: session table and timer state read
     reg one_valid_reg;
@@ -450,12 +448,8 @@ module coa_timer_expiry #(
                     act_retry_write = 1'b1;
                 end
 
-                if (two_state_reg == STATE_TIME_WAIT && seg_fin_reg) begin
-                    // Restart TIME_WAIT on a FIN sent again by the peer
-                    act_tx_write = 1'b1;
-                    act_mode     = MODE_TIME_WAIT;
-                    act_delay    = time_wait_delay;
-                end else if (two_mode_reg == MODE_TIME_WAIT || two_state_reg == STATE_TIME_WAIT) begin
+                // Leave TIME_WAIT alone, since a FIN restarted it at seg_valid
+                if (two_mode_reg == MODE_TIME_WAIT || two_state_reg == STATE_TIME_WAIT) begin
                     act_tx_write = 1'b0;
                 end else if (two_outstanding && two_state_reg != STATE_CLOSED) begin
                     // Restart the RTO on new ACKed data, or arm it if it is not running
@@ -586,7 +580,6 @@ module coa_timer_expiry #(
             seg_una_en_reg  <= seg_una_en;
             seg_ack_now_reg <= seg_ack_now_valid;
             seg_session_reg <= seg_session;
-            seg_fin_reg     <= seg_fin;
         end
     end
 

@@ -28,6 +28,7 @@ module coa_timer_state #(
     // Segments from the parser
     input wire                     seg_valid,
     input wire [SESSION_WIDTH-1:0] seg_session,
+    input wire                     seg_fin,
     input wire                     seg_ack_delay,
     input wire                     seg_ack_full,
     input wire [             31:0] seg_rcv_nxt,
@@ -162,6 +163,12 @@ module coa_timer_state #(
         nxt_rto_reg     <= nxt_rto_now ? write_rto : rto_value[nxt_wr_session];
     end
 
+    // Restart TIME_WAIT on a FIN sent again by the peer
+    // The restart is taken at seg_valid rather than with the segment's action, so it drops a
+    // TIME_WAIT expiry that is in flight and has not acted.
+    wire seg_restart = seg_valid && seg_fin && session_open[seg_session] &&
+        tx_mode[seg_session] == MODE_TIME_WAIT;
+
     // Refusals for credit start the probe
     wire [2:0] result_mode = tx_mode[result_session];
     wire result_credit = result_valid && result_code == RESULT_REFUSED_CREDIT &&
@@ -241,13 +248,14 @@ module coa_timer_state #(
     wire [SESSIONS-1:0] state_hot = SESSION_ONE << state_wr_session;
     wire [SESSIONS-1:0] nxt_hot = nxt_arm ? SESSION_ONE << nxt_session_reg : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] result_hot = result_check ? SESSION_ONE << result_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] restart_hot = seg_restart ? SESSION_ONE << seg_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] seg_hot = seg_ack && seg_ack_now ? SESSION_ONE << seg_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] closed_state_hot = state_closed ? state_hot : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] tx_state_hot = state_time_wait || state_check ? state_hot : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] reset_hot = init_hot | closed_state_hot;
 
     assign closed_hit = reset_hot;
-    assign tx_hit     = reset_hot | tx_state_hot | nxt_hot | result_hot;
+    assign tx_hit     = reset_hot | tx_state_hot | restart_hot | nxt_hot | result_hot;
     assign ack_hit    = reset_hot | seg_hot | cancel_hit;
 
     // Per-session timers
@@ -279,6 +287,7 @@ module coa_timer_state #(
             wire check_hit = (state_hit && state_check) || (result_check && result_session == INDEX);
             wire write_hit = write_session == INDEX;
             wire seg_hit = seg_ack && seg_session == INDEX;
+            wire restart_hit = seg_restart && seg_session == INDEX;
 
             // Pick the transmit timer write by priority
             always @* begin
@@ -290,7 +299,7 @@ module coa_timer_state #(
                     tx_write_deadline = initial_deadline;
                 end else if (close_hit) begin
                     tx_write_mode = MODE_NONE;
-                end else if (state_hit && state_time_wait) begin
+                end else if ((state_hit && state_time_wait) || restart_hit) begin
                     tx_write_mode     = MODE_TIME_WAIT;
                     tx_write_deadline = time_wait_deadline;
                 end else if (nxt_arm && nxt_session_reg == INDEX) begin

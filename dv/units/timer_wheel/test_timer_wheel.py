@@ -257,13 +257,13 @@ class Bench:
         start = self.cycle
         now = await self.drive(table=session, **signals)
         self.last_seg_cycle = start
-        self.model.segment_ack(session, now, ack_delay, ack_full, rcv_nxt)
+        self.model.segment_ack(session, now, ack_delay, ack_full, rcv_nxt, fin)
         if report is not None:
             self.model.ack_report(session, report[1])
         if send is not None:
             self.model.nxt(session, self.table.nxt[session], now)
         self.pending.append((start + SEG_RTT_CYCLES, lambda t: self.model.segment_rtt(session, t, una_en, una), True))
-        self.pending.append((start + SEG_ACTION_CYCLES, lambda t: self.model.segment_tx(session, t, una_en, fin),
+        self.pending.append((start + SEG_ACTION_CYCLES, lambda t: self.model.segment_tx(session, t, una_en),
                              False))
         return now
 
@@ -980,6 +980,65 @@ async def time_wait_restart(dut):
     assert 300 <= closed - again <= 303
 
 
+async def next_tick(bench):
+    """Wait for TIME_NOW to advance, so that the next events keep their phase in the tick."""
+    start = bench.now()
+    while bench.now() == start:
+        await bench.idle(1)
+
+
+async def meet(bench, offset, event):
+    """Wait until the cycle offset from the expected expiry's action, then drive the event there."""
+    wait = offset - int(bench.dut.cycle_count.value)
+    assert wait >= 0, f"event {-wait} cycles too late"
+    await bench.idle(wait)
+    now = await event()
+    assert bench.drive_cycle == offset, f"event in cycle {bench.drive_cycle}, wanted {offset}"
+    return now
+
+
+def expiries_in(bench, kinds, session, first):
+    return [o for o in bench.take(kinds, session) if o[4] > first]
+
+
+@cocotb.test(**watchdog(3_000_000))
+async def time_wait_fin_meets_expiry(dut):
+    """A FIN received in TIME_WAIT up to the cycle in which the TIME_WAIT expiry acts restarts the timer and
+    drops that expiry; a FIN after it leaves the expiry as it was."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, time_wait=20)
+    session = 2 % bench.sessions
+    time_wait = {("expire", EXPIRE_TIME_WAIT)}
+
+    async def enter():
+        await bench.establish(session, 7, rtt=2)
+        await next_tick(bench)
+        await bench.set_state(session, TIME_WAIT)
+        return bench.drive_cycle
+
+    # Time the expiry without a FIN
+    entered = await enter()
+    await bench.wait_for(lambda: expiries_in(bench, time_wait, session, entered), 30, chunk=8)
+    delay = expiries_in(bench, time_wait, session, entered)[0][4] - entered
+    await bench.set_state(session, CLOSED)
+    dut._log.info("TIME_WAIT expiry leaves %d cycles after the write", delay)
+
+    for offset in range(-16, 6):
+        entered = await enter()
+        expected = entered + delay
+        fin = await meet(bench, expected - 1 + offset, lambda: bench.segment(session, fin=True))
+        await bench.wait_for(lambda: expiries_in(bench, time_wait, session, entered), 30, chunk=8)
+        closed = expiries_in(bench, time_wait, session, entered)[0]
+        if offset <= 0:
+            assert closed[4] != expected and closed[3] - fin >= 20, \
+                f"FIN {offset} cycles from the action: TIME_WAIT ended {closed[3] - fin} us after it"
+        else:
+            assert closed[4] == expected, f"FIN {offset} cycles after the action moved the expiry"
+        dut._log.info("FIN %+d cycles from the action: TIME_WAIT ended %d us after it", offset, closed[3] - fin)
+        await bench.set_state(session, CLOSED)
+    bench.log("FIN meets TIME_WAIT expiry")
+
+
 # Tests run in groups of similar length, so that pytest can run them in parallel
 GROUPS = {
     "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
@@ -988,6 +1047,7 @@ GROUPS = {
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
                  "ack_clears_backoff", "time_wait_restart"],
     "expiry_against_writes": ["expiry_against_writes"],
+    "meets_expiry": ["time_wait_fin_meets_expiry"],
     "rto_one_second": ["rto_one_second"],
     "random_traffic": ["random_traffic"],
 }

@@ -178,11 +178,14 @@ class TimerModel:
             timer.mode = RTO
             timer.deadline = now + timer.rto
 
-    def segment_ack(self, s, now, ack_delay=False, ack_full=False, rcv_nxt=0):
-        """The refusal flag and the delayed-ACK part of a segment, in its own cycle."""
+    def segment_ack(self, s, now, ack_delay=False, ack_full=False, rcv_nxt=0, fin=False):
+        """The refusal flag, the TIME_WAIT restart and the delayed-ACK part of a segment, in its own cycle."""
         timer = self.timers[s]
         if timer.open and self.table.credit[s] >= self.table.mss[s]:
             timer.refused = False
+        if timer.open and fin and timer.mode == TIME_WAIT:
+            # A FIN sent again by the peer restarts a TIME_WAIT timer that has not expired
+            timer.deadline = now + delay(self.config["time_wait"])
         if not timer.open or not ack_delay:
             return
         if self.config["delack_time"] == 0 or (ack_full and timer.ack_full):
@@ -204,7 +207,7 @@ class TimerModel:
             timer.estimator.sample(now - sample["time"])
             timer.sample = None
 
-    def segment_tx(self, s, now, una_en, fin=False):
+    def segment_tx(self, s, now, una_en):
         """The transmit timer part, once the new RTO is known."""
         timer = self.timers[s]
         if not timer.open:
@@ -218,11 +221,7 @@ class TimerModel:
         if una_en or (timer.mode == RTO and not outstanding):
             timer.rto = base
             timer.retry = 0
-        if state == DEFS["STATE_TIME_WAIT"] and fin:
-            # A FIN sent again by the peer restarts TIME_WAIT
-            timer.mode = TIME_WAIT
-            timer.deadline = now + delay(self.config["time_wait"])
-        elif timer.mode == TIME_WAIT or state == DEFS["STATE_TIME_WAIT"]:
+        if timer.mode == TIME_WAIT or state == DEFS["STATE_TIME_WAIT"]:
             pass
         elif outstanding and state != DEFS["STATE_CLOSED"]:
             if una_en:
