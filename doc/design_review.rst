@@ -508,4 +508,5 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        than CLOSED and TIME_WAIT, and to refusals, and add a row to Where
        requests meet: a write to CLOSED or TIME_WAIT cancels an expiry of
        the session that has not acted.
-     - open
+     - Unit test ``close_meets_expiry`` (timer wheel, CLOSED and TIME_WAIT
+       swept from 6 cycles before to 3 after the action of a give-up).

@@ -742,10 +742,15 @@ event that sets the timer. A state write, a refusal for credit, a
 duplicate ACK or a window update that leaves the timer running never
 postpones its expiry, however often it arrives. A timer that is armed
 again, restarted or stopped between its visit and its expiry does not
-expire in that visit and follows its new deadline. When a state write or
-a refusal for credit reaches a session in the same few cycles as an
-expiry of its transmit timer, the expiry is taken first and the write
-is applied after it.
+expire in that visit and follows its new deadline.
+
+An expiry of the transmit timer reads the session in one cycle and acts
+two cycles later, and the request or give-up that it causes leaves in
+the cycle after its action. A write in the 3 cycles from the read to the
+action is not seen by the decision. A write of CLOSED or TIME_WAIT in
+those cycles stops or restarts the timer, so the expiry is cancelled. Any
+other state write in those cycles, and a refusal for credit, is applied
+after the expiry, so it can neither cancel nor postpone it.
 
 Each session has a transmit timer and an ACK timer. The transmit timer is
 used, in this order of precedence, for:
@@ -1355,6 +1360,14 @@ Where requests meet
        cycle
      - control applies one state change per cycle, in that order, and a
        later change sees the state that an earlier one wrote
+   * - write of CLOSED or TIME_WAIT and an expiry of the session's
+       transmit timer
+     - the write cancels an expiry that has not acted, so no give-up,
+       retransmission, probe or keepalive follows it; an expiry that has
+       acted comes before the write
+   * - any other state write, or a refusal for credit, and an expiry of
+       the session's transmit timer
+     - the expiry acts first and the write is applied after it
    * - FIN received in TIME_WAIT and the TIME_WAIT expiry
      - the FIN restarts the timer 11 cycles after its last beat and
        cancels an expiry that has not acted by then; a later FIN that

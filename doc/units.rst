@@ -789,14 +789,15 @@ at one timer per cycle. The outputs are registered, so an expiry leaves
 An item is dropped only when its timer is set by another source while
 the item is in flight (a ``*_hit`` above, or the action of a segment of
 the session that writes the transmit timer). The dropped timer is put in
-the slot of the next microsecond, where it is decided again. A state
-write or a refusal of the session that meets an item in the three cycles
-up to its action does not drop it. The item acts from the table as it
-read it, and the write is then applied as if it came after the action:
-if the action leaves the timer stopped (for a state write) or stopped or
-in keepalive (for a refusal), the action arms a re-evaluation 1 us later
-instead. A state write or refusal can therefore never postpone an
-expiry.
+the slot of the next microsecond, where it is decided again. A write of
+CLOSED or TIME_WAIT in the three cycles from the item's read (the cycle
+after the visit) to its action therefore drops the item. Any other state
+write, and a refusal, in those three cycles does not drop it. The item
+acts from the table as it read it, and the write is then applied as if
+it came after the action: if the action leaves the timer stopped (for a
+state write) or stopped or in keepalive (for a refusal), the action arms
+a re-evaluation 1 us later instead. A state write or refusal can
+therefore never postpone an expiry.
 
 The transmit timer records the use it was armed for (RTO, probe,
 keepalive, TIME_WAIT or re-evaluation). At expiry the pipeline chooses

@@ -39,9 +39,12 @@ FAST_TICK = {"tick_increment": 1, "tick_modulus": 24}
 SEG_RTT_CYCLES = 3
 SEG_ACTION_CYCLES = 12
 
-# An expiry leaves 4 cycles after its visit, and a state write or refusal in the 3 cycles before it
-# is applied after the expiry
+# An expiry leaves 4 cycles after its visit. A state write other than CLOSED or TIME_WAIT, or a refusal
+# that finds the timer running and not in keepalive, in the 3 cycles before it is applied after the expiry.
 EXPIRY_WRITE_CYCLES = 3
+
+# Offsets of an event from the cycle in which an expiry acts, the cycle before it leaves
+MEET_OFFSETS = range(-6, 4)
 
 IDLE_INPUTS = {
     "table_wr_valid": 0, "table_wr_session": 0, "table_wr_state": 0, "table_wr_una": 0,
@@ -1039,6 +1042,50 @@ async def time_wait_fin_meets_expiry(dut):
     bench.log("FIN meets TIME_WAIT expiry")
 
 
+@cocotb.test(**watchdog(4_000_000))
+async def close_meets_expiry(dut):
+    """A write of CLOSED or TIME_WAIT up to the cycle in which a give-up acts cancels it; one after it leaves
+    the give-up."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=50, retry_limit=0, time_wait=20)
+    session = 1 % bench.sessions
+    give_up = {("expire", EXPIRE_RTX_GIVE_UP)}
+    time_wait = {("expire", EXPIRE_TIME_WAIT)}
+
+    async def arm():
+        await bench.establish(session, 11, rtt=2)
+        await next_tick(bench)
+        await bench.send(session, 10)
+        return bench.drive_cycle
+
+    # Time the give-up of the first RTO expiry
+    sent = await arm()
+    await bench.wait_for(lambda: expiries_in(bench, give_up, session, sent), 60, chunk=8)
+    delay = expiries_in(bench, give_up, session, sent)[0][4] - sent
+    await bench.set_state(session, CLOSED)
+    dut._log.info("give-up leaves %d cycles after the SND.NXT write", delay)
+
+    for state in (CLOSED, TIME_WAIT):
+        for offset in MEET_OFFSETS:
+            sent = await arm()
+            expected = sent + delay
+            await meet(bench, expected - 1 + offset, lambda: bench.set_state(session, state))
+            if state == TIME_WAIT:
+                await bench.wait_for(lambda: expiries_in(bench, time_wait, session, sent), 30, chunk=8)
+                await bench.set_state(session, CLOSED)
+            else:
+                await bench.wait_us(5, chunk=8)
+            seen = expiries_in(bench, give_up, session, sent)
+            if offset <= 0:
+                assert not seen, f"state {state} {offset} cycles from the action: give-up {seen}"
+            else:
+                assert [o[4] for o in seen] == [expected], f"state {state} {offset} cycles after the action: {seen}"
+            dut._log.info("state %d %+d cycles from the action: %d give-ups", state, offset, len(seen))
+            if bench.table.state[session] != CLOSED:
+                await bench.set_state(session, CLOSED)
+    bench.log("CLOSED and TIME_WAIT meet a give-up")
+
+
 # Tests run in groups of similar length, so that pytest can run them in parallel
 GROUPS = {
     "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
@@ -1047,7 +1094,7 @@ GROUPS = {
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
                  "ack_clears_backoff", "time_wait_restart"],
     "expiry_against_writes": ["expiry_against_writes"],
-    "meets_expiry": ["time_wait_fin_meets_expiry"],
+    "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry"],
     "rto_one_second": ["rto_one_second"],
     "random_traffic": ["random_traffic"],
 }
