@@ -748,9 +748,12 @@ An expiry of the transmit timer reads the session in one cycle and acts
 two cycles later, and the request or give-up that it causes leaves in
 the cycle after its action. A write in the 3 cycles from the read to the
 action is not seen by the decision. A write of CLOSED or TIME_WAIT in
-those cycles stops or restarts the timer, so the expiry is cancelled. Any
-other state write in those cycles, and a refusal for credit, is applied
-after the expiry, so it can neither cancel nor postpone it.
+those cycles stops or restarts the timer, so the expiry is cancelled. A
+refusal for credit that finds the timer in keepalive use chooses the use
+again (see below), so a keepalive expiry that has not acted is cancelled
+and the probe follows instead. Any other state write in those cycles,
+and a refusal that finds the timer in another use, is applied after the
+expiry, so it can neither cancel nor postpone it.
 
 Each session has a transmit timer and an ACK timer. The transmit timer is
 used, in this order of precedence, for:
@@ -1367,7 +1370,9 @@ Where requests meet
        acted comes before the write
    * - any other state write, or a refusal for credit, and an expiry of
        the session's transmit timer
-     - the expiry acts first and the write is applied after it
+     - the expiry acts first and the write is applied after it, except
+       that a refusal that finds the timer in keepalive use cancels a
+       keepalive expiry that has not acted (see Timers)
    * - FIN received in TIME_WAIT and the TIME_WAIT expiry
      - the FIN restarts the timer 11 cycles after its last beat and
        cancels an expiry that has not acted by then; a later FIN that

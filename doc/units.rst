@@ -766,6 +766,8 @@ A state write other than CLOSED or TIME_WAIT to a session with its
 transmit timer stopped, and a ``REFUSED_CREDIT`` result with the timer
 stopped or in keepalive, arm a re-evaluation 1 us later. A write that
 finds the timer running leaves it alone, so it never moves a deadline.
+The refusal that finds a keepalive is the exception. It sets the timer,
+so it drops a keepalive item in flight, and no keepalive is sent.
 
 It also reports, as SESSIONS-bit vectors, the writes that set a timer in
 this cycle and so drop a pipeline item of the session: ``closed_hit``
@@ -791,13 +793,14 @@ the item is in flight (a ``*_hit`` above, or the action of a segment of
 the session that writes the transmit timer). The dropped timer is put in
 the slot of the next microsecond, where it is decided again. A write of
 CLOSED or TIME_WAIT in the three cycles from the item's read (the cycle
-after the visit) to its action therefore drops the item. Any other state
-write, and a refusal, in those three cycles does not drop it. The item
-acts from the table as it read it, and the write is then applied as if
-it came after the action: if the action leaves the timer stopped (for a
-state write) or stopped or in keepalive (for a refusal), the action arms
-a re-evaluation 1 us later instead. A state write or refusal can
-therefore never postpone an expiry.
+after the visit) to its action therefore drops the item, and so does a
+refusal that finds the timer in keepalive. Any other state write, and a
+refusal that finds the timer in another use, in those three cycles does
+not drop it. The item acts from the table as it read it, and the write
+is then applied as if it came after the action: if the action leaves the
+timer stopped (for a state write) or stopped or in keepalive (for a
+refusal), the action arms a re-evaluation 1 us later instead. A state
+write or refusal can therefore never postpone an expiry.
 
 The transmit timer records the use it was armed for (RTO, probe,
 keepalive, TIME_WAIT or re-evaluation). At expiry the pipeline chooses

@@ -1086,6 +1086,45 @@ async def close_meets_expiry(dut):
     bench.log("CLOSED and TIME_WAIT meet a give-up")
 
 
+@cocotb.test(**watchdog(4_000_000))
+async def refusal_meets_keepalive(dut):
+    """A refusal for credit up to the cycle in which a keepalive expiry acts re-evaluates the timer and drops the
+    keepalive, and the probe follows; one after it leaves the keepalive."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=50, keepalive_idle=30, keepalive_interval=30)
+    session = 3 % bench.sessions
+    keepalive = {("req", REQUEST_KEEPALIVE)}
+    probe = {("req", REQUEST_PROBE)}
+
+    async def arm():
+        await bench.establish(session, 13, rtt=2)
+        await bench.wait_us(2, chunk=8)
+        await next_tick(bench)
+        await bench.segment(session)
+        return bench.drive_cycle
+
+    # Time the keepalive after a segment
+    received = await arm()
+    await bench.wait_for(lambda: expiries_in(bench, keepalive, session, received), 40, chunk=8)
+    delay = expiries_in(bench, keepalive, session, received)[0][4] - received
+    await bench.set_state(session, CLOSED)
+    dut._log.info("keepalive leaves %d cycles after the segment", delay)
+
+    for offset in MEET_OFFSETS:
+        received = await arm()
+        expected = received + delay
+        await meet(bench, expected - 1 + offset, lambda: bench.refuse(session))
+        await bench.wait_for(lambda: expiries_in(bench, probe, session, received), 60, chunk=8)
+        seen = [o[4] for o in expiries_in(bench, keepalive, session, received)]
+        if offset <= 0:
+            assert not seen, f"refusal {offset} cycles from the action: keepalive in cycles {seen}"
+        else:
+            assert seen == [expected], f"refusal {offset} cycles after the action: keepalive in cycles {seen}"
+        dut._log.info("refusal %+d cycles from the action: %d keepalives, then a probe", offset, len(seen))
+        await bench.set_state(session, CLOSED)
+    bench.log("refusal meets keepalive")
+
+
 # Tests run in groups of similar length, so that pytest can run them in parallel
 GROUPS = {
     "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
@@ -1094,7 +1133,7 @@ GROUPS = {
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
                  "ack_clears_backoff", "time_wait_restart"],
     "expiry_against_writes": ["expiry_against_writes"],
-    "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry"],
+    "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry", "refusal_meets_keepalive"],
     "rto_one_second": ["rto_one_second"],
     "random_traffic": ["random_traffic"],
 }
