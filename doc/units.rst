@@ -677,7 +677,7 @@ wheel), ``coa_timer_expiry`` (the expiry pipeline) and ``coa_timer_rtt``
      - snoop of launch's SND.NXT writes: arms the RTO if nothing was
        outstanding, starts an RTT sample if none is running
    * - ``seg_*``
-     - from the parser (see Receive parser), at least 16 cycles apart;
+     - from the parser (see Receive parser), at least 15 cycles apart;
        ``seg_fin`` restarts a running TIME_WAIT timer in its own cycle
    * - ``rtx_sent_valid``, ``rtx_sent_session``
      - retransmission sent: drops the session's RTT sample

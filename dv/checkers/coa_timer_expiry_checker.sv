@@ -27,7 +27,7 @@ module coa_timer_expiry_checker #(
     `include "coa_defs.vh"
     `include "coa_timer_defs.vh"
 
-    localparam SEG_SPACING = 16;
+    localparam SEG_SPACING = 15;
 
     reg [7:0] seg_gap_reg;
     reg [31:0] deadline_three_reg;
@@ -44,7 +44,7 @@ module coa_timer_expiry_checker #(
     expire_known :
     assert property (@(posedge clk) disable iff (rst) expire_valid |-> expire_code != 2'd0);
 
-    // Parser segments are at least 16 cycles apart
+    // Parser segments are at least 15 cycles apart
     always @(posedge clk) begin
         if (rst) begin
             seg_gap_reg <= 8'hFF;

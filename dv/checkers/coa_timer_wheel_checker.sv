@@ -50,7 +50,7 @@ module coa_timer_wheel_checker #(
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam TIMERS = 2 * SESSIONS;
     localparam SLOTS = 32;
-    localparam SEG_SPACING = 16;
+    localparam SEG_SPACING = 15;
     localparam [31:0] LATE_LIMIT = 32'd2;
 
     // A visit takes a cycle per timer plus one lost to every segment

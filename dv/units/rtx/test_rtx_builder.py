@@ -18,7 +18,7 @@ MASK32 = 0xFFFFFFFF
 HEADER_BYTES = 54
 PAYLOAD_BEAT = 13
 HEADER_WORDS = 14
-SEG_SPACING = 16
+SEG_SPACING = 15
 
 STATE_CLOSED = 0
 STATE_SYN_SENT = 1
@@ -413,7 +413,7 @@ class Env:
         if init is not None:
             self.sessions[init[1]].end_recovery(self.cycle)
 
-        # Parser events, at least 16 cycles apart
+        # Parser events, at least 15 cycles apart
         seg = None
         if self.seg_queue and self.cycle - self.last_seg >= SEG_SPACING:
             seg = self.seg_queue.popleft()

@@ -30,7 +30,7 @@ EXPIRE_KEEPALIVE_GIVE_UP = DEFS["EXPIRE_KEEPALIVE_GIVE_UP"]
 REFUSED_CREDIT = DEFS["RESULT_REFUSED_CREDIT"]
 
 PERIOD_PS = 3103
-SEG_SPACING = 16
+SEG_SPACING = 15
 
 # Tests with few timers per slot run 24 cycles to the microsecond, which the wheel keeps up with
 FAST_TICK = {"tick_increment": 1, "tick_modulus": 24}
