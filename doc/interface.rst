@@ -750,10 +750,18 @@ event that sets the timer. A state write, a refusal for credit, a
 duplicate ACK or a window update that leaves the timer running never
 postpones its expiry, however often it arrives. A timer that is armed
 again, restarted or stopped between its visit and its expiry does not
-expire in that visit and follows its new deadline. When a state write or
-a refusal for credit reaches a session in the same few cycles as an
-expiry of its transmit timer, the expiry is taken first and the write
-is applied after it.
+expire in that visit and follows its new deadline.
+
+An expiry of the transmit timer reads the session in one cycle and acts
+two cycles later, and the request or give-up that it causes leaves in
+the cycle after its action. A write in the 3 cycles from the read to the
+action is not seen by the decision. A write of CLOSED or TIME_WAIT in
+those cycles stops or restarts the timer, so the expiry is cancelled. A
+refusal for credit that finds the timer in keepalive use chooses the use
+again (see below), so a keepalive expiry that has not acted is cancelled
+and the probe follows instead. Any other state write in those cycles,
+and a refusal that finds the timer in another use, is applied after the
+expiry, so it can neither cancel nor postpone it.
 
 Each session has a transmit timer and an ACK timer. The transmit timer is
 used, in this order of precedence, for:
@@ -936,9 +944,16 @@ acknowledged again and restarts the TIME_WAIT time, so the session
 closes ``TIME_WAIT_TIME`` after the last FIN it received, as RFC 9293
 asks. This holds for every segment with FIN that passes the checks of
 The receive path and whose ACK is at most SND.NXT. A FIN without ACK, or
-with SYN, is dropped there and does not restart the time. Entering CLOSED
-for any reason disables the receive lookup key and stops every timer of the
-session. Only an RST accepted from the peer and a host abort force-abort
+with SYN, is dropped there and does not restart the time. The restart takes
+effect 11 cycles after the FIN's last beat and cancels a TIME_WAIT
+expiry that has not acted by then (see Timers). An expiry that has acted
+leads to the CLOSED write at least 4 cycles later. A FIN that arrives in
+between still finds TIME_WAIT and is acknowledged, but the session
+closes without a restart. With control otherwise idle, this is a FIN
+whose last beat arrives 14 to 5 cycles before the CLOSED write.
+
+Entering CLOSED for any reason disables the receive lookup key and stops
+every timer of the session. Only an RST accepted from the peer and a host abort force-abort
 in-flight orders and drop pending control frames; a give-up does the same
 and then sends an RST.
 
@@ -1408,6 +1423,21 @@ Where requests meet
        cycle
      - control applies one state change per cycle, in that order, and a
        later change sees the state that an earlier one wrote
+   * - write of CLOSED or TIME_WAIT and an expiry of the session's
+       transmit timer
+     - the write cancels an expiry that has not acted, so no give-up,
+       retransmission, probe or keepalive follows it; an expiry that has
+       acted comes before the write
+   * - any other state write, or a refusal for credit, and an expiry of
+       the session's transmit timer
+     - the expiry acts first and the write is applied after it, except
+       that a refusal that finds the timer in keepalive use cancels a
+       keepalive expiry that has not acted (see Timers)
+   * - FIN received in TIME_WAIT and the TIME_WAIT expiry
+     - the FIN restarts the timer 11 cycles after its last beat and
+       cancels an expiry that has not acted by then; a later FIN that
+       still finds TIME_WAIT is acknowledged, and the session closes (see
+       Closing a session)
    * - close and a peer RST, a give-up or an abort of the same session
      - whichever comes first wins, and a session that has become CLOSED
        drops its pending FIN and sends none

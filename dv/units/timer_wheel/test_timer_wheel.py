@@ -30,7 +30,7 @@ EXPIRE_KEEPALIVE_GIVE_UP = DEFS["EXPIRE_KEEPALIVE_GIVE_UP"]
 REFUSED_CREDIT = DEFS["RESULT_REFUSED_CREDIT"]
 
 PERIOD_PS = 3103
-SEG_SPACING = 16
+SEG_SPACING = 15
 
 # Tests with few timers per slot run 24 cycles to the microsecond, which the wheel keeps up with
 FAST_TICK = {"tick_increment": 1, "tick_modulus": 24}
@@ -39,9 +39,12 @@ FAST_TICK = {"tick_increment": 1, "tick_modulus": 24}
 SEG_RTT_CYCLES = 3
 SEG_ACTION_CYCLES = 12
 
-# An expiry leaves 4 cycles after its visit, and a state write or refusal in the 3 cycles before it
-# is applied after the expiry
+# An expiry leaves 4 cycles after its visit. A state write other than CLOSED or TIME_WAIT, or a refusal
+# that finds the timer running and not in keepalive, in the 3 cycles before it is applied after the expiry.
 EXPIRY_WRITE_CYCLES = 3
+
+# Offsets of an event from the cycle in which an expiry acts, the cycle before it leaves
+MEET_OFFSETS = range(-6, 4)
 
 IDLE_INPUTS = {
     "table_wr_valid": 0, "table_wr_session": 0, "table_wr_state": 0, "table_wr_una": 0,
@@ -257,13 +260,13 @@ class Bench:
         start = self.cycle
         now = await self.drive(table=session, **signals)
         self.last_seg_cycle = start
-        self.model.segment_ack(session, now, ack_delay, ack_full, rcv_nxt)
+        self.model.segment_ack(session, now, ack_delay, ack_full, rcv_nxt, fin)
         if report is not None:
             self.model.ack_report(session, report[1])
         if send is not None:
             self.model.nxt(session, self.table.nxt[session], now)
         self.pending.append((start + SEG_RTT_CYCLES, lambda t: self.model.segment_rtt(session, t, una_en, una), True))
-        self.pending.append((start + SEG_ACTION_CYCLES, lambda t: self.model.segment_tx(session, t, una_en, fin),
+        self.pending.append((start + SEG_ACTION_CYCLES, lambda t: self.model.segment_tx(session, t, una_en),
                              False))
         return now
 
@@ -980,6 +983,148 @@ async def time_wait_restart(dut):
     assert 300 <= closed - again <= 303
 
 
+async def next_tick(bench):
+    """Wait for TIME_NOW to advance, so that the next events keep their phase in the tick."""
+    start = bench.now()
+    while bench.now() == start:
+        await bench.idle(1)
+
+
+async def meet(bench, offset, event):
+    """Wait until the cycle offset from the expected expiry's action, then drive the event there."""
+    wait = offset - int(bench.dut.cycle_count.value)
+    assert wait >= 0, f"event {-wait} cycles too late"
+    await bench.idle(wait)
+    now = await event()
+    assert bench.drive_cycle == offset, f"event in cycle {bench.drive_cycle}, wanted {offset}"
+    return now
+
+
+def expiries_in(bench, kinds, session, first):
+    return [o for o in bench.take(kinds, session) if o[4] > first]
+
+
+@cocotb.test(**watchdog(3_000_000))
+async def time_wait_fin_meets_expiry(dut):
+    """A FIN received in TIME_WAIT up to the cycle in which the TIME_WAIT expiry acts restarts the timer and
+    drops that expiry; a FIN after it leaves the expiry as it was."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, time_wait=20)
+    session = 2 % bench.sessions
+    time_wait = {("expire", EXPIRE_TIME_WAIT)}
+
+    async def enter():
+        await bench.establish(session, 7, rtt=2)
+        await next_tick(bench)
+        await bench.set_state(session, TIME_WAIT)
+        return bench.drive_cycle
+
+    # Time the expiry without a FIN
+    entered = await enter()
+    await bench.wait_for(lambda: expiries_in(bench, time_wait, session, entered), 30, chunk=8)
+    delay = expiries_in(bench, time_wait, session, entered)[0][4] - entered
+    await bench.set_state(session, CLOSED)
+    dut._log.info("TIME_WAIT expiry leaves %d cycles after the write", delay)
+
+    for offset in range(-16, 6):
+        entered = await enter()
+        expected = entered + delay
+        fin = await meet(bench, expected - 1 + offset, lambda: bench.segment(session, fin=True))
+        await bench.wait_for(lambda: expiries_in(bench, time_wait, session, entered), 30, chunk=8)
+        closed = expiries_in(bench, time_wait, session, entered)[0]
+        if offset <= 0:
+            assert closed[4] != expected and closed[3] - fin >= 20, \
+                f"FIN {offset} cycles from the action: TIME_WAIT ended {closed[3] - fin} us after it"
+        else:
+            assert closed[4] == expected, f"FIN {offset} cycles after the action moved the expiry"
+        dut._log.info("FIN %+d cycles from the action: TIME_WAIT ended %d us after it", offset, closed[3] - fin)
+        await bench.set_state(session, CLOSED)
+    bench.log("FIN meets TIME_WAIT expiry")
+
+
+@cocotb.test(**watchdog(4_000_000))
+async def close_meets_expiry(dut):
+    """A write of CLOSED or TIME_WAIT up to the cycle in which a give-up acts cancels it; one after it leaves
+    the give-up."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=50, retry_limit=0, time_wait=20)
+    session = 1 % bench.sessions
+    give_up = {("expire", EXPIRE_RTX_GIVE_UP)}
+    time_wait = {("expire", EXPIRE_TIME_WAIT)}
+
+    async def arm():
+        await bench.establish(session, 11, rtt=2)
+        await next_tick(bench)
+        await bench.send(session, 10)
+        return bench.drive_cycle
+
+    # Time the give-up of the first RTO expiry
+    sent = await arm()
+    await bench.wait_for(lambda: expiries_in(bench, give_up, session, sent), 60, chunk=8)
+    delay = expiries_in(bench, give_up, session, sent)[0][4] - sent
+    await bench.set_state(session, CLOSED)
+    dut._log.info("give-up leaves %d cycles after the SND.NXT write", delay)
+
+    for state in (CLOSED, TIME_WAIT):
+        for offset in MEET_OFFSETS:
+            sent = await arm()
+            expected = sent + delay
+            await meet(bench, expected - 1 + offset, lambda: bench.set_state(session, state))
+            if state == TIME_WAIT:
+                await bench.wait_for(lambda: expiries_in(bench, time_wait, session, sent), 30, chunk=8)
+                await bench.set_state(session, CLOSED)
+            else:
+                await bench.wait_us(5, chunk=8)
+            seen = expiries_in(bench, give_up, session, sent)
+            if offset <= 0:
+                assert not seen, f"state {state} {offset} cycles from the action: give-up {seen}"
+            else:
+                assert [o[4] for o in seen] == [expected], f"state {state} {offset} cycles after the action: {seen}"
+            dut._log.info("state %d %+d cycles from the action: %d give-ups", state, offset, len(seen))
+            if bench.table.state[session] != CLOSED:
+                await bench.set_state(session, CLOSED)
+    bench.log("CLOSED and TIME_WAIT meet a give-up")
+
+
+@cocotb.test(**watchdog(4_000_000))
+async def refusal_meets_keepalive(dut):
+    """A refusal for credit up to the cycle in which a keepalive expiry acts re-evaluates the timer and drops the
+    keepalive, and the probe follows; one after it leaves the keepalive."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=50, keepalive_idle=30, keepalive_interval=30)
+    session = 3 % bench.sessions
+    keepalive = {("req", REQUEST_KEEPALIVE)}
+    probe = {("req", REQUEST_PROBE)}
+
+    async def arm():
+        await bench.establish(session, 13, rtt=2)
+        await bench.wait_us(2, chunk=8)
+        await next_tick(bench)
+        await bench.segment(session)
+        return bench.drive_cycle
+
+    # Time the keepalive after a segment
+    received = await arm()
+    await bench.wait_for(lambda: expiries_in(bench, keepalive, session, received), 40, chunk=8)
+    delay = expiries_in(bench, keepalive, session, received)[0][4] - received
+    await bench.set_state(session, CLOSED)
+    dut._log.info("keepalive leaves %d cycles after the segment", delay)
+
+    for offset in MEET_OFFSETS:
+        received = await arm()
+        expected = received + delay
+        await meet(bench, expected - 1 + offset, lambda: bench.refuse(session))
+        await bench.wait_for(lambda: expiries_in(bench, probe, session, received), 60, chunk=8)
+        seen = [o[4] for o in expiries_in(bench, keepalive, session, received)]
+        if offset <= 0:
+            assert not seen, f"refusal {offset} cycles from the action: keepalive in cycles {seen}"
+        else:
+            assert seen == [expected], f"refusal {offset} cycles after the action: keepalive in cycles {seen}"
+        dut._log.info("refusal %+d cycles from the action: %d keepalives, then a probe", offset, len(seen))
+        await bench.set_state(session, CLOSED)
+    bench.log("refusal meets keepalive")
+
+
 # Tests run in groups of similar length, so that pytest can run them in parallel
 GROUPS = {
     "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
@@ -988,6 +1133,7 @@ GROUPS = {
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
                  "ack_clears_backoff", "time_wait_restart"],
     "expiry_against_writes": ["expiry_against_writes"],
+    "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry", "refusal_meets_keepalive"],
     "rto_one_second": ["rto_one_second"],
     "random_traffic": ["random_traffic"],
 }
