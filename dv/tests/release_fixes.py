@@ -150,9 +150,9 @@ async def resend_round(env, schedule, rng, index, offset, kind, latency):
         return len(handshakes) > 0
 
     if predicted is not None and kind == "rst":
-        # The RST takes effect 11 cycles after its last beat, and its 15 beats start one cycle after this
+        # The RST takes effect RST_EFFECT cycles after its last beat, and its 15 beats start one cycle after this
         rst = peer_frame(env, conn, m.RST | m.ACK)
-        schedule.at(predicted + offset - 11 - 14 - 1, lambda c: rst_sent.append(inject(env, rst, "RST")))
+        schedule.at(predicted + offset - RST_EFFECT - 14 - 1, lambda c: rst_sent.append(inject(env, rst, "RST")))
     elif predicted is not None:
         async def abort_at(cycle):
             await env.wait_for(lambda: env.cycle >= cycle, 5000, "the abort cycle")
@@ -165,9 +165,9 @@ async def resend_round(env, schedule, rng, index, offset, kind, latency):
                        "the end of the resend")
     await env.cycles(100)
     if kind == "abort" and handshakes:
-        reset_cycle = handshakes[0]
+        reset_cycle = handshakes[0] + ABORT_EFFECT
     if rst_sent:
-        reset_cycle = rst_sent[0].end_cycle + 11
+        reset_cycle = rst_sent[0].end_cycle + RST_EFFECT
     # The resend is the first frame after the duplicate ACKs that is not the RST of an abort
     resend = [f for f in env.mac.frames if f.start_cycle > third_end and (len(f.data) < 48 or not f.data[47] & m.RST)]
     frame = resend[0] if resend else None
@@ -175,6 +175,11 @@ async def resend_round(env, schedule, rng, index, offset, kind, latency):
     if kind == "rst" and predicted is not None:
         env.peer._close(conn)
     return frame, reset_cycle, predicted, third_end, expected
+
+
+# Cycles from an RST's last beat, and from a host abort's write handshake, to the reset's cycle
+RST_EFFECT = 13
+ABORT_EFFECT = 5
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 3, timeout_unit="ms")
@@ -219,8 +224,9 @@ async def resend_reset_sweep(dut):
             if frame is None:
                 continue
             last_offered = frame.first_valid[-1]
-            # An abort command takes a few cycles to close the session, so its boundaries are wider
-            margin = 2 if kind == "rst" else 8
+            # The cut beat is valid the cycle after the reset's cycle; an abort waits a cycle for each event
+            # that control applies first, so its boundary is wider
+            margin = 2 if kind == "rst" else 4
             if reset_cycle is None:
                 faults.append(f"{kind} at {offset}: the reset was not issued")
             elif reset_cycle < frame.first_valid[0] - margin:

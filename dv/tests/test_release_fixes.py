@@ -15,8 +15,6 @@ from sim import SMALL, run, sim_sources  # noqa: E402
 
 # Tests that fail on the design as it stands; delete a line once its fix is merged
 KNOWN_ISSUES = {
-    "resend_reset_sweep": "a session reset cuts an offered resend two beats later than the next beat loaded, so an RST"
-                          " that takes effect while the third-last beat is valid leaves the resend whole",
 }
 
 # Every cocotb test of the module and the fix it checks
