@@ -444,8 +444,14 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        (a bit that each restart, open and reset toggles). A chained plan,
        a waiting plan's clear and a move of P take effect only when the
        segment's round is the current one. Otherwise the plan is given up
-       and made again from SND.UNA.
-     - open
+       and made again from SND.UNA. The RTL already kept a restart flag
+       with the plan and with the builder's segment, which acts as that
+       bit, so the fix is the round rule in the unit contracts and the
+       interface specification.
+     - unit test ``restart_behind_built_segment`` (both cases, and it
+       fails on the RTL with either flag removed), assertions
+       ``round_job``, ``round_chain``, ``round_finish`` and
+       ``round_advance`` in the scheduler checker
    * - F2
      - A go-back segment [3000, 3500) is planned with SND.UNA 1000 and a
        peer window of 4000. Before it is offered, the peer sends ACK 1000

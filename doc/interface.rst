@@ -689,7 +689,11 @@ go-back skips what it covers. Once the FIN has been sent, data ends at
 SND.NXT - 1, and the FIN is sent again (``FIN``, ``ACK`` at SND.NXT - 1)
 after the data before it. If only the FIN is outstanding, only the FIN is
 sent. In SYN_SENT only the SYN is sent again. A second expiry during a
-go-back starts it again from SND.UNA. The FIN is requested when the last
+go-back starts it again from SND.UNA, whatever the go-back is doing when
+the expiry is taken. A segment that is already being read from the ring,
+or built and waiting for the line, is still sent, but the go-back
+continues from SND.UNA and not from the end of that segment, and a
+go-back that had just found its data all resent runs again. The FIN is requested when the last
 data segment before it starts on the line, so it never overtakes that
 segment. When the peer's window ends the go-back before the FIN, the FIN
 is not sent, and the next expiry tries again.

@@ -529,14 +529,39 @@ The end is then cut to ``SND.UNA + SND.WND`` when that comes first, so no
 byte past the peer's window is sent. An effective MSS of 0 counts as 1.
 RCV.NXT, the window (``RCV_WND`` when WS_OK is set, else ``SYN_WND``) and
 both header sums come from the same read. P moves to ``S + L`` once the
-frame is complete, unless a new RTO restarted the go-back meanwhile.
+frame is complete.
 
 A plan of the session whose go-back segment is still in the builder takes
 that segment's ``S + L`` for P. If that segment is then lost (discarded or
 dropped), the plan is given up and made again, so the go-back continues
 at SND.UNA. A plan that finds the go-back over behind such a segment
 waits until the segment is complete before it clears the go-back work
-and asks for the FIN.
+and asks for the FIN. A plan whose table read falls in the cycle in which
+the builder ends a segment of its session still counts as behind that
+segment: it takes the segment's ``S + L``, which equals the P written in
+that cycle, and it is given up if the segment is lost in that cycle.
+
+Every restart (``rto_go_back`` or ``rto_fin`` applied), open, session
+reset and write to CLOSED of a session begins a new go-back round of that
+session. A plan belongs to the round of its table read, and the segment
+handed to the builder keeps its plan's round. A plan is handed over,
+chains behind the builder's segment or clears the go-back work only while
+its round is current, and a segment moves P at its end only while its
+round is current. A round counts as ended in the cycle of the event that
+ends it, so the event meets a plan meanwhile when it is applied in any
+cycle from the plan's table read to its hand-over or finish, both
+included, and meets a segment meanwhile in any cycle from the cycle the
+builder takes it to the cycle the builder ends it, both included. A plan
+that meets such an event is given up in that cycle, and the next plan of
+the session starts at ``max(P, SND.UNA)`` of the new round without
+chaining. A segment that meets a restart is still built and sent, because
+it is a copy of committed bytes, but leaves P alone. One that meets an
+open, a reset or a write to CLOSED is dropped as described below. An
+event applied in the cycle a plan picks its session is not a meeting,
+because the table read that follows sees its P, E and flags. The RTL
+keeps a restart and a drop flag with the plan and with the builder's
+segment instead of a round bit, which is equivalent because the planner
+and the builder each hold one segment.
 
 When ``end - S`` is zero or negative, or the session is CLOSED or in
 SYN_SENT, the go-back is over. If a FIN was to follow, SND.UNA differs

@@ -185,7 +185,16 @@ module coa_rtx_sched_checker #(
     input wire                          dup_fin,
     input wire                          plan_chained_reg,
     input wire                          plan_chain_lost_reg,
-    input wire [                   2:0] plan_state_reg
+    input wire [                   2:0] plan_state_reg,
+    input wire                          res_restart,
+    input wire [     SESSION_WIDTH-1:0] res_session,
+    input wire [     SESSION_WIDTH-1:0] plan_session_reg,
+    input wire [     SESSION_WIDTH-1:0] build_session_reg,
+    input wire [     SESSION_WIDTH-1:0] job_session,
+    input wire                          plan_fast_reg,
+    input wire                          plan_finish,
+    input wire                          build_advance,
+    input wire                          chain_now
 );
 
     wire [31:0] start_past_una = job_start - plan_una_reg;
@@ -261,6 +270,56 @@ module coa_rtx_sched_checker #(
     // Report a lone FIN of a fast retransmit once, in the cycle after it is asked for
     fin_fast_report :
     assert property (@(posedge clk) disable iff (rst) fin_fast_valid_reg == $past(dup_fin));
+
+    // Track go-back rounds, one bit per session toggled by every restart, open, reset and
+    // close. A plan belongs to the round of its table read, and a job keeps its plan's round.
+    localparam [SESSIONS-1:0] SESSION_ONE = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+    wire [SESSIONS-1:0] restart_hit = res_restart ? SESSION_ONE << res_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] round_change = restart_hit | clear_hit;
+    reg [SESSIONS-1:0] round_reg;
+    reg plan_round_reg;
+    reg build_round_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            round_reg <= {SESSIONS{1'b0}};
+        end else begin
+            round_reg <= round_reg ^ round_change;
+        end
+        if (plan_state_reg == 3'd1) begin
+            plan_round_reg <= round_reg[plan_session_reg];
+        end
+        if (job_take) begin
+            build_round_reg <= plan_round_reg;
+        end
+    end
+
+    wire plan_current = plan_round_reg == round_reg[plan_session_reg] &&
+        !round_change[plan_session_reg];
+    wire build_current = build_round_reg == round_reg[build_session_reg] &&
+        !round_change[build_session_reg];
+
+    // Hand over, chain behind, clear the go-back work and move P only within the current round
+    round_job :
+    assert property (@(posedge clk) disable iff (rst)
+        job_take |-> plan_current && job_session == plan_session_reg);
+    round_chain :
+    assert property (@(posedge clk) disable iff (rst)
+        plan_state_reg == 3'd1 && chain_now |-> build_current &&
+        !round_change[plan_session_reg]);
+    round_finish :
+    assert property (@(posedge clk) disable iff (rst)
+        plan_finish && !plan_fast_reg |-> plan_current);
+    round_advance :
+    assert property (@(posedge clk) disable iff (rst) build_advance |-> build_current);
+
+    // Reach a restart while a plan waits, and one while a go-back segment is built
+    cover_restart_waiting :
+    cover property (@(posedge clk) disable iff (rst)
+        plan_state_reg == 3'd6 && restart_hit[plan_session_reg]);
+    cover_restart_building :
+    cover property (@(posedge clk) disable iff (rst)
+        build_valid_reg && restart_hit[build_session_reg]);
 
 endmodule
 
@@ -416,7 +475,16 @@ bind coa_rtx_sched coa_rtx_sched_checker #(
     .dup_fin             (dup_fin),
     .plan_chained_reg    (plan_chained_reg),
     .plan_chain_lost_reg (plan_chain_lost_reg),
-    .plan_state_reg      (plan_state_reg)
+    .plan_state_reg      (plan_state_reg),
+    .res_restart         (res_restart),
+    .res_session         (res_session),
+    .plan_session_reg    (plan_session_reg),
+    .build_session_reg   (build_session_reg),
+    .job_session         (job_session),
+    .plan_fast_reg       (plan_fast_reg),
+    .plan_finish         (plan_finish),
+    .build_advance       (build_advance),
+    .chain_now           (chain_now)
 );
 
 bind coa_rtx_builder coa_rtx_builder_checker #(

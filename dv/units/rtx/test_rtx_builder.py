@@ -934,6 +934,91 @@ async def second_rto_restarts(dut):
         env.log(f"round {round_index + 1}")
 
 
+PLAN_TABLE = 1
+PLAN_WAIT = 6
+
+
+async def restart_at(env, session, condition, label):
+    """Expire the session's RTO so that the resolver applies it while condition() holds.
+
+    Returns the first job of the session taken after the restart and whether the plan that
+    made it read the table while the builder still held a segment of the session.
+    """
+    dut = env.dut
+    sched = dut.u_sched
+    applied = None
+    for attempt in range(50):
+        while not condition():
+            await env.step()
+        env.rto(session)
+        for _ in range(12):
+            await env.step()
+            if int(sched.res_restart.value) and int(sched.res_session.value) == session.index:
+                applied = condition()
+                break
+        if applied:
+            break
+    assert applied, f"{label}: restart never met its case"
+
+    # Follow the planner to the first job of the session after the restart
+    chained_read = None
+    for _ in range(5000):
+        await env.step()
+        if int(sched.plan_state_reg.value) == PLAN_TABLE and int(sched.plan_session_reg.value) == session.index:
+            chained_read = (int(sched.build_valid_reg.value)
+                            and int(sched.build_session_reg.value) == session.index)
+        if (int(sched.job_valid.value) and int(sched.job_ready.value)
+                and int(sched.job_session.value) == session.index):
+            return int(sched.job_start.value), chained_read
+    raise AssertionError(f"{label}: no segment planned after the restart")
+
+
+@cocotb.test(**WATCHDOG)
+async def restart_behind_built_segment(dut):
+    """A second RTO resolved while a go-back segment of the session is built starts again at SND.UNA."""
+    env = Env(dut, 27, grant_rate=1.0, ready_rate=1.0, host_rate=0.0)
+    await env.start()
+    sched = dut.u_sched
+    session, other = pick_sessions(env, 2)
+    for case in ("waiting plan", "chained plan"):
+        open_sessions(env, [session, other])
+        await env.run(3)
+        session.eff_mss = 1000
+        for _ in range(20):
+            assert env.order(session, 146)
+        await env.settle()
+        before = len(env.frames)
+        env.rto(session)
+
+        def building(first):
+            """The builder holds a go-back segment of the session, the first one or a later one."""
+            return (int(sched.build_valid_reg.value) and int(sched.build_session_reg.value) == session.index
+                    and (int(sched.build_start_reg.value) == session.una) == first)
+
+        if case == "waiting plan":
+            # The last segment is built and the next plan of the session found the go-back over
+            def condition():
+                return (int(sched.plan_state_reg.value) == PLAN_WAIT
+                        and int(sched.plan_session_reg.value) == session.index and building(False))
+        else:
+            # A later segment is built and no plan of the session has read the table since it was taken
+            def condition():
+                return building(False) and int(sched.plan_state_reg.value) != PLAN_WAIT
+
+        start, chained_read = await restart_at(env, session, condition, case)
+        assert start == session.una, (f"{case}: first segment after the restart at {start:#x}, "
+                                      f"SND.UNA {session.una:#x}")
+        if case == "chained plan":
+            assert chained_read, "chained plan: the next plan did not read the table while the segment was built"
+        await env.settle()
+        env.check_done([session, other])
+        starts = [f[1] for f in env.frames[before:] if f[0] == session.index]
+        assert starts.count(session.una) == 2, f"{case}: SND.UNA sent {starts.count(session.una)} times"
+        env.ack(session, session.nxt)
+        await env.settle()
+        env.log(case)
+
+
 @cocotb.test(**WATCHDOG)
 async def fast_retransmit(dut):
     """One fast retransmit per recovery point, a segment at SND.UNA, none after a reset."""
