@@ -466,7 +466,11 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        (RFC 9293 lets a sender resend old data past a shrunk window).
        Optionally discard a segment that is not yet complete when a
        window write of its session moves SND.UNA + SND.WND below its end.
-     - open
+       The specification now states the bound at plan time and has a row
+       for it in Where requests meet. The discard is not built, because
+       the parser reports no window writes to the retransmit unit.
+     - assertion ``segment_in_window`` in the scheduler checker (the
+       window read at plan time), unit test ``peer_window``
    * - F3
      - A resend of session 5 is offered while orders of other sessions
        hold the line, and a host abort of session 5 cuts it before its

@@ -698,11 +698,20 @@ data segment before it starts on the line, so it never overtakes that
 segment. When the peer's window ends the go-back before the FIN, the FIN
 is not sent, and the next expiry tries again.
 
-Go-back and fast-retransmit segments never pass the peer's window: data
-ends at ``min(E, SND.UNA + SND.WND)``, where SND.WND is the peer's last
-accepted window. When that leaves nothing to send because the window is
-zero, the expiry sends a probe instead of data and the retry count does
-not increase, so a peer that holds its window at zero is never reset.
+Go-back and fast-retransmit segments are bounded by the peer's window as
+read when each segment is planned: data ends at
+``min(E, SND.UNA + SND.WND)``, with SND.UNA and SND.WND (the peer's last
+accepted window) taken from the same read as RCV.NXT. A window that
+shrinks after that read does not stop the segment, which can then end past
+the new right edge, because RFC 9293 (section 3.8.6, Managing the Window)
+lets a sender retransmit old data beyond ``SND.UNA + SND.WND`` after the
+window shrinks. A segment can wait
+behind orders for any time once built, so the overrun is not bounded in
+time, but it never passes the right edge of any window the peer accepted,
+and the next segment is planned with the new window. When the window
+leaves nothing to send because it is zero, the expiry sends a probe
+instead of data and the retry count does not increase, so a peer that
+holds its window at zero is never reset.
 Entering CLOSED, for any reason, drops every retransmission of the session
 that has not been offered, and ends an offered one with ``tuser`` as
 described above.
@@ -1348,6 +1357,15 @@ Where requests meet
      - a frame not yet offered is dropped; an offered one ends with
        ``tlast`` and ``tuser`` on the next beat loaded, unless its last
        beat was loaded before the reset's cycle
+   * - peer window that shrinks and a resent segment of the session
+       already planned
+     - the segment is sent as planned, bounded by the window read when it
+       was planned, even where it passes the new right edge; segments
+       planned later use the new window
+   * - second RTO expiry and a go-back segment of the session being built
+       or planned
+     - the expiry wins: a built or building segment is still sent, a
+       planned one is dropped, and the go-back starts again at SND.UNA
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
      - control applies one state change per cycle, in that order, and a

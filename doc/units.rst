@@ -526,7 +526,8 @@ over, so planning overlaps the build and the send. The segment is ``[S, S + L)``
 ``L = min(end - S, effective MSS, BG_CAP - 58)``. The end is E for a
 go-back and SND.NXT (SND.NXT - 1 with FIN_SENT) for a fast retransmit.
 The end is then cut to ``SND.UNA + SND.WND`` when that comes first, so no
-byte past the peer's window is sent. An effective MSS of 0 counts as 1.
+byte past the peer's window as read is sent. A window that shrinks later
+does not reach a planned or built segment. An effective MSS of 0 counts as 1.
 RCV.NXT, the window (``RCV_WND`` when WS_OK is set, else ``SYN_WND``) and
 both header sums come from the same read. P moves to ``S + L`` once the
 frame is complete.
