@@ -483,9 +483,13 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        ACK of the new one.
      - minor
      - Open also waits until the session has no offered resend.
-       ``coa_rtx`` reports an offered frame per session, as the arbiter
-       reports pending control frames.
-     - open
+       ``coa_rtx`` reports the session of the frame its sender holds
+       (``offer_valid``, ``offer_session``), from the start of the slot
+       read to the transfer of the last beat, and the open waits while it
+       names the session being opened.
+     - unit test ``test_open`` (``make test``, control), assertions
+       ``report_while_offered`` and ``offer_held_to_end`` in the builder
+       checker, run by every retransmit unit test
    * - F4
      - The TIME_WAIT timer of a session is visited in cycle v and acts in
        v + 3. A peer FIN whose last beat arrives between v - 19 and v + 2

@@ -986,7 +986,9 @@ is lost.
      - ``FAST_RETRANSMITS``
      - segments resent by fast retransmit: a data segment when its first
        beat is transferred (also if it is then poisoned), and a lone FIN
-       when it is requested. A third duplicate ACK during a go-back, which
+       when the third duplicate ACK is taken, which can be before the FIN
+       request reaches the line and counts even if a reset then drops
+       that request. A third duplicate ACK during a go-back, which
        only enters recovery, is not counted, nor is a fast retransmit that
        sends nothing because the peer's window is closed or an ACK covered
        the outstanding data first.
@@ -1297,8 +1299,10 @@ Opening a session
 Write the open registers, then ``COMMAND`` with command 1. ``busy`` is
 set until the command is done. While busy, further ``COMMAND`` writes are
 held. Open is refused if the session is not CLOSED. Otherwise it waits
-until the session has no order in flight and no pending control frame,
-then initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
+until the session has no order in flight, no pending control frame and no
+offered retransmitted frame (one cut with ``tuser`` by the old
+connection's reset still counts until its last beat is transferred), then
+initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
 credit, RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive
 lookup key and the header template, enters SYN_SENT and requests the SYN.
 ``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is
@@ -1366,6 +1370,15 @@ Where requests meet
        or planned
      - the expiry wins: a built or building segment is still sent, a
        planned one is dropped, and the go-back starts again at SND.UNA
+   * - go-back segment planned in the cycle the segment before it, of the
+       same session, is complete
+     - the plan continues at the end of that segment, as it would one
+       cycle later; if that segment is discarded in that cycle instead,
+       the plan is dropped and the go-back continues at SND.UNA
+   * - session reset, CLOSED or open and a resent segment of the session
+       that is planned but not yet built
+     - the segment is dropped and never sent, and the session's go-back
+       and fast-retransmit work is cleared
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
      - control applies one state change per cycle, in that order, and a

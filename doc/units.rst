@@ -446,6 +446,12 @@ are for ``SESSION_WIDTH`` = SW.
      - out
      - 1, SW
      - one segment resent by fast retransmit
+   * - ``offer_valid``, ``offer_session``
+     - out
+     - 1, SW
+     - the sender holds a frame of the session, from the start of its slot
+       read to the transfer of its last beat or its drop, so control's
+       open waits for it
 
 ``sent_*`` and ``ack_sent_*`` pulse in the cycle after the transfer of the
 frame's first beat. ``fast_valid`` pulses in the cycle after ``sent_valid``
@@ -453,7 +459,11 @@ of a data segment planned as a fast retransmit, and two cycles after the
 resolver applies a fast retransmit of a lone FIN (three when that meets
 a data segment's report). A third duplicate ACK during a go-back never
 pulses it. Every output comes from a register except ``hdr_rd_en`` and
-``hdr_rd_addr``, which follow the builder state.
+``hdr_rd_addr``, which follow the builder state, and ``offer_session``,
+which is the session register of the slot being sent. Because a frame's
+first-beat report comes before its last beat is transferred, no
+``sent_*`` or ``ack_sent_*`` report of a frame follows the cycle in which
+``offer_valid`` for it falls.
 
 Events
 ~~~~~~

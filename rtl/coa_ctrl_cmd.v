@@ -73,6 +73,8 @@ module coa_ctrl_cmd #(
     output wire [  SESSION_WIDTH-1:0] reset_session,
     input  wire [                1:0] inflight_valid,
     input  wire [2*SESSION_WIDTH-1:0] inflight_session,
+    input  wire                       rtx_offer_valid,
+    input  wire [  SESSION_WIDTH-1:0] rtx_offer_session,
 
     // Control frame requests
     output wire                          req_valid,
@@ -217,11 +219,14 @@ module coa_ctrl_cmd #(
     wire open_scale_bad = open_scale > SCALE_MAX;
     wire open_session_exists = {26'd0, command_session_reg} < SESSIONS;
 
-    // Look for orders and control frames of the session being opened
+    // Look for orders, control frames and an offered resend of the session being opened.
+    // A resend cut by the old connection's reset still reports its first beat, which must
+    // not reach the timers or the delayed ACK of the new connection.
     wire [SW-1:0] open_session = command_session_reg[SW-1:0];
     wire inflight_hit = (inflight_valid[0] && inflight_session[SW-1:0] == open_session) ||
         (inflight_valid[1] && inflight_session[2*SW-1:SW] == open_session);
-    wire open_quiet = !inflight_hit && !bg_pending[open_session];
+    wire offer_hit = rtx_offer_valid && rtx_offer_session == open_session;
+    wire open_quiet = !inflight_hit && !offer_hit && !bg_pending[open_session];
 
     // Header words and constant sums of the open
     wire [3:0] header_index = cmd_state_reg == CMD_HEADER ? step_reg + 4'd1 : 4'd0;

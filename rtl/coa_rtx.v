@@ -84,7 +84,9 @@ module coa_rtx #(
     output wire [SESSION_WIDTH-1:0] fast_session,
     output wire                     ack_sent_valid,
     output wire [SESSION_WIDTH-1:0] ack_sent_session,
-    output wire [             31:0] ack_sent_value
+    output wire [             31:0] ack_sent_value,
+    output wire                     offer_valid,
+    output wire [SESSION_WIDTH-1:0] offer_session
 );
 
     `include "coa_defs.vh"
@@ -492,7 +494,9 @@ module coa_rtx #(
         .sent_fast       (sent_fast),
         .ack_sent_valid  (ack_sent_valid),
         .ack_sent_session(ack_sent_session),
-        .ack_sent_value  (ack_sent_value)
+        .ack_sent_value  (ack_sent_value),
+        .offer_valid     (offer_valid),
+        .offer_session   (offer_session)
     );
 
     // Report one segment resent by fast retransmit per cycle. A resent data segment and a

@@ -59,7 +59,9 @@ module coa_rtx_builder #(
     output wire                     sent_fast,
     output wire                     ack_sent_valid,
     output wire [SESSION_WIDTH-1:0] ack_sent_session,
-    output wire [             31:0] ack_sent_value
+    output wire [             31:0] ack_sent_value,
+    output wire                     offer_valid,
+    output wire [SESSION_WIDTH-1:0] offer_session
 );
 
     `include "coa_defs.vh"
@@ -713,5 +715,7 @@ module coa_rtx_builder #(
     assign ack_sent_valid = sent_valid_reg;
     assign ack_sent_session = sent_session_reg;
     assign ack_sent_value = ack_sent_value_reg;
+    assign offer_valid = send_active_reg;
+    assign offer_session = slot_session_reg[send_slot_reg];
 
 endmodule

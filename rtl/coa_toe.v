@@ -333,6 +333,8 @@ module coa_toe #(
     wire [SW-1:0] rtx_sent_session;
     wire          rtx_fast_valid;
     wire [SW-1:0] rtx_fast_session;
+    wire          rtx_offer_valid;
+    wire [SW-1:0] rtx_offer_session;
     wire          rtx_req_valid;
     wire [SW-1:0] rtx_req_session;
     wire [2:0]    rtx_req_type;
@@ -700,7 +702,9 @@ module coa_toe #(
         .fast_session    (rtx_fast_session),
         .ack_sent_valid  (rtx_ack_valid),
         .ack_sent_session(rtx_ack_session),
-        .ack_sent_value  (rtx_ack_value)
+        .ack_sent_value  (rtx_ack_value),
+        .offer_valid     (rtx_offer_valid),
+        .offer_session   (rtx_offer_session)
     );
 
     coa_timer_wheel #(
@@ -971,6 +975,8 @@ module coa_toe #(
         .rtx_sent_session   (rtx_sent_session),
         .rtx_fast_valid     (rtx_fast_valid),
         .rtx_fast_session   (rtx_fast_session),
+        .rtx_offer_valid    (rtx_offer_valid),
+        .rtx_offer_session  (rtx_offer_session),
         .seg_valid          (seg_valid),
         .seg_session        (seg_session),
         .seg_dup            (seg_dup),

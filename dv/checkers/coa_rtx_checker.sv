@@ -326,6 +326,10 @@ endmodule
 module coa_rtx_builder_checker #(
     parameter SESSION_WIDTH = 6
 ) (
+    input wire                     sent_valid,
+    input wire [SESSION_WIDTH-1:0] sent_session,
+    input wire                     offer_valid,
+    input wire [SESSION_WIDTH-1:0] offer_session,
     input wire                     reset_valid,
     input wire [SESSION_WIDTH-1:0] reset_session,
     input wire                     close_valid,
@@ -405,6 +409,15 @@ module coa_rtx_builder_checker #(
     assert property (@(posedge clk) disable iff (rst)
         send_active_reg && m_rtx_tvalid && !m_rtx_tlast && send_reset && m_rtx_tready |=>
         m_rtx_tvalid && m_rtx_tlast && m_rtx_tuser);
+
+    // Report a first beat only for a frame still shown as offered in the cycle before, so
+    // no report of a session follows the fall of its offer
+    report_while_offered :
+    assert property (@(posedge clk) disable iff (rst)
+        sent_valid |-> $past(offer_valid) && $past(offer_session) == sent_session);
+    offer_held_to_end :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rtx_tvalid |-> offer_valid && offer_session == send_session);
 
 endmodule
 
@@ -490,6 +503,10 @@ bind coa_rtx_sched coa_rtx_sched_checker #(
 bind coa_rtx_builder coa_rtx_builder_checker #(
     .SESSION_WIDTH(SESSION_WIDTH)
 ) u_checker (
+    .sent_valid       (sent_valid),
+    .sent_session     (sent_session),
+    .offer_valid      (offer_valid),
+    .offer_session    (offer_session),
     .reset_valid      (reset_valid),
     .reset_session    (reset_session),
     .close_valid      (close_valid),

@@ -248,6 +248,7 @@ class Harness:
         self.tpl_errors = set()
         self.pending = set()
         self.inflight = [None, None]
+        self.offered = None
         self.field_drops = 0
         self.decision_drops = 0
         self.hdr_ready_chance = 1.0
@@ -278,7 +279,8 @@ class Harness:
                      "rto_session", "expire_valid", "expire_session", "expire_code",
                      "result_length", "result_order_forced", "time_now",
                      "drop_session_valid", "drop_session", "fin_req_ready", "fin_done_valid",
-                     "fin_done_session", "inflight_valid", "inflight_session", "field_drop",
+                     "fin_done_session", "inflight_valid", "inflight_session", "rtx_offer_valid",
+                     "rtx_offer_session", "field_drop",
                      "decision_drop", "result_valid", "result_code", "result_session",
                      "bg_pending", "hdr_wr_ready", "tpl_ready", "tpl_rsp_valid", "tpl_rsp_data",
                      "tpl_rsp_error", "ring_ready", "ring_rsp_valid", "ring_rsp_data"] + [
@@ -492,6 +494,8 @@ class Harness:
                 sessions |= session << (slot * self.session_width)
         dut.inflight_valid.value = valid
         dut.inflight_session.value = sessions
+        dut.rtx_offer_valid.value = int(self.offered is not None)
+        dut.rtx_offer_session.value = self.offered or 0
 
         dut.ev_valid.value = 0
         if self.events:
@@ -793,7 +797,7 @@ async def test_drop_counters(dut):
 
 @cocotb.test(**WATCHDOG)
 async def test_open(dut):
-    """Open a session after its in-flight order and pending frame clear."""
+    """Open a session after its in-flight order, pending frame and offered resend clear."""
     harness = await setup(dut, 6)
     rng = harness.rng
     harness.hdr_ready_chance = 0.6
@@ -815,7 +819,15 @@ async def test_open(dut):
         assert not harness.since(mark, "init_writes") and not harness.since(mark, "header_writes")
         assert not harness.since(mark, "cam_writes") and not harness.since(mark, "state_writes")
         harness.pending = set()
+
+        # A resend of the session still offered holds the open, one of another session does not
+        harness.offered = session
+        await harness.cycles(40)
+        assert not harness.since(mark, "init_writes") and not harness.since(mark, "state_writes"), (
+            "open went ahead of an offered resend")
+        harness.offered = (session + 1) % harness.sessions
         result = await harness.wait_idle()
+        harness.offered = None
         assert result == RESULT_DONE, f"open gave {result}"
         harness.check_open(mark, session, config)
         dut._log.info("session %d opened", session)
