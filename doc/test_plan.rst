@@ -133,3 +133,7 @@ Not yet covered
        loss, reordering and duplication (the data transfer is covered by
        ``test_loss``, the transitions without loss by ``test_control``).
      - close
+   * - A reopen after a host abort that cut a resend still waiting behind
+       orders of other sessions. The open wait is tested on control alone
+       (``test_open``) and the report rule by the retransmit checker.
+     - retransmission, control

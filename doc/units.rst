@@ -564,8 +564,8 @@ cycle from the plan's table read to its hand-over or finish, both
 included, and meets a segment meanwhile in any cycle from the cycle the
 builder takes it to the cycle the builder ends it, both included. A plan
 that meets such an event is given up in that cycle, and the next plan of
-the session starts at ``max(P, SND.UNA)`` of the new round without
-chaining. A segment that meets a restart is still built and sent, because
+the session starts at ``max(P, SND.UNA)`` of the new round and never
+chains behind a segment of an older round. A segment that meets a restart is still built and sent, because
 it is a copy of committed bytes, but leaves P alone. One that meets an
 open, a reset or a write to CLOSED is dropped as described below. An
 event applied in the cycle a plan picks its session is not a meeting,
