@@ -947,7 +947,7 @@ async def restart_at(env, session, condition, label):
     dut = env.dut
     sched = dut.u_sched
     applied = None
-    for attempt in range(50):
+    for _ in range(50):
         while not condition():
             await env.step()
         env.rto(session)
@@ -1001,7 +1001,7 @@ async def restart_behind_built_segment(dut):
                 return (int(sched.plan_state_reg.value) == PLAN_WAIT
                         and int(sched.plan_session_reg.value) == session.index and building(False))
         else:
-            # A later segment is built and no plan of the session has read the table since it was taken
+            # A later segment is built, and the plan after it has not found the go-back over
             def condition():
                 return building(False) and int(sched.plan_state_reg.value) != PLAN_WAIT
 
