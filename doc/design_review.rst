@@ -411,9 +411,10 @@ Fourth review
 The overlapped planning of resent segments, the cut of an offered resend,
 the expiry bound of the timer wheel, the TIME_WAIT restart and the
 result flag behind ``ORDERS_ABORTED`` were reviewed from the interface
-specification and the unit contracts alone. The fixes below are
-proposed and not yet in the design. The forced-abort flag on results and
-the delayed-ACK report rule held in every case tried, as did the frame
+specification and the unit contracts alone. A row whose last column
+names a test has its fix in the design, and a row marked open does not
+yet. The forced-abort flag on results and the delayed-ACK report rule
+held in every case tried, as did the frame
 lengths of the resend spacing table, the 15-cycle margin of the discard
 rule and the visit budget of the wheel (at most 138 cycles against 160).
 
