@@ -411,9 +411,10 @@ Fourth review
 The overlapped planning of resent segments, the cut of an offered resend,
 the expiry bound of the timer wheel, the TIME_WAIT restart and the
 result flag behind ``ORDERS_ABORTED`` were reviewed from the interface
-specification and the unit contracts alone. The fixes below are
-proposed and not yet in the design. The forced-abort flag on results and
-the delayed-ACK report rule held in every case tried, as did the frame
+specification and the unit contracts alone. A row whose last column
+names a test has its fix in the design, and a row marked open does not
+yet. The forced-abort flag on results and the delayed-ACK report rule
+held in every case tried, as did the frame
 lengths of the resend spacing table, the 15-cycle margin of the discard
 rule and the visit budget of the wheel (at most 138 cycles against 160).
 
@@ -444,8 +445,14 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        (a bit that each restart, open and reset toggles). A chained plan,
        a waiting plan's clear and a move of P take effect only when the
        segment's round is the current one. Otherwise the plan is given up
-       and made again from SND.UNA.
-     - open
+       and made again from SND.UNA. The RTL already kept a restart flag
+       with the plan and with the builder's segment, which acts as that
+       bit, so the fix is the round rule in the unit contracts and the
+       interface specification.
+     - unit test ``restart_behind_built_segment`` (both cases, and it
+       fails on the RTL with either flag removed), assertions
+       ``round_job``, ``round_chain``, ``round_finish`` and
+       ``round_advance`` in the scheduler checker
    * - F2
      - A go-back segment [3000, 3500) is planned with SND.UNA 1000 and a
        peer window of 4000. Before it is offered, the peer sends ACK 1000
@@ -460,7 +467,11 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        (RFC 9293 lets a sender resend old data past a shrunk window).
        Optionally discard a segment that is not yet complete when a
        window write of its session moves SND.UNA + SND.WND below its end.
-     - open
+       The specification now states the bound at plan time and has a row
+       for it in Where requests meet. The discard is not built, because
+       the parser reports no window writes to the retransmit unit.
+     - assertion ``segment_in_window`` in the scheduler checker (the
+       window read at plan time), unit test ``peer_window``
    * - F3
      - A resend of session 5 is offered while orders of other sessions
        hold the line, and a host abort of session 5 cuts it before its
@@ -473,9 +484,13 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        ACK of the new one.
      - minor
      - Open also waits until the session has no offered resend.
-       ``coa_rtx`` reports an offered frame per session, as the arbiter
-       reports pending control frames.
-     - open
+       ``coa_rtx`` reports the session of the frame its sender holds
+       (``offer_valid``, ``offer_session``), from the start of the slot
+       read to the transfer of the last beat, and the open waits while it
+       names the session being opened.
+     - unit test ``test_open`` (``make test``, control), assertions
+       ``report_while_offered`` and ``offer_held_to_end`` in the builder
+       checker, run by every retransmit unit test
    * - F4
      - The TIME_WAIT timer of a session is visited in cycle v and acts in
        v + 3. A peer FIN whose last beat arrives between v - 19 and v + 2

@@ -694,16 +694,29 @@ go-back skips what it covers. Once the FIN has been sent, data ends at
 SND.NXT - 1, and the FIN is sent again (``FIN``, ``ACK`` at SND.NXT - 1)
 after the data before it. If only the FIN is outstanding, only the FIN is
 sent. In SYN_SENT only the SYN is sent again. A second expiry during a
-go-back starts it again from SND.UNA. The FIN is requested when the last
+go-back starts it again from SND.UNA, whatever the go-back is doing when
+the expiry is taken. A segment that is already being read from the ring,
+or built and waiting for the line, is still sent, but the go-back
+continues from SND.UNA and not from the end of that segment, and a
+go-back that had just found its data all resent runs again. The FIN is requested when the last
 data segment before it starts on the line, so it never overtakes that
 segment. When the peer's window ends the go-back before the FIN, the FIN
 is not sent, and the next expiry tries again.
 
-Go-back and fast-retransmit segments never pass the peer's window: data
-ends at ``min(E, SND.UNA + SND.WND)``, where SND.WND is the peer's last
-accepted window. When that leaves nothing to send because the window is
-zero, the expiry sends a probe instead of data and the retry count does
-not increase, so a peer that holds its window at zero is never reset.
+Go-back and fast-retransmit segments are bounded by the peer's window as
+read when each segment is planned: data ends at
+``min(E, SND.UNA + SND.WND)``, with SND.UNA and SND.WND (the peer's last
+accepted window) taken from the same read as RCV.NXT. A window that
+shrinks after that read does not stop the segment, which can then end past
+the new right edge, because RFC 9293 (section 3.8.6, Managing the Window)
+lets a sender retransmit old data beyond ``SND.UNA + SND.WND`` after the
+window shrinks. A segment can wait
+behind orders for any time once built, so the overrun is not bounded in
+time, but it never passes the right edge of any window the peer accepted,
+and the next segment is planned with the new window. When the window
+leaves nothing to send because it is zero, the expiry sends a probe
+instead of data and the retry count does not increase, so a peer that
+holds its window at zero is never reset.
 Entering CLOSED, for any reason, drops every retransmission of the session
 that has not been offered, and ends an offered one with ``tuser`` as
 described above.
@@ -1012,7 +1025,9 @@ is lost.
      - ``FAST_RETRANSMITS``
      - segments resent by fast retransmit: a data segment when its first
        beat is transferred (also if it is then poisoned), and a lone FIN
-       when it is requested. A third duplicate ACK during a go-back, which
+       when the third duplicate ACK is taken, which can be before the FIN
+       request reaches the line and counts even if a reset then drops
+       that request. A third duplicate ACK during a go-back, which
        only enters recovery, is not counted, nor is a fast retransmit that
        sends nothing because the peer's window is closed or an ACK covered
        the outstanding data first.
@@ -1356,8 +1371,10 @@ set from the cycle in which the B response of the ``COMMAND`` write is
 valid until the command is done, so a read issued after that response
 returns busy or the new result, never the previous one. While busy,
 further ``COMMAND`` writes are held. Open is refused if the session is not CLOSED. Otherwise it waits
-until the session has no order in flight and no pending control frame,
-then initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
+until the session has no order in flight, no pending control frame and no
+offered retransmitted frame (one cut with ``tuser`` by the old
+connection's reset still counts until its last beat is transferred), then
+initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
 credit, RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive
 lookup key and the header template, enters SYN_SENT and requests the SYN.
 ``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is
@@ -1415,10 +1432,25 @@ Where requests meet
    * - session reset or CLOSED and a retransmitted frame of the session
      - a frame not yet offered is dropped; an offered one ends with
        ``tlast`` and ``tuser`` on the next beat loaded, unless its last
-       beat was loaded before the reset's cycle. When the frame has the
-       line and the MAC is ready, that beat is valid in the cycle after the
-       reset's cycle (the RST's last beat + 14, the abort's write handshake
-       + 6 at the earliest)
+       beat was loaded before the reset's cycle
+   * - peer window that shrinks and a resent segment of the session
+       already planned
+     - the segment is sent as planned, bounded by the window read when it
+       was planned, even where it passes the new right edge; segments
+       planned later use the new window
+   * - second RTO expiry and a go-back segment of the session being built
+       or planned
+     - the expiry wins: a built or building segment is still sent, a
+       planned one is dropped, and the go-back starts again at SND.UNA
+   * - go-back segment planned in the cycle the segment before it, of the
+       same session, is complete
+     - the plan continues at the end of that segment, as it would one
+       cycle later; if that segment is discarded in that cycle instead,
+       the plan is dropped and the go-back continues at SND.UNA
+   * - session reset, CLOSED or open and a resent segment of the session
+       that is planned but not yet built
+     - the segment is dropped and never sent, and the session's go-back
+       and fast-retransmit work is cleared
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
      - control applies one state change per cycle, in that order, and a
