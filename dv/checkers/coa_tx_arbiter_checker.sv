@@ -203,7 +203,7 @@ module coa_tx_arbiter_checker #(
         m_axis_tx_tvalid};
     wire [38:0] order_beat = {s_order_tdata, s_order_tkeep, s_order_tlast, s_order_tuser,
         s_order_tvalid};
-    wire [38:0] rtx_beat = {s_rtx_tdata, s_rtx_tkeep, s_rtx_tlast, 1'b0, s_rtx_tvalid};
+    wire [38:0] rtx_beat = {s_rtx_tdata, s_rtx_tkeep, s_rtx_tlast, s_rtx_tuser, s_rtx_tvalid};
     reg line_open_reg;
     reg [1:0] source_reg;
 

@@ -17,6 +17,7 @@ module coa_tx_arbiter_formal #(
     input wire [ 3:0] s_rtx_tkeep,
     input wire        s_rtx_tvalid,
     input wire        s_rtx_tlast,
+    input wire        s_rtx_tuser,
 
     input wire m_axis_tx_tready,
 
@@ -84,6 +85,7 @@ module coa_tx_arbiter_formal #(
         .s_rtx_tvalid    (s_rtx_tvalid),
         .s_rtx_tready    (s_rtx_tready),
         .s_rtx_tlast     (s_rtx_tlast),
+        .s_rtx_tuser     (s_rtx_tuser),
         .m_axis_tx_tdata (m_axis_tx_tdata),
         .m_axis_tx_tkeep (m_axis_tx_tkeep),
         .m_axis_tx_tvalid(m_axis_tx_tvalid),
@@ -155,12 +157,12 @@ module coa_tx_arbiter_formal #(
     reg rtx_held_reg;
     reg line_held_reg;
     reg [37:0] order_beat_reg;
-    reg [36:0] rtx_beat_reg;
+    reg [37:0] rtx_beat_reg;
     reg [38:0] line_beat_reg;
     reg order_due_reg;
 
     wire [37:0] order_beat = {s_order_tdata, s_order_tkeep, s_order_tlast, s_order_tuser};
-    wire [36:0] rtx_beat = {s_rtx_tdata, s_rtx_tkeep, s_rtx_tlast};
+    wire [37:0] rtx_beat = {s_rtx_tdata, s_rtx_tkeep, s_rtx_tlast, s_rtx_tuser};
     wire [38:0] line_beat = {m_axis_tx_tdata, m_axis_tx_tkeep, m_axis_tx_tlast, m_axis_tx_tuser,
         m_axis_tx_tvalid};
     wire line_boundary = line_transfer ? m_axis_tx_tlast : !line_open_reg && !m_axis_tx_tvalid;
@@ -220,7 +222,7 @@ module coa_tx_arbiter_formal #(
         (s_order_tready == m_axis_tx_tready && !s_rtx_tready && line_beat == {order_beat, s_order_tvalid}));
     rtx_owns_line :
     assert property (@(posedge clk) rst || !line_open_reg || source_reg != SOURCE_RTX ||
-        (s_rtx_tready == m_axis_tx_tready && !s_order_tready && line_beat == {rtx_beat, 1'b0, s_rtx_tvalid}));
+        (s_rtx_tready == m_axis_tx_tready && !s_order_tready && line_beat == {rtx_beat, s_rtx_tvalid}));
     ctrl_owns_line :
     assert property (@(posedge clk) rst || !line_open_reg || source_reg != SOURCE_CTRL ||
         (!s_order_tready && !s_rtx_tready));
