@@ -3,7 +3,9 @@
 module coa_ctrl_counters_formal #(
     parameter SESSION_WIDTH = 1,
     // Watched word {session, counter}
-    parameter WATCH         = 5'h11
+    parameter WATCH         = 5'h11,
+    // Low bits of the sums that are compared
+    parameter SUM_WIDTH     = 32
 ) (
     input wire clk,
     input wire rst,
@@ -12,6 +14,7 @@ module coa_ctrl_counters_formal #(
     input wire [              3:0] result_code,
     input wire [SESSION_WIDTH-1:0] result_session,
     input wire [              8:0] result_length,
+    input wire                     result_order_forced,
     input wire                     field_drop,
     input wire                     decision_drop,
     input wire                     seg_valid,
@@ -63,6 +66,7 @@ module coa_ctrl_counters_formal #(
         .result_code       (result_code),
         .result_session    (result_session),
         .result_length     (result_length),
+        .result_order_forced(result_order_forced),
         .field_drop        (field_drop),
         .decision_drop     (decision_drop),
         .seg_valid         (seg_valid),
@@ -111,14 +115,17 @@ module coa_ctrl_counters_formal #(
     wire watch_timer = watch_counter == COUNT_RTO_TIMEOUTS;
 
     // Amount that a queue entry still owes the watched counter
-    // Sums stay below 2^16 (at most 27 amounts of 11 bits), which keeps the adders narrow
-    function [15:0] owed;
+    // Sums stay below 2^16 (at most 27 amounts of 11 bits), so they are kept to 16 bits, or to the
+    // compared bits when fewer
+    localparam CW = SUM_WIDTH;
+    localparam OW = SUM_WIDTH < 16 ? SUM_WIDTH : 16;
+    function [OW-1:0] owed;
         input [QW-1:0] entry;
         input [COUNTS-1:0] served;
         begin
-            owed = 16'd0;
+            owed = OW'(0);
             if (entry[SW-1:0] == watch_session && entry[SW+watch_counter] && !served[watch_counter]) begin
-                owed = watch_bytes ? {5'd0, entry[SW+COUNTS+:11]} : 16'd1;
+                owed = watch_bytes ? OW'(entry[SW+COUNTS+:11]) : OW'(1);
             end
         end
     endfunction
@@ -153,21 +160,20 @@ module coa_ctrl_counters_formal #(
     end
 
     // Add up what every accepted event owes the watched counter
-    reg [15:0] added;
+    reg [OW-1:0] added;
     integer q;
     always @(*) begin
-        added = 16'd0;
+        added = OW'(0);
         for (q = 0; q < QUEUES; q = q + 1) begin
             if (push[q]) added = added + owed(dut.push_data[q*QW+:QW], {COUNTS{1'b0}});
         end
         if (watch_timer) begin
-            added = added + {15'd0, dut.rto_set[watch_session]} +
-                {15'd0, dut.give_up_set[watch_session]};
+            added = added + OW'(dut.rto_set[watch_session]) + OW'(dut.give_up_set[watch_session]);
         end
     end
 
     reg based_reg;
-    reg [31:0] expected_reg;
+    reg [CW-1:0] expected_reg;
 
     // Take the counter value after reset and add every event owed since
     wire [31:0] stored = dut.u_counters.u_formal_store.store[watch_reg];
@@ -176,7 +182,7 @@ module coa_ctrl_counters_formal #(
     // Sum what is still on its way: pipeline, queue entries and pending timer bits
     wire s1_owes = dut.s1_valid_reg && dut.s1_op_reg == 2'd0 && dut.s1_addr_reg == watch_reg;
     wire s2_owes = dut.s2_valid_reg && dut.s2_op_reg == 2'd0 && dut.s2_addr_reg == watch_reg;
-    reg [15:0] waiting;
+    reg [OW-1:0] waiting;
     genvar g;
     generate
         for (g = 0; g < QUEUES; g = g + 1) begin : g_queue
@@ -186,9 +192,9 @@ module coa_ctrl_counters_formal #(
             wire [1:0] read_pointer = dut.g_queue[g].u_queue.rd_ptr_reg;
             wire [1:0] write_pointer = dut.g_queue[g].u_queue.wr_ptr_reg;
             wire [COUNTS-1:0] served = dut.served_reg[g*COUNTS+:COUNTS];
-            wire [15:0] owed_head = head_valid ? owed(head, served) : 16'd0;
-            wire [15:0] owed_store[0:3];
-            wire [15:0] owed_sum = owed_head + owed_store[0] + owed_store[1] + owed_store[2] +
+            wire [OW-1:0] owed_head = head_valid ? owed(head, served) : OW'(0);
+            wire [OW-1:0] owed_store[0:3];
+            wire [OW-1:0] owed_sum = owed_head + owed_store[0] + owed_store[1] + owed_store[2] +
                 owed_store[3];
             // Counters that each source can name
             localparam [COUNTS-1:0] ALLOWED = g == 0 ? 13'h003F : g == 1 ? 13'h0E00 :
@@ -202,7 +208,7 @@ module coa_ctrl_counters_formal #(
                 wire [1:0] position = e[1:0] - read_pointer;
                 wire held = {1'b0, position} < count;
                 wire [QW-1:0] entry = dut.g_queue[g].u_queue.u_formal_store.store[e];
-                assign owed_store[e] = held ? owed(entry, {COUNTS{1'b0}}) : 16'd0;
+                assign owed_store[e] = held ? owed(entry, {COUNTS{1'b0}}) : OW'(0);
                 entry_mask :
                 assert property (@(posedge clk) rst || !held ||
                     (entry[SW+:COUNTS] != {COUNTS{1'b0}} && (entry[SW+:COUNTS] & ~ALLOWED) == {COUNTS{1'b0}}));
@@ -230,26 +236,29 @@ module coa_ctrl_counters_formal #(
     always @(*) begin
         waiting = g_queue[0].owed_sum + g_queue[1].owed_sum + g_queue[2].owed_sum +
             g_queue[3].owed_sum + g_queue[4].owed_sum;
-        if (s1_owes) waiting = waiting + {5'd0, dut.s1_amount_reg};
-        if (s2_owes) waiting = waiting + {5'd0, dut.s2_amount_reg};
+        if (s1_owes) waiting = waiting + OW'(dut.s1_amount_reg);
+        if (s2_owes) waiting = waiting + OW'(dut.s2_amount_reg);
         if (watch_timer) begin
-            waiting = waiting + {15'd0, dut.rto_pending_reg[watch_session]} +
-                {15'd0, dut.give_up_pending_reg[watch_session]};
+            waiting = waiting + OW'(dut.rto_pending_reg[watch_session]) +
+                OW'(dut.give_up_pending_reg[watch_session]);
         end
     end
+
+    // Compare the low bits only when the task asks for fewer
+    wire [CW-1:0] total = CW'(current) + CW'(waiting);
 
     always @(posedge clk) begin
         if (rst) begin
             based_reg <= 1'b0;
         end else begin
             based_reg <= 1'b1;
-            expected_reg <= (based_reg ? expected_reg : current + {16'd0, waiting}) + {16'd0, added};
+            expected_reg <= (based_reg ? expected_reg : total) + CW'(added);
         end
     end
 
     // Lose and repeat no increment of the watched counter
     conserved :
-    assert property (@(posedge clk) rst || !based_reg || current + {16'd0, waiting} == expected_reg);
+    assert property (@(posedge clk) rst || !based_reg || total == expected_reg);
 
     // Carry no clear of the watched word, which the host never asks for
     wire s1_host = dut.s1_valid_reg && dut.s1_op_reg != 2'd0;
