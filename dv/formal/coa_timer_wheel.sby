@@ -1,31 +1,27 @@
 [tasks]
-early
-late
+bounds
+bounds_small
 cover
 
 [options]
-early: mode bmc
-early: depth 40
-late: mode bmc
-late: depth 22
-late: skip 20
-late: expect fail
+bounds: mode prove
+bounds: depth 2
+bounds_small: mode prove
+bounds_small: depth 2
 cover: mode cover
-cover: depth 24
+cover: depth 50
 timeout 600
 
 [engines]
-early: abc bmc3
-late: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-early: read_slang --top coa_timer_wheel_formal -G CHECK_LATE=0 -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
-late: read_slang --top coa_timer_wheel_formal -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
-cover: read_slang --top coa_timer_wheel_formal -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
+bounds: read_slang --top coa_timer_wheel_formal -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
+bounds_small: read_slang --top coa_timer_wheel_formal -G TICK_GAP=16 -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
+cover: read_slang --top coa_timer_wheel_formal -G TICK_GAP=16 -I rtl rtl/coa_ram_sp.v rtl/coa_timer_*.v coa_timer_wheel_formal.sv
 hierarchy -top coa_timer_wheel_formal
 proc
-cutpoint a:src=*coa_timer_rtt.v*
+cutpoint coa_timer_tick/w:tick_reg
 prep -top coa_timer_wheel_formal
 
 [files]
