@@ -183,20 +183,20 @@ module coa_ctrl_counters_checker #(
     // Issue only increments that a source asked for, once each
     wire [31:0] owed_at_issue = owed_reg[issue_addr];
     issue_was_owed :
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         increment_issue |-> owed_at_issue >= {21'd0, issue_amount});
 
     // Owe nothing once the queues, timer bits and the increment in issue are empty
     wire quiet = head_valid == 5'd0 && rto_pending_reg == '0 && give_up_pending_reg == '0 &&
         push == 5'd0 && rto_set == '0 && give_up_set == '0;
     nothing_lost :
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg) quiet |-> owed_total_reg == 32'd0);
+    assert property (@(posedge clk) disable iff (rst) quiet |-> owed_total_reg == 32'd0);
 
     // Start every read and increment from the newest value of its word
     wire wr_at_s2 = wr_valid_reg && wr_addr_reg == s2_addr_reg;
     wire [31:0] shadow_at_s2 = wr_at_s2 ? wr_data_reg : shadow_reg[s2_addr_reg];
     newest_value :
-    assert property (@(posedge clk) disable iff (rst || !reset_seen_reg)
+    assert property (@(posedge clk) disable iff (rst)
         s2_valid_reg && s2_op_reg != 2'd2 && (known_reg[s2_addr_reg] || wr_at_s2)
         |-> counter_base == shadow_at_s2)
     else
