@@ -6,6 +6,7 @@ module coa_timer_tick_checker (
     input wire [15:0] cfg_tick_increment,
     input wire [15:0] cfg_tick_modulus,
     input wire        tick_reg,
+    input wire [16:0] phase_reg,
     input wire [31:0] time_now_reg,
     input wire [19:0] rto_low_reg,
     input wire [19:0] rto_high_reg,
@@ -29,7 +30,9 @@ module coa_timer_tick_checker (
         started_reg |-> time_now_reg == time_before_reg || time_now_reg == time_before_reg + 32'd1);
 
     // Tick at most once in 160 cycles while a microsecond has at least 160 cycles, as the timer proof
-    // assumes. A tick setting changes the phase, so the first gap after a change is not checked.
+    // assumes with a constant setting. A smaller modulus can leave the phase above it, and the
+    // accumulator then ticks in a burst until the phase is below the increment again, so a gap is
+    // checked only when it starts from such a phase and the setting has not changed since.
     reg [15:0] increment_before_reg;
     reg [15:0] modulus_before_reg;
     reg [7:0] tick_gap_reg;
@@ -46,10 +49,12 @@ module coa_timer_tick_checker (
         end else if (tick_gap_reg != 8'hFF) begin
             tick_gap_reg <= tick_gap_reg + 8'd1;
         end
-        if (rst || tick_reg) begin
+        if (rst) begin
             gap_known_reg <= 1'b1;
         end else if (setting_changed) begin
             gap_known_reg <= 1'b0;
+        end else if (tick_reg) begin
+            gap_known_reg <= phase_reg < {1'b0, cfg_tick_increment};
         end
     end
 
@@ -76,6 +81,7 @@ bind coa_timer_tick coa_timer_tick_checker u_checker (
     .cfg_tick_increment          (cfg_tick_increment),
     .cfg_tick_modulus            (cfg_tick_modulus),
     .tick_reg                    (tick_reg),
+    .phase_reg                   (phase_reg),
     .time_now_reg                (time_now_reg),
     .rto_low_reg                 (rto_low_reg),
     .rto_high_reg                (rto_high_reg),
