@@ -25,8 +25,8 @@ which starts one SymbiYosys job per unit (``FORMAL_JOBS``, 8 by default),
 prints the status line of every task and fails if any task fails, times
 out (the limit is in each job file) or ends undecided. The work folders
 are ``build/formal/<unit>*``, with the counterexample traces of a failed
-task. ``make formal-open`` runs the proofs that do not close yet (see
-below); it fails today.
+task. ``make formal-open`` runs the proofs that fail today (see Failing
+proofs below), so it fails.
 
 Sizes
 -----
@@ -43,8 +43,8 @@ Results
 
 Induction means k-induction with the depth given, which is a full proof.
 The times are the wall-clock times of each task in one run of ``make
-formal`` on a shared 8-core machine with a load average of about 30; the
-whole run took 3 minutes 9 seconds (5 minutes of processor time). They
+formal`` on a shared 8-core machine with a load average of about 37; the
+whole run took 1 minute 58 seconds (7 minutes of processor time). They
 vary with load. Every job has a time limit of 600 seconds.
 
 .. list-table::
@@ -63,21 +63,21 @@ vary with load. Every job has a time limit of 600 seconds.
      - smtbmc yices
      - induction, 2
      - proved
-     - 67 s
+     - 15 s
    * - Every word leaves once, in order and unchanged (tracked word), and
        ``m_valid`` is high exactly while a word is held
      - ``coa_fifo``
      - smtbmc yices
      - induction, 8
      - proved (depth 2 and 4)
-     - 9 s
+     - 2 s
    * - SND.NXT is written exactly in the cycle after the transfer of a last
        beat without tuser, never otherwise
      - ``coa_launch``
      - smtbmc bitwuzla
      - induction, 6
      - proved
-     - 32 s (cover 147 s)
+     - 7 s (cover 55 s)
    * - A watched order whose decision is an abort ends with tuser, and a
        frame without tuser belongs to an order decided commit
      - ``coa_launch``
@@ -93,13 +93,13 @@ vary with load. Every job has a time limit of 600 seconds.
      - proved
      - (same run)
    * - The MAC stream belongs to one source from a frame's first transfer
-       to its tlast, a stalled beat is held, and tvalid stays high inside a
-       frame
+       to its tlast, a stalled beat (tuser included) is held, and tvalid
+       stays high inside a frame
      - ``coa_tx_arbiter``
      - smtbmc yices
      - induction, 20
      - proved
-     - 14 s
+     - 3 s
    * - A waiting order is passed to the MAC in the cycle after the frame on
        the line ends (or the line is idle), so with launch's 3 cycles its
        first beat follows within the remainder of that frame plus 3 cycles
@@ -115,25 +115,35 @@ vary with load. Every job has a time limit of 600 seconds.
      - smtbmc bitwuzla
      - induction, 2
      - proved for the 22 counter words of unit amount (one task each)
-     - 137 s at most per word
-   * - The same for ``BYTES_COMMITTED`` and ``BYTES_DELIVERED``
+     - 96 s at most per word
+   * - The same for ``BYTES_COMMITTED`` and ``BYTES_DELIVERED``, compared
+       modulo 16
      - ``coa_ctrl_counters``
      - smtbmc bitwuzla
      - induction, 2
-     - undecided: the solvers do not close the step within 10 minutes
-     - (``make formal-open``)
+     - proved for the 4 byte words (see Byte counters)
+     - 114 s at most per word
    * - A TIME_WAIT timer fires no earlier than its deadline
      - ``coa_timer_wheel``
-     - abc bmc3
-     - bmc, 40
-     - no counterexample within the depth (bounded, see below)
-     - 155 s
-   * - A TIME_WAIT timer fires by the microsecond after its deadline
+     - smtbmc yices
+     - induction, 2
+     - proved
+     - 56 s (cover 117 s)
+   * - A TIME_WAIT timer fires at most 2 us after its deadline, with at
+       least 160 cycles in a microsecond
      - ``coa_timer_wheel``
      - smtbmc yices
-     - bmc, 22
-     - fails (counterexample below); the task expects the failure
-     - 186 s
+     - induction, 2
+     - proved (it fires in the microsecond of its deadline, or the next
+       after a restart by the entering FIN), also at 16 cycles in a
+       microsecond
+     - (same run, 96 s at 16 cycles)
+   * - The same when SND.NXT writes reach the session in TIME_WAIT
+     - ``coa_timer_wheel``
+     - smtbmc yices
+     - bmc, 30
+     - fails (see Failing proofs)
+     - 17 s (``make formal-open``)
    * - Every host beat belongs to a committed packet, and a watched packet
        leaves in commit order with exactly its word count, tlast on its last
        word, its session in tdest and tkeep from its byte count
@@ -141,7 +151,7 @@ vary with load. Every job has a time limit of 600 seconds.
      - smtbmc bitwuzla
      - induction, 4
      - proved (framing; the payload words are not covered, see below)
-     - 122 s
+     - 37 s
 
 Assumptions
 -----------
@@ -163,9 +173,10 @@ resets the unit in the first cycle.
   unit and the result queue are cut (their outputs are free), which
   widens the behaviours proved.
 - ``coa_tx_arbiter``: the order and retransmit streams hold a stalled beat
-  and keep tvalid up inside a frame, an order's first beat comes with
-  ``order_wait`` high, and each background source sends only its own
-  request types.
+  with its tuser and keep tvalid up inside a frame, an order's first beat
+  comes with ``order_wait`` high, and each background source sends only
+  its own request types. The retransmit stream's tuser is otherwise free
+  on every beat.
 - ``coa_ctrl_counters``: no push meets a full queue, a timer event of a
   session comes only after its previous one was counted (both asserted
   in the bound checker), a host request is held until answered, and the
@@ -174,14 +185,7 @@ resets the unit in the first cycle.
   the byte count rounded up to words, it fits ``free_words`` and
   ``packet_room``, and commits are at least 3 cycles apart (segments are
   16 cycles apart), so the registered room outputs have caught up.
-- ``coa_timer_wheel``: the tick is 6 to 7 cycles (longer than a visit of
-  both sessions' timers and a segment), segments are 16 cycles apart,
-  state writes carry legal states, TIME_WAIT_TIME is 0 or 1, the
-  configuration is constant, the first arm comes 3 cycles after reset at
-  the earliest (configuration takes 3 cycles to reach the deadlines), and
-  from the cycle the watched session enters TIME_WAIT no other event
-  touches it until it fires. The state that the wheel reads from the
-  session table is the last state written. The RTT estimator is cut.
+- ``coa_timer_wheel``: see Timer wheel below.
 
 Launch lemmas
 ~~~~~~~~~~~~~
@@ -193,63 +197,155 @@ position against the output register, the sequence number of each checked
 slot against SND.NXT plus an older committed order of the same session,
 and the tuser of every last beat against the slot's decision. They are
 true of the RTL and are kept as assertions, so a change that breaks one
-fails ``make formal``.
+fails ``make formal``. The harness reads launch's own registers, which
+stayed in ``coa_launch`` when the per-slot late fields, the checksum
+units and the beat merge moved to ``coa_launch_beat``. The job reads
+every ``coa_launch*.v`` file and cuts the late-field units and the
+checksum units wherever they are instantiated.
 
-Bounded and open proofs
------------------------
+Timer wheel
+-----------
 
-The timer wheel checks are bounded. The lower bound holds to depth 40,
-which covers arms in the first microseconds after the settling cycles and
-their expiries, but not the wrap of the 32 wheel slots or of the
-deadlines. A full proof needs invariants over the deadlines and slot
-bitmaps inside the wheel. The harness drives the wheel only through the
-ports of ``coa_timer_wheel``, connects them by name (``.*``) and reads
-every ``coa_timer_*.v`` file, so it does not depend on how the wheel is
-split into modules.
+The timer proof watches the TIME_WAIT timer of one freely chosen session
+from the state write that arms it until it fires, and proves both bounds
+by induction at any TIME_NOW and any ``TIME_WAIT_TIME``. The job cuts
+the tick register of ``coa_timer_tick`` free, and the harness lets a
+tick come only ``TICK_GAP`` cycles or more after the previous one. That
+covers every pair of ``TICK_INCREMENT`` and ``TICK_MODULUS`` whose ratio
+gives at least ``TICK_GAP`` cycles per microsecond, because with a
+constant setting the accumulator then never ticks sooner
+(``coa_timer_tick_checker`` asserts this spacing in simulation). A
+smaller ``TICK_MODULUS`` written at run time can leave the phase above
+it, and the accumulator then ticks in every cycle until the phase falls
+below the increment, so TIME_NOW runs ahead by about the old modulus
+divided by the new one, in microseconds. The proof keeps the
+configuration constant and does not cover that burst.
 
-The upper bound fails at depth 21. The task is marked ``expect fail``, so
-``make formal`` passes while the failure stays (its status line reads
-``DONE (FAIL, rc=0)``), and fails once the wheel no longer shows it; then
-remove the mark. With the watched session also kept from being opened,
-the shortest counterexample has a 6-cycle tick and TIME_WAIT_TIME 0
-(taken as 1 us), session 0 watched, and only these inputs for it:
+The task ``bounds`` uses 160, the figure of the specification. The task
+``bounds_small`` uses 16. A visit of both sessions' four timers, a held
+cycle for a segment and the three pipeline stages take 9 cycles, and a
+FIN that restarts the timer acts 12 cycles after it arrives, so with two
+sessions the bound holds at a much faster tick. The visit part grows
+with the session count (2 x SESSIONS + 1 cycles), and with 64 sessions a
+visit and its segments take about 140 of the 160 cycles that the
+specification gives. The RTT estimator is not cut, because its finished
+segments take pipeline cycles and hold the visit.
+
+The contract of the watched session follows the specification's list of
+events that set the timer. From the arm until the expiry, no state write
+reaches the session (in TIME_WAIT control writes only TIME_WAIT, which
+arms the timer again, or CLOSED, which stops it), the session is not
+opened, and no FIN arrives for it, because a FIN restarts TIME_WAIT. A
+FIN up to the arm is free, such as the FIN that moves the session to
+TIME_WAIT. Its pipeline item reads TIME_WAIT and restarts the timer, up
+to 1 us later than the arm, and the proof follows the deadline that the
+restart writes. No SND.NXT write reaches the session in TIME_WAIT,
+because launch sends nothing once the peer has acknowledged the FIN.
+Segments without FIN, ACK reports, results, resends and all traffic of
+the other session are free. Segments are 16 cycles apart, state writes
+carry legal states, the configuration is constant, and the first arm
+comes 3 cycles after reset at the earliest (configuration takes 3 cycles
+to reach the deadlines). The state that the wheel reads from the session
+table is the last state written. The deadline of the bounds is the arm's
+TIME_NOW plus ``TIME_WAIT_TIME``.
+
+The induction carries 35 lemmas (prefixed ``lemma_``). The watched timer
+keeps TIME_WAIT and a deadline equal to the arm's or 1 us later. Its bit
+stays set in the slot of that deadline until the visit of the slot takes
+it, and a live pipeline item of it has read TIME_WAIT and that deadline.
+A visit starts in the cycle TIME_NOW moves and ends within 2 x SESSIONS
++ 1 cycles plus one held cycle for a segment, so the visited microsecond
+never trails TIME_NOW by more than the first cycle of a microsecond. Once
+TIME_NOW reaches the deadline in force, the timer is in the visit or in
+the pipeline and fires within 9 cycles. The proof therefore shows that
+the timer fires in the microsecond of its deadline, or 1 us later after
+a restart by the FIN that entered TIME_WAIT, which is within the 2 us of
+the specification. The lemmas name registers of the tick, slot, state
+and expiry units and of the RTT estimator, so a change to those units
+can require new lemmas. The task ``cover`` reaches an expiry, and one
+1 us after the arm's deadline, at 10 cycles per microsecond.
+
+Byte counters
+-------------
+
+The byte counters add 11-bit amounts from up to 27 places. Comparing the
+whole sums is beyond the bit-level solvers: with the sums and the
+compared counter bits cut to 8 bits the step still does not close within
+10 minutes, nor does it when each queue's share is kept in a register
+that is proved against the queue's entries. The job
+``coa_ctrl_counters_bytes`` therefore compares the conservation modulo
+16 (``SUM_WIDTH=4``), with the same RTL and every amount free. A lost,
+repeated or misrouted increment changes the sum by its amount, and the
+amounts that are not multiples of 16 show it, so the proof covers every
+loss, repeat and misroute that does not depend on the amount's upper
+bits. It does not cover a fault in bits 4 to 10 of the amount path, such
+as a cut or swapped upper bit. The counter adder itself is covered by
+the unit-amount proofs, which add 1 to any 32-bit base. The bound
+checker checks the whole conservation in every simulation for every
+counter.
+
+Failing proofs
+--------------
+
+``coa_timer_wheel_send`` runs the timer proof's contract without the
+exclusion of SND.NXT writes, as the unit interfaces document allows
+("whatever other writes reach its session"). It fails. It keeps, of
+the lemmas, only the one that the watched timer stays in TIME_WAIT with
+its deadline, which the specification requires ("only arming the timer
+again, restarting it or stopping it moves its deadline"), and finds the
+shortest case at 160 cycles per microsecond, 16 cycles deep. The upper
+bound itself breaks later, when TIME_NOW passes the lost deadline by
+3 us. At 10 cycles per microsecond abc bmc3 reports a failed bound at
+cycle 43 (its trace cannot be converted), and at 16 or 160 cycles the
+case is about 70 or 560 cycles deep, beyond the engines within 20
+minutes. With session 1 watched, the case is:
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle
-     - Input for session 0
-     - TIME_NOW
+     - Input for session 1
+     - Effect
    * - 0
      - reset
-     - 0
+     -
    * - 1
-     - state write to ESTABLISHED
-     - 0
-   * - 3
+     - open (``init_valid``)
+     - RTO armed for the SYN
+   * - 2
+     - segment without FIN
+     - the RTT estimator starts on it
+   * - 11
+     - state write to TIME_WAIT
+     - TIME_WAIT armed, deadline TIME_NOW + ``TIME_WAIT_TIME``; the
+       segment's RTT step ends
+   * - 12
      - SND.NXT write (``nxt_wr_valid``)
-     - 0
-   * - 5
-     - state write to TIME_WAIT, deadline 1
-     - 0
-   * - 6 to 20
-     - none (traffic on session 1 only)
-     - 1 to 3
-   * - 21
-     - no ``EXPIRE_TIME_WAIT`` for session 0 yet
-     - 3
+     - the segment's pipeline item reads TIME_WAIT and notes the write
+   * - 13
+     - none
+     - the item decides in stage two to leave the timer alone
+   * - 14
+     - none
+     - stage three takes the write as data outstanding and arms the RTO
+   * - 15
+     - none
+     - the transmit timer holds RTO with deadline TIME_NOW + RTO, and
+       the TIME_WAIT deadline is lost
 
-The expiry is more than 1 us late. A session never goes from ESTABLISHED
-to TIME_WAIT within four cycles in the engine, so the case may need a
-tighter contract rather than a change to the wheel, but it shows that the
-timers armed by the earlier writes can hold back the TIME_WAIT expiry
-beyond the bound of the specification.
+The trace also writes other states and SND.NXT to session 1 before cycle
+11, which the contract allows and which do not matter to the case. The
+RTO expiry later finds the session in TIME_WAIT and starts TIME_WAIT
+afresh, so the session closes about one RTO late. The cause is the
+segment item's handling of an SND.NXT write behind its table read in
+``coa_timer_expiry``, which arms the RTO without checking for TIME_WAIT
+as the segment's own action does. Either the wheel must keep TIME_WAIT
+there, or the unit contract must state that no SND.NXT write reaches a
+session in TIME_WAIT. The job is kept out of ``make formal`` and runs
+under ``make formal-open``.
 
-The byte counters add 11-bit amounts from up to 27 places, and proving
-that two such sums agree from one cycle to the next is beyond the
-bit-level solvers within the time limit, while the unit-amount counters,
-whose sums are small, close in seconds. The bound checker checks the same
-conservation in every simulation for every counter.
+Receive FIFO coverage
+---------------------
 
 The receive FIFO proof covers the packet queue, the read side and the
 output buffer. The payload memory (fixed at 4 KiB behind the macro wrapper)
@@ -262,15 +358,17 @@ Checker counterparts
 --------------------
 
 The concurrent versions differ from the proofs only where a proof watches
-one freely chosen item, and the TIME_WAIT upper bound, which fails in the
-proof and does not hold at the sped-up ticks of the tests, is left out of
-simulation (``coa_timer_wheel_bound_checker`` checks the lower bound for
-every session). In simulation the checkers follow every item
+one freely chosen item. In simulation the checkers follow every item
 instead: ``coa_fifo_checker`` keeps a reference copy of the held words,
 ``coa_rx_fifo_checker`` keeps every committed packet until its last
 beat, ``coa_launch_checker`` follows both order slots and takes the sequence
-number from the frame's own beats, and ``coa_ctrl_counters_checker`` keeps
+number from the frame's own beats, ``coa_ctrl_counters_checker`` keeps
 the amount owed to every counter word, asserts that an increment is
 issued only when owed, that nothing is owed once the queues and timer bits
 are empty, and that every read and increment starts from the newest value
-of its word.
+of its word, and ``coa_timer_wheel_bound_checker`` follows the TIME_WAIT
+timer of every session. It checks the lower bound always and the upper
+bound while ``TICK_MODULUS`` is at least 160 times ``TICK_INCREMENT``,
+because the sped-up ticks of the tests leave less than a visit in a
+microsecond. It does not exclude SND.NXT writes in TIME_WAIT, so a
+simulation that reaches the failing case above fails.
