@@ -19,7 +19,7 @@ CELL_DIR = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
 TOP = "coa_toe"
 WRAPPER = "coa_toe_gate"
 TESTS = ("reset_from_x", "two_session_orders")
-PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(\\\S+|\w+)\s*;")
+PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):0\]\s+)?(\\\S+|\w+)\s*;")
 BIT = re.compile(r"^\\?(\w+)\[(\d+)\]$")
 
 
@@ -29,7 +29,7 @@ def fail(message):
 
 
 def netlist_ports(netlist):
-    """Return the ports of the netlist's top module as (direction, name), in file order."""
+    """Return the ports of the netlist's top module as (direction, name, width), in file order."""
     ports = []
     inside = False
     with open(netlist) as text:
@@ -42,24 +42,25 @@ def netlist_ports(netlist):
                     break
                 match = PORT.match(line)
                 if match:
-                    ports.append((match.group(1), match.group(2)))
+                    width = int(match.group(2)) + 1 if match.group(2) else 0
+                    ports.append((match.group(1), match.group(3), width))
     if not ports:
         fail(f"no ports of module {TOP} found in {netlist}")
     return ports
 
 
 def write_wrapper(netlist, path):
-    """Write a wrapper with the RTL's vector ports around the netlist's split bit ports."""
+    """Write a wrapper with the RTL's vector ports around the netlist's ports, bus or split into bits."""
     ports = netlist_ports(netlist)
     widths = {}
     directions = {}
     order = []
-    for direction, name in ports:
+    for direction, name, width in ports:
         match = BIT.match(name)
         base, index = (match.group(1), int(match.group(2))) if match else (name.lstrip("\\"), None)
         if base not in widths:
             order.append(base)
-            widths[base] = 0
+            widths[base] = width
         directions[base] = direction
         if index is not None:
             widths[base] = max(widths[base], index + 1)
@@ -70,7 +71,7 @@ def write_wrapper(netlist, path):
                             for b in order))
     lines += [");", "", f"    {TOP} u_netlist ("]
     connections = []
-    for _, name in ports:
+    for _, name, _ in ports:
         match = BIT.match(name)
         signal = f"{match.group(1)}[{match.group(2)}]" if match else name.lstrip("\\")
         connections.append(f"        .{name} ({signal})")
