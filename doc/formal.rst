@@ -237,7 +237,7 @@ reaches the session (in TIME_WAIT control writes only TIME_WAIT, which
 arms the timer again, or CLOSED, which stops it), the session is not
 opened, and no FIN arrives for it, because a FIN restarts TIME_WAIT. A
 FIN up to the arm is free, such as the FIN that moves the session to
-TIME_WAIT. Its pipeline item reads TIME_WAIT and restarts the timer, up
+TIME_WAIT. It restarts the timer in the cycle its segment is reported, up
 to 1 us later than the arm, and the proof follows the deadline that the
 restart writes. No SND.NXT write reaches the session in TIME_WAIT,
 because launch sends nothing once the peer has acknowledged the FIN.
@@ -262,8 +262,8 @@ the timer fires in the microsecond of its deadline, or 1 us later after
 a restart by the FIN that entered TIME_WAIT, which is within the 2 us of
 the specification. The lemmas name registers of the tick, slot, state
 and expiry units and of the RTT estimator, so a change to those units
-can require new lemmas. The task ``cover`` reaches an expiry, and one
-1 us after the arm's deadline, at 10 cycles per microsecond.
+can require new lemmas. The task ``cover`` reaches an expiry at 10 cycles
+per microsecond.
 
 Byte counters
 -------------

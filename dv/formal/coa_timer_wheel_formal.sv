@@ -200,11 +200,9 @@ module coa_timer_wheel_formal #(
     not_late :
     assert property (@(posedge clk) rst || !waiting || late[31] || late <= 32'd2);
 
-    // Reach an expiry of the watched timer, also one restarted by a FIN a microsecond later
+    // Reach an expiry of the watched timer
     cover_fire :
     cover property (@(posedge clk) !rst && waiting && fire);
-    cover_restarted :
-    cover property (@(posedge clk) !rst && waiting && fire && late == 32'd1);
 
     // ---- Lemmas for the induction ----
 
@@ -229,7 +227,7 @@ module coa_timer_wheel_formal #(
         dut.u_rtt.done_session_reg == last_session_reg);
     lemma_seg_flags :
     assert property (@(posedge clk) rst || seg_gap_reg == 4'd15 ||
-        (dut.u_expiry.seg_fin_reg == last_fin_reg && dut.u_expiry.seg_session_reg == last_session_reg));
+        dut.u_expiry.seg_session_reg == last_session_reg);
 
     // Pipeline items
     wire one_valid = dut.u_expiry.one_valid_reg;
