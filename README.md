@@ -1,12 +1,11 @@
 # Coari-TOE
 
-Release 1.0 of the Coari-TOE, a 10 Gb/s order-entry TCP engine in
-Verilog-2005 for up to 64 exchange sessions on one 10GBASE-R port. A
-trigger starts an order frame from a message template 3 cycles later, while
-its price and size are still being written as late fields, and the frame can
-be withdrawn up to its last beat. An aborted frame ends with the AXI4-Stream
-error flag set, so the MAC poisons its FCS, and it never consumes sequence
-space.
+The Coari-TOE is a 10 Gb/s order-entry TCP engine in Verilog-2005 for up to
+64 exchange sessions on one 10GBASE-R port. A trigger starts an order frame
+from a message template 3 cycles later, while its price and size are still
+being written as late fields, and the frame can be withdrawn up to its last
+beat. An aborted frame ends with the AXI4-Stream error flag set, so the MAC
+poisons its FCS, and it never consumes sequence space.
 
 ```
                       +-------------------+
@@ -160,10 +159,10 @@ the requirements.
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | one unit of eight finished: `coa_tx_arbiter` routed with 0 DRC violations and 0 unrouted nets, setup WNS +1,668 ps (WC) and +1,773 ps (BC), hold WNS +33 ps and +34 ps, TNS 0; the others are in the layout table below and known issue 1 | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 114,358 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 289 s after synthesis | `make gate` |
 | Coverage of `rtl/` | 90% of lines and branches, every cover point of the test plan | large: lines 792/797 (99.4%), branches 1,336/1,348 (99.1%); small: lines 794/797 (99.6%), branches 1,337/1,348 (99.2%); 75 of 75 cover points in each build; no exclusion | `make test`, `make coverage` |
-| Formal proofs | properties proved at small sizes, bounded ones with their depth | 37 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it); one failing case kept outside CI (known issue 4); see `doc/formal.rst` | `make formal` |
+| Formal proofs | properties proved at small sizes, bounded ones with their depth | 37 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it); one failing case kept outside CI (known issue 3); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
-| Mutants | every row killed or proved equivalent, at most two waived | MUTANT_FIGURES | `make mutants` |
-| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | CI_FIGURES | `bash .ci/run` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived | `make mutants` |
+| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | passed in 1,086 s (18 min 6 s) on a clean clone of this commit's code with an empty HOME, 8 cores: lint and elab of both builds, 361 test items in 12 min 48 s, coverage, 37 formal tasks and 30 mutants | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
 back to back behind the MAC model's pause between frames: no MAC-ready
@@ -195,8 +194,8 @@ The run took 27 minutes on 8 cores shared with other builds.
 ### Layout per unit
 
 `make pnr` on the small build. The units were laid out from the RTL as it
-stood before this release's fixes, splits and resets, and the run was
-stopped when the session ended. Slack before detailed routing is OpenROAD's
+stood before the fixes, splits and resets of this version, and the runs
+that had not finished were stopped. Slack before detailed routing is OpenROAD's
 estimate after global routing, the worse of the two corners.
 
 | Unit | Stage reached | Cells | Area (um2) | Setup WNS (ps) | Hold WNS (ps) | DRC |
@@ -215,76 +214,77 @@ test, a probe or by reading the design.
 
 1. The layout is not finished. One attempt per unit was made from the same
    config and SDC. `coa_tx_arbiter` passed every check. Detailed routing
-   of the session table and control ran for about two hours each on the
-   shared machine without converging, the template store and launch
+   of the session table and control ran for about two hours each on a
+   shared 8-core machine without converging, the template store and launch
    reached global routing, and the retransmit unit, the receive parser and
    the timer wheel were not started. The layout was also run on the RTL
-   before this release's changes, not on the release commit.
+   before this version's fixes, not on this commit.
 2. `make synth` times each unit before placement with ideal wires and
    clocks, and hold is not checked there. Units are timed alone with the
    SDC's port budgets, and only the joined run times paths across units
    whole. The timer wheel is synthesized without resource sharing
    (`-noshare`) to finish in time, so its cell count is high.
-3. CI_ISSUE
-4. `make formal-open` fails: the timer wheel's upper bound fails when an
+3. `make formal-open` fails: the timer wheel's upper bound fails when an
    SND.NXT write reaches a session just after it enters TIME_WAIT, because
    the expiry pipeline then arms the RTO and the TIME_WAIT deadline is lost.
    In the engine SND.NXT is only written by an order's last beat and by the
    FIN, both before TIME_WAIT, so the case is not expected at the top
    level, but this is not proved. The byte counters are proved modulo 16
    only, and the timer proofs keep the tick configuration constant.
-5. Writing a smaller `TICK_MODULUS` while the engine runs lets `TIME_NOW`
+4. Writing a smaller `TICK_MODULUS` while the engine runs lets `TIME_NOW`
    advance every cycle for a burst of about old modulus / new modulus
    microseconds.
-6. The session table still has 64-way read muxes for six readers (216,889
+5. The session table still has 64-way read muxes for six readers (216,889
    cells alone in the large build); a register-file wrapper for the
    pipelined readers was not tried.
-7. The Murphi models do not model the timers as time, the message model was
+6. The Murphi models do not model the timers as time, the message model was
    cut down to run within five minutes, and it keeps segments only up to 2
    bytes behind SND.UNA, so older delayed duplicates are not checked (see
    `doc/models.rst`).
-8. A counter read or clear waits behind the increments already queued, so
+7. A counter read or clear waits behind the increments already queued, so
    under the heaviest load a read can take about 220 cycles (large build,
    estimated from the queue bound, not measured).
-9. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
+8. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
    over 1 s.
-10. A held template write waits for the orders in flight on its template,
+9. A held template write waits for the orders in flight on its template,
     up to two frame times with an order staged behind the active one, not
     one frame time.
-11. The top-level test of an ACK that lands while a go-back segment is read
+10. The top-level test of an ACK that lands while a go-back segment is read
     from the ring (`ack_during_go_back`) reaches the case statistically,
     because the read position cannot be seen at the ports; the unit test
     `ack_during_read` drives it exactly and counts its cover point in every
     run.
-12. The loss and latency tests do not saturate the line (about 8,000 to
+11. The loss and latency tests do not saturate the line (about 8,000 to
     19,000 background beats per run).
-13. When the go-backs of several sessions take turns, a few MAC-ready cycles
+12. When the go-backs of several sessions take turns, a few MAC-ready cycles
     can pass idle after one session's short last segment (3 to 4 in 188
     segments in the unit test), and on a line with no pause between frames
     3 cycles pass idle between resent frames.
-14. A resent segment takes RCV.NXT and the window when it is planned, up to
+13. A resent segment takes RCV.NXT and the window when it is planned, up to
     a frame time before it is built, and it is bounded by the window read
     then, so it can pass a window that the peer shrank since (RFC 9293
     allows this). tshark was not run against a peer that shrinks its window
     under resends.
-15. A reopen after an abort that cut a resend waiting behind other
+14. A reopen after an abort that cut a resend waiting behind other
     sessions' orders is tested at the unit level only.
-16. A FIN that arrives after the TIME_WAIT expiry has acted but before
+15. A FIN that arrives after the TIME_WAIT expiry has acted but before
     control writes CLOSED (10 cycles with control idle) is acknowledged, and
     the session closes without restarting TIME_WAIT.
-17. A lone FIN into a zero window is resent by a fast retransmit but waits
+16. A lone FIN into a zero window is resent by a fast retransmit but waits
     for the window after an RTO, which sends a probe instead.
-18. A change of `LOCAL_MAC` or `LOCAL_IP` while sessions are open is
+17. A change of `LOCAL_MAC` or `LOCAL_IP` while sessions are open is
     documented as not allowed but not enforced.
-19. The gate-level run covers its two tests only. Retransmission, timers,
+18. The gate-level run covers its two tests only. Retransmission, timers,
     received payload and counters are not simulated at gate level, and
     `tdata` and `tkeep` of both streams are X while their valid is low.
-20. The go-back cut by the peer's window is reached only by the retransmit
+19. The go-back cut by the peer's window is reached only by the retransmit
     unit testbench, and the in-order late field one cycle past its deadline
     only by the random order test.
-21. Mutant M08 was removed because it did not build. The old text of M23
+20. Mutant M08 was removed because it did not build. The old text of M23
     stands more than once in its file, so the runner finds it by its line
     number only. Mutant results are in `doc/mutants.rst`.
-22. `rtl/coa_toe.v` has about 970 non-blank lines, nearly all port
+21. `rtl/coa_toe.v` has about 970 non-blank lines, nearly all port
     declarations and named connections, and is not split.
-23. `coa_fifo` needs a power-of-two depth; the design uses 2 and 4.
+22. `coa_fifo` needs a power-of-two depth; the design uses 2 and 4.
+23. `make test-long` was not run on this commit, so its runs are not shown
+    to pass with every change of this version.
