@@ -18,20 +18,29 @@ MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 LEFS       := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
               $(foreach macro,$(MACROS),$(LEF_DIR)/$(macro).lef)
 
+# Parameters each unit takes, and their values in the large and small builds
+PARAMS_OF_coa_toe            := SESSION_WIDTH TEMPLATE_WIDTH RING_WIDTH
+PARAMS_OF_coa_session_table  := SESSION_WIDTH RING_WIDTH
+PARAMS_OF_coa_template_store := SESSION_WIDTH TEMPLATE_WIDTH
+PARAMS_OF_coa_launch         := SESSION_WIDTH TEMPLATE_WIDTH RING_WIDTH
+PARAMS_OF_coa_rtx            := SESSION_WIDTH RING_WIDTH
+PARAMS_OF_coa_timer_wheel    := SESSION_WIDTH
+PARAMS_OF_coa_tx_arbiter     := SESSION_WIDTH
+PARAMS_OF_coa_rx_parser      := SESSION_WIDTH RING_WIDTH
+PARAMS_OF_coa_ctrl           := SESSION_WIDTH TEMPLATE_WIDTH RING_WIDTH
+LARGE_SESSION_WIDTH  := 6
+LARGE_TEMPLATE_WIDTH := 5
+LARGE_RING_WIDTH     := 13
+SMALL_SESSION_WIDTH  := 2
+SMALL_TEMPLATE_WIDTH := 3
+SMALL_RING_WIDTH     := 12
+large_params = $(foreach param,$(PARAMS_OF_$(1)),$(param)=$(LARGE_$(param)))
+small_params = $(foreach param,$(PARAMS_OF_$(1)),$(param) $(SMALL_$(param)))
+
 # Units of the large build, each synthesized and timed alone; the longest run goes first
 UNITS       ?= coa_session_table coa_rtx coa_ctrl coa_launch coa_template_store coa_timer_wheel \
                coa_rx_parser coa_tx_arbiter
 LARGE_BUILD := $(BUILD)/large
-LARGE_PARAMS_coa_toe            := SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=13
-LARGE_PARAMS_coa_session_table  := SESSION_WIDTH=6 RING_WIDTH=13
-LARGE_PARAMS_coa_template_store := SESSION_WIDTH=6 TEMPLATE_WIDTH=5
-LARGE_PARAMS_coa_launch         := SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=13
-LARGE_PARAMS_coa_rtx            := SESSION_WIDTH=6 RING_WIDTH=13
-LARGE_PARAMS_coa_timer_wheel    := SESSION_WIDTH=6
-LARGE_PARAMS_coa_tx_arbiter     := SESSION_WIDTH=6
-LARGE_PARAMS_coa_rx_parser      := SESSION_WIDTH=6 RING_WIDTH=13
-LARGE_PARAMS_coa_ctrl           := SESSION_WIDTH=6 TEMPLATE_WIDTH=5 RING_WIDTH=13
-
 # Fail a recipe when any command of a pipe fails
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -68,14 +77,14 @@ $(BUILD)/lib/%.lib: $(LIB_DIR)/%.lib.gz
 	zcat $< > $@
 
 $(LARGE_BUILD)/%/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl
-	$(call yosys_run,$*,$(LARGE_PARAMS_$*),$(LARGE_BUILD)/$*)
+	$(call yosys_run,$*,$(call large_params,$*),$(LARGE_BUILD)/$*)
 
 $(LARGE_BUILD)/%/report.txt: $(LARGE_BUILD)/%/netlist.v sta.tcl $(SDC)
 	$(call sta_run,$*,$(LARGE_BUILD)/$*)
 
 # The wiring of the top, with every unit a black box
 $(LARGE_BUILD)/coa_toe/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl
-	$(call yosys_run,coa_toe,$(LARGE_PARAMS_coa_toe),$(LARGE_BUILD)/coa_toe,$(UNITS))
+	$(call yosys_run,coa_toe,$(call large_params,coa_toe),$(LARGE_BUILD)/coa_toe,$(UNITS))
 
 $(LARGE_BUILD)/coa_toe/report.txt: $(LARGE_BUILD)/coa_toe/netlist.v \
     $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt) sta.tcl $(SDC)
@@ -102,23 +111,14 @@ FORCE:
 
 # Layout of each unit at the small size, one flow run at a time
 PNR_BUILD := $(abspath $(BUILD)/../pnr)
-PNR_UNITS ?= coa_session_table coa_template_store coa_launch coa_rtx coa_timer_wheel \
-             coa_tx_arbiter coa_rx_parser coa_ctrl
-PNR_PARAMS_coa_session_table  := SESSION_WIDTH 2 RING_WIDTH 12
-PNR_PARAMS_coa_template_store := SESSION_WIDTH 2 TEMPLATE_WIDTH 3
-PNR_PARAMS_coa_launch         := SESSION_WIDTH 2 TEMPLATE_WIDTH 3 RING_WIDTH 12
-PNR_PARAMS_coa_rtx            := SESSION_WIDTH 2 RING_WIDTH 12
-PNR_PARAMS_coa_timer_wheel    := SESSION_WIDTH 2
-PNR_PARAMS_coa_tx_arbiter     := SESSION_WIDTH 2
-PNR_PARAMS_coa_rx_parser      := SESSION_WIDTH 2 RING_WIDTH 12
-PNR_PARAMS_coa_ctrl           := SESSION_WIDTH 2 TEMPLATE_WIDTH 3 RING_WIDTH 12
+PNR_UNITS ?= $(UNITS)
 
 # The 166.6 um fakeram7_2048x39 sets the die of the units that hold one
 PNR_AREA_coa_template_store := DIE_AREA="0 0 200 200" CORE_AREA="2 2 198 198"
 PNR_AREA_coa_rtx            := DIE_AREA="0 0 240 240" CORE_AREA="2 2 238 238"
 
 PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_BUILD) \
-                DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_AREA_$*)
+                DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(call small_params,$*)" $(PNR_AREA_$*)
 
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit).done)
 	python3 pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
