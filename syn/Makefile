@@ -109,7 +109,8 @@ FORCE:
 
 .PRECIOUS: $(LARGE_BUILD)/%/netlist.v
 
-# Layout of each unit at the small size, one flow run at a time
+# Layout of each unit at the small size; units are independent runs, so make -j
+# lays several out at once (NUM_CORES sets the threads of each)
 PNR_BUILD := $(abspath $(BUILD)/../pnr)
 PNR_UNITS ?= $(UNITS)
 

@@ -29,12 +29,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Keep the platform's adder cells out, so that Yosys builds its own adders
 export ADDER_MAP_FILE :=
 
-# Size units with a tall RAM macro by an explicit die, the others by utilization
+# Size units with a tall RAM macro by an explicit die, the others by utilization.
+# At 40 % and a density of 0.55 the detailed router left thousands of
+# violations in the session table and control after its first pass, so the
+# cells are spread further.
 ifeq ($(strip $(DIE_AREA)),)
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 30
 endif
 export CORE_ASPECT_RATIO  = 1
-export PLACE_DENSITY     ?= 0.55
+export PLACE_DENSITY     ?= 0.45
 export MACRO_PLACE_HALO   = 2 2
 export TNS_END_PERCENT    = 100
 export HOLD_SLACK_MARGIN ?= 20
