@@ -756,6 +756,14 @@ visit of a slot always completes, so with fewer cycles per microsecond
 timers can expire later, but none is lost. Every deadline is at least one
 microsecond after the time it is set.
 
+``TICK_INCREMENT`` and ``TICK_MODULUS`` can be written while the engine
+runs, and the new rate applies within 3 cycles. A phase that is at or
+above a smaller modulus just written counts as one wrap: ``TIME_NOW``
+advances by one and the phase restarts from zero. Apart from that one
+wrap, the advances of ``TIME_NOW`` after a change are at least
+``TICK_MODULUS / TICK_INCREMENT`` cycles apart, rounded down, with the
+new values.
+
 An armed timer expires at most 2 us after its deadline (with at least
 160 cycles in a microsecond) whatever else happens to the session. Only arming the timer again, restarting it or
 stopping it moves its deadline, and each of these is listed below as an
