@@ -111,6 +111,8 @@ FORCE:
 
 # Layout of each unit at the small size; units are independent runs, so make -j
 # lays several out at once (NUM_CORES sets the threads of each)
+# Run each flow serially, because under make -j it looks for the SDC files
+# that a step writes before the step has run and stops at the floorplan.
 PNR_BUILD := $(abspath $(BUILD)/../pnr)
 PNR_UNITS ?= $(UNITS)
 
@@ -127,8 +129,8 @@ pnr: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit).done)
 $(PNR_BUILD)/%.done: $(SOURCES) pnr/config.mk pnr/constraint.sdc
 	@mkdir -p $(PNR_BUILD)
 	@echo "pnr: $*, small build"
-	$(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) finish 2>&1 | tee $(PNR_BUILD)/$*.log
-	$(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl \
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) finish 2>&1 | tee $(PNR_BUILD)/$*.log
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl \
 	  RUN_LOG_NAME_STEM=coa_corners 2>&1 | tee -a $(PNR_BUILD)/$*.log
 	touch $@
 
