@@ -3,11 +3,11 @@ Coari-TOE interface specification
 
 The Coari-TOE sends exchange orders over up to 64 TCP sessions on one
 10GBASE-R port. You trigger an order with a session and a template. The
-engine starts the frame from the template 3 cycles later, takes the
-order's late fields (price, size) while the frame streams, and sends it
-complete when you commit or cut with an error flag when you abort. This
-document specifies everything visible at the ports and registers. It is
-the reference for the transaction-level model and the tests.
+engine starts the frame from the template 3 cycles later and takes the
+order's late fields (price, size) while the frame streams. When you
+commit, the frame is sent complete, and when you abort, it is cut with an
+error flag. Everything seen at the ports and registers is specified here,
+and the transaction-level model and the tests are written from it.
 
 Clock, reset and builds
 -----------------------
@@ -44,7 +44,7 @@ Conventions
 Lane 0 of every 32-bit data bus (``tdata[7:0]``) is the first byte on
 the wire. The same holds for late-field data and for template words. In
 registers, MAC addresses, IP addresses and port numbers are numbers in
-network order: the first byte on the wire is the most significant
+network order, with the first byte on the wire as the most significant
 (10.0.0.1 is ``0x0A000001``). Sequence arithmetic is modulo 2^32, and
 "a < b" for sequence numbers means ``(a - b)`` is negative as a 32-bit
 signed value.
@@ -62,7 +62,7 @@ Ports
    * - ``clk``, ``rst``
      - in
      - 1
-     - Clock, synchronous active-high reset.
+     - Clock and synchronous active-high reset.
    * - ``m_axis_tx_tdata``, ``tkeep``, ``tvalid``, ``tready``, ``tlast``,
        ``tuser``
      - out (tready in)
@@ -79,8 +79,8 @@ Ports
      - MAC receive, FCS removed. ``tuser`` on the last beat marks a bad
        frame. As from a 10GBASE-R MAC, a frame has at least 15 beats
        (60 bytes, padding included) and the first beats of two frames are
-       at least 16 cycles apart. ``tready`` is low during reset and in the first cycle after
-       it, and high at every other time.
+       at least 16 cycles apart. Outside reset (see Reset), ``tready`` is
+       always high.
    * - ``s_trig_valid``, ``s_trig_ready``
      - in, out
      - 1, 1
@@ -95,8 +95,8 @@ Ports
    * - ``s_field_valid``, ``s_field_offset``, ``s_field_data``
      - in
      - 1, 9, 32
-     - Late field: 4 bytes at frame byte offset ``s_field_offset``.
-       There is no ready.
+     - Late field of 4 bytes at frame byte offset ``s_field_offset``,
+       with no ready.
    * - ``s_decision_commit``, ``s_decision_abort``
      - in
      - 1, 1
@@ -127,9 +127,8 @@ Frame format
 ------------
 
 Every frame is Ethernet II, IPv4 with a 20-byte header (version 4, IHL
-5, TOS 0, ID 0, DF set, TTL 64, protocol 6) and TCP. The IPv4 ID is zero
-in every frame, which RFC 6864 allows for atomic datagrams, so no frame
-builder shares an ID counter. Data segments have a 20-byte TCP header, so
+5, TOS 0, ID 0, DF set, TTL 64, protocol 6) and TCP. RFC 6864 allows the
+ID of 0 for atomic datagrams. Data segments have a 20-byte TCP header, so
 the payload starts at frame byte 54, in beat 13 lane 2.
 
 .. list-table::
@@ -179,7 +178,27 @@ is 30 beats.
 
 The advertised window field is ``SYN_WND`` in the SYN and in every
 segment of a connection whose peer did not send the window-scale option,
-and ``RCV_WND`` otherwise (both set at open, see Opening a session).
+and ``RCV_WND`` otherwise (both are set at open, see Opening a session).
+
+Opening a session
+-----------------
+
+To open a session, write the open registers (``OPEN_*``), then
+``COMMAND`` with command 1. ``busy`` is set from the cycle in which the B
+response of the ``COMMAND`` write is valid until the command is done, so
+a read issued after that response returns busy or the new result, never
+the previous one. While busy, further ``COMMAND`` writes are held.
+
+Open is refused if the session is not CLOSED. Otherwise it waits until
+the session has no order in flight, no pending control frame and no
+offered retransmitted frame (one cut with ``tuser`` by the old
+connection's reset still counts until its last beat is transferred). It
+then initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
+credit, RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive
+lookup key and the header template, enters SYN_SENT and requests the SYN.
+``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is
+``min(window >> scale, 65535)``. The open registers are read during the
+open, so they must not be written while busy.
 
 Message templates and descriptors
 ---------------------------------
@@ -212,22 +231,29 @@ above 256, or, in pad mode, when its pad offset is odd or the pad word
 is not inside the message. Any write to a word of the template clears
 valid, and a write to a word of a template whose sum is being computed
 also cancels that computation, so valid is set only after a sum that no
-write interrupted. You then have to write the descriptor again. A trigger
+write interrupted. You must then write the descriptor again. A trigger
 on a template that is not valid is refused.
 
 Template bytes that a late field will overwrite, and the pad word, must
 be zero in the template. The engine does not check this.
 
+Writes while orders run
+~~~~~~~~~~~~~~~~~~~~~~~
+
 A host write to a template word or to a descriptor waits, with its write
 response, while an order on that template is in flight (from its trigger
 handshake until its last beat is transferred, or until its refusal), and
-in the handshake cycle of a trigger on it. From the first cycle in which
-the write waits until it lands, the template counts as not valid, so
-every trigger on it with its handshake in that span is refused with
-``REFUSED_TEMPLATE``. The write then waits only for the orders that were
-in flight when it began to wait, which are at most the order on the line
-and one staged order. Repeated triggers therefore cannot hold the write,
-or the configuration port behind it.
+in the handshake cycle of a trigger on it. The write starts to wait 3
+cycles after its AXI4-Lite write handshake. A trigger whose handshake
+comes earlier can still be accepted, and the write then waits for that
+order. Reads never wait.
+
+From the first cycle in which the write waits until it lands, the
+template counts as not valid, so every trigger on it with its handshake
+in that span is refused with ``REFUSED_TEMPLATE``. The write then waits
+only for the orders that were in flight when it began to wait, which are
+at most the order on the line and one staged order. Repeated triggers
+therefore cannot hold the write, or the configuration port behind it.
 
 The write lands at most 3 cycles after the last beat of those orders is
 transferred, or after their refusal. A template word write also needs a
@@ -236,14 +262,8 @@ templates stream it can wait for up to the message part of one of their
 frames, until the header beats of the next. A descriptor write also
 waits for a sum that is still running (see Where requests meet). A write
 that meets no order lands within 3 cycles. Once it has landed, the
-template behaves like any rewritten template: a word write has cleared
+template behaves like any rewritten template. A word write has cleared
 valid, and a descriptor write has started a new sum.
-
-The write starts to wait 3 cycles after its AXI4-Lite write handshake. A
-trigger whose handshake comes earlier can still be accepted, and the
-write then waits for that order. Reads never wait. The descriptor memory
-and the template memory are not cleared by reset, but every valid bit
-is.
 
 The order path
 --------------
@@ -254,8 +274,7 @@ Acceptance
 ``s_trig_ready`` is high when no order is open and the staging slot is
 free. The engine holds at most two orders, an active one on the wire and
 a staged one waiting for the line, and at most one of them is open
-(undecided). ``s_trig_ready`` is low during reset and in the first cycle
-after it.
+(undecided).
 
 An order is open from its trigger handshake (cycle 0) until its decision
 is taken. It is in flight from cycle 0 until its last beat is
@@ -300,13 +319,13 @@ window or SND.NXT changes, with same-cycle changes combined, so the
 credit is never negative and at most the ring size. The in-flight length
 is the length of a committed order of the same session that has not yet
 finished on the wire. It is cleared at the clock edge at which SND.NXT
-takes it, and it no longer counts once the order has been force-aborted. The order's sequence number is ``SND.NXT + in-flight length``
-as seen by the check.
+takes it, and it no longer counts once the order has been force-aborted.
+The order's sequence number is ``SND.NXT + in-flight length`` as seen by
+the check.
 
 A refused order sends no beat. Its result is caused in cycle 2 and is
 issued in cycle 3, or later behind an older result caused in the same
-cycle.
-``s_trig_ready`` is high again from cycle 3.
+cycle. ``s_trig_ready`` is high again from cycle 3.
 
 Timing on an idle line
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -366,8 +385,8 @@ negation of the fields' sum (bitwise NOT of the folded 16-bit sum) into
 the pad word. When the fields' sum is a ones'-complement zero, the pad
 word can be either ``0x0000`` or ``0xFFFF``, which both leave the checksum
 valid. A field at an even offset adds ``data[7:0]:data[15:8]`` and
-``data[23:16]:data[31:24]`` as checksum words; a field at an odd offset
-adds the same words byte-swapped.
+``data[23:16]:data[31:24]`` as checksum words, and a field at an odd
+offset adds the same words byte-swapped.
 
 Decisions and aborts
 ~~~~~~~~~~~~~~~~~~~~
@@ -390,7 +409,7 @@ first beat is loaded is sent as its first beat alone, with ``tlast`` and
 ``tuser``. An abort presented in the cycle in which the last beat is
 loaded sets ``tuser`` on that last beat.
 
-Forced aborts, besides the field cases above:
+The other forced aborts are these:
 
 .. list-table::
    :header-rows: 1
@@ -415,11 +434,11 @@ cycles after the last beat of an accepted RST (for a host abort see Where
 requests meet). A session reset reaches every in-flight order of that
 session whose check is in the reset's cycle or earlier as
 ``FORCED_RESET``, unless the order's last beat was loaded into the output
-register before the reset's cycle. Such a beat can no longer change, so the order completes as it was
-decided (``COMMITTED`` and SND.NXT advanced, or ``ABORTED`` with
-``tuser``), and the RST that follows takes the advanced SND.NXT. A trigger whose
-check comes after the reset's cycle is refused with ``REFUSED_STATE``.
-A trigger in the cycle an RST is applied is therefore refused.
+register before the reset's cycle. Such a beat can no longer change, so
+the order completes as it was decided (``COMMITTED`` and SND.NXT
+advanced, or ``ABORTED`` with ``tuser``), and the RST that follows takes
+the advanced SND.NXT. A trigger whose check comes after the reset's cycle
+is refused with ``REFUSED_STATE``.
 
 SND.NXT and the ring
 ~~~~~~~~~~~~~~~~~~~~
@@ -474,12 +493,12 @@ Control frames and the transmit arbiter
 
 A staged order always goes next. Otherwise the arbiter takes control
 frames (RST, then SYN and FIN, then ACK, probe and keepalive) before
-retransmitted data,
-round-robin across sessions within each class. Requests are per-session
-pending bits, so repeated requests merge. A background frame is started
-only when it is complete and never while an accepted order waits for the
-line. A SYN on the line is cut with ``tuser`` at the next beat when an
-order is waiting, and is requested again.
+retransmitted data, round-robin across sessions within each class.
+Requests are per-session pending bits, so repeated requests merge. A
+background frame is started only when it is complete and never while an
+accepted order waits for the line. A SYN on the line is cut with
+``tuser`` at the next beat when an order is waiting, and is requested
+again.
 
 .. list-table::
    :header-rows: 1
@@ -526,22 +545,29 @@ The receive path
 
 A frame is processed at its last beat, and nothing in it takes effect
 before then. It is dropped, and counted by reason, unless all of these
-hold: ``tuser`` is clear, the destination MAC is ``LOCAL_MAC``, the
-EtherType is ``0800``, version 4 and IHL 5, MF clear and fragment offset
-zero, protocol 6, a valid IPv4 checksum, destination IP ``LOCAL_IP``, a
-total length from 40 to 1500 that fits the frame (Ethernet padding after
-it is ignored), a TCP data offset from 5 to the total length less 20, a
-valid TCP checksum, and a session whose remote IP, remote port and local
-port match and whose lookup key is enabled (open enables it, and an RST or
-abort disables it), and the session must not be CLOSED. If more than one
-enabled session has the same key, a segment is taken by the lowest-numbered
-of them, and is dropped if that session is CLOSED.
+hold:
 
-Drops are counted by the first failing check in the order listed above.
+- ``tuser`` is clear.
+- The destination MAC is ``LOCAL_MAC``.
+- The EtherType is ``0800``.
+- The IPv4 header has version 4 and IHL 5, MF clear and fragment offset
+  zero, and protocol 6.
+- The IPv4 checksum is valid.
+- The destination IP is ``LOCAL_IP``.
+- The total length is from 40 to 1500 and fits the frame (Ethernet
+  padding after it is ignored), and the TCP data offset is from 5 to the
+  total length less 20.
+- The TCP checksum is valid.
+- A session matches the remote IP, remote port and local port, with its
+  lookup key enabled (open enables it, and an RST or abort disables it),
+  and the session is not CLOSED.
+
+If more than one enabled session has the same key, a segment is taken by
+the lowest-numbered of them, and is dropped if that session is CLOSED.
+Drops are counted by the first failing check in the order of this list.
 A segment that passes them can still be dropped for its sequence number,
-for FIFO space or for the session's state.
-
-Receive drop reasons:
+for FIFO space or for the session's state. The reasons are numbered as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -624,8 +650,8 @@ In every other state except CLOSED:
   advances RCV.NXT by one and moves the connection on (ESTABLISHED to
   CLOSE_WAIT).
 - A segment whose new bytes (after the front trim) would not fit in the
-  receive FIFO loses its payload and FIN, which are not acknowledged, but its ACK, window and
-  RST are still processed.
+  receive FIFO loses its payload and FIN, which are not acknowledged, but
+  its ACK, window and RST are still processed.
 - A segment with payload or FIN that is out of order or old is dropped
   and answered with an immediate ACK. Its ACK and window are still
   processed.
@@ -650,8 +676,8 @@ those sequence numbers.
 
 A retransmitted data segment carries flags ACK and PSH, the session's
 RCV.NXT and advertised window as read when the segment is planned (which
-can be while the segment before it is still sent), and at
-most ``min(effective MSS, BG_CAP - 58)`` payload bytes. It is built
+can be while the segment before it is still sent), and at most
+``min(effective MSS, BG_CAP - 58)`` payload bytes. It is built
 complete, checksums included, before it is offered to the line, so it
 never delays an order by more than the rest of one frame.
 
@@ -673,12 +699,12 @@ order or a control frame has the line. Its first beat is valid in the
 cycle after the offer on a free line, and otherwise in the cycle after
 the last beat of the frame ahead is transferred, unless an order waits or
 a control frame is ready then. When the session of an offered frame is
-reset (RST accepted, host abort or give-up) or enters CLOSED,
-the frame is ended like an aborted order: the next beat loaded into the
-output register carries ``tlast`` and ``tuser``, so the MAC poisons the
-frame. The beat already held in the output register, by MAC backpressure
-or by another frame on the line, is not changed, so the poisoned frame
-has at least two beats. A frame whose last beat was loaded before the
+reset (RST accepted, host abort or give-up) or enters CLOSED, the frame
+is ended like an aborted order. The next beat loaded into the output
+register carries ``tlast`` and ``tuser``, so the MAC poisons the frame.
+The beat already held in the output register, by MAC backpressure or by
+another frame on the line, is not changed, so the poisoned frame has at
+least two beats. A frame whose last beat was loaded before the
 reset's cycle is sent whole. A frame of the session that is not yet
 offered is never sent. A poisoned frame still counts in
 ``SEGMENTS_RETRANSMITTED``.
@@ -698,28 +724,24 @@ go-back starts it again from SND.UNA, whatever the go-back is doing when
 the expiry is taken. A segment that is already being read from the ring,
 or built and waiting for the line, is still sent, but the go-back
 continues from SND.UNA and not from the end of that segment, and a
-go-back that had just found its data all resent runs again. The FIN is requested when the last
-data segment before it starts on the line, so it never overtakes that
-segment. When the peer's window ends the go-back before the FIN, the FIN
-is not sent, and the next expiry tries again.
+go-back that had just found its data all resent runs again. The FIN is
+requested when the last data segment before it starts on the line, so it
+never overtakes that segment. When the peer's window ends the go-back
+before the FIN, the FIN is not sent, and the next expiry tries again.
 
 Go-back and fast-retransmit segments are bounded by the peer's window as
-read when each segment is planned: data ends at
+read when each segment is planned. Data ends at
 ``min(E, SND.UNA + SND.WND)``, with SND.UNA and SND.WND (the peer's last
 accepted window) taken from the same read as RCV.NXT. A window that
 shrinks after that read does not stop the segment, which can then end past
 the new right edge, because RFC 9293 (section 3.8.6, Managing the Window)
 lets a sender retransmit old data beyond ``SND.UNA + SND.WND`` after the
-window shrinks. A segment can wait
-behind orders for any time once built, so the overrun is not bounded in
-time, but it never passes the right edge of any window the peer accepted,
-and the next segment is planned with the new window. When the window
-leaves nothing to send because it is zero, the expiry sends a probe
-instead of data and the retry count does not increase, so a peer that
-holds its window at zero is never reset.
-Entering CLOSED, for any reason, drops every retransmission of the session
-that has not been offered, and ends an offered one with ``tuser`` as
-described above.
+window shrinks. A segment can wait behind orders for any time once built,
+so the overrun is not bounded in time, but it never passes the right edge
+of any window the peer accepted, and the next segment is planned with the
+new window. When the window leaves nothing to send because it is zero,
+the expiry sends a probe instead of data and the retry count does not
+increase, so a peer that holds its window at zero is never reset.
 
 An ACK that covers a segment while it is being read from the ring
 discards that segment, and the go-back continues at the new SND.UNA,
@@ -973,28 +995,34 @@ between still finds TIME_WAIT and is acknowledged, but the session
 closes without a restart. With control otherwise idle, this is a FIN
 whose last beat arrives 14 to 5 cycles before the CLOSED write.
 
+Abort (command 3) closes the session at once. The state becomes CLOSED,
+every in-flight order of the session is force-aborted, the receive lookup
+key is disabled, and in the next cycle an RST (with ACK, at SND.NXT) is
+requested.
+
 Entering CLOSED for any reason disables the receive lookup key and stops
-every timer of the session. Only an RST accepted from the peer and a host abort force-abort
-in-flight orders and drop pending control frames; a give-up does the same
-and then sends an RST.
+every timer of the session. Only an RST accepted from the peer, a host
+abort and a give-up force-abort in-flight orders and drop pending control
+frames, and a give-up then sends an RST.
 
 Counters
 --------
 
-Each session has 16 counter words, of which 13 are used. Counters are 32
-bits, wrap at 2^32, and are not cleared by open or by reset, so you must
-clear a counter before its first use. A write of any value to a counter
-address clears that counter. Counting never stops or loses an event, also
-while a counter is being read or cleared. A read or clear waits until the
-increments queued before it are counted, which can take a few hundred
-cycles under the heaviest load, and the read returns the count with them.
-A clear takes effect in one cycle between the write's
-address handshake and its response. Events up to that cycle are cleared
-with the counter, so a clear and an increment of the same counter in one
-cycle leave it at zero, and events after it are counted. Counter words 13
-to 15 of a session are reserved. Every source has a queue deep enough for
-its worst burst (up to 64 timer expiries in one microsecond), so no event
-is lost.
+Each session has 16 counter words. Words 0 to 12 hold the counters in
+the table below, and words 13 to 15 are reserved. Counters are 32 bits,
+wrap at 2^32, and are not cleared by open or by reset, so you must clear a
+counter before its first use. A write of any value to a counter address
+clears that counter.
+
+Counting never stops or loses an event, also in the worst burst (up to 64
+timer expiries in one microsecond) and while a counter is being read or
+cleared. A read or clear waits until the increments queued before it are
+counted, which can take a few hundred cycles under the heaviest load, and
+the read returns the count with them. A clear takes effect in one cycle
+between the write's address handshake and its response. Events up to that
+cycle are cleared with the counter, so a clear and an increment of the
+same counter in one cycle leave it at zero, and events after it are
+counted.
 
 .. list-table::
    :header-rows: 1
@@ -1031,14 +1059,14 @@ is lost.
        sends a zero-window probe instead of data is not counted.
    * - ``0x20``
      - ``FAST_RETRANSMITS``
-     - segments resent by fast retransmit: a data segment when its first
-       beat is transferred (also if it is then poisoned), and a lone FIN
-       when the third duplicate ACK is taken, which can be before the FIN
-       request reaches the line and counts even if a reset then drops
-       that request. A third duplicate ACK during a go-back, which
-       only enters recovery, is not counted, nor is a fast retransmit that
-       sends nothing because the peer's window is closed or an ACK covered
-       the outstanding data first.
+     - segments resent by fast retransmit. A data segment is counted
+       when its first beat is transferred (also if it is then poisoned).
+       A lone FIN is counted when the third duplicate ACK is taken, which
+       can be before the FIN request reaches the line, and it counts even
+       if a reset then drops that request. A third duplicate ACK during a
+       go-back, which only enters recovery, is not counted, nor is a fast
+       retransmit that sends nothing because the peer's window is closed
+       or an ACK covered the outstanding data first.
    * - ``0x24``
      - ``DUP_ACKS``
      - segments counted as duplicate ACKs
@@ -1120,10 +1148,26 @@ clears all three, and open clears none of them.
      - a late field or decision was dropped with no open order
      -
 
-``SESSION_LAST_ERROR`` codes: 0 none, 1 RST received, 2 retransmission
-give-up, 3 keepalive give-up, 4 host abort. ``irq`` is high while any bit
-of ``ERROR_STATUS & ERROR_ENABLE`` is set or any session has a bit of
-``SESSION_EVENTS & EVENT_ENABLE`` set. ``EVENT_SESSIONS_LO`` and
+``SESSION_LAST_ERROR`` holds one of these codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Last error
+   * - 0
+     - none
+   * - 1
+     - RST received
+   * - 2
+     - retransmission give-up
+   * - 3
+     - keepalive give-up
+   * - 4
+     - host abort
+
+``irq`` is high while any bit of ``ERROR_STATUS & ERROR_ENABLE`` is set
+or any session has a bit of ``SESSION_EVENTS & EVENT_ENABLE`` set. ``EVENT_SESSIONS_LO`` and
 ``EVENT_SESSIONS_HI`` show which sessions have such an enabled event bit
 set. ``irq`` follows a change of status or enable within 3 cycles.
 
@@ -1135,13 +1179,14 @@ The port serves one transfer at a time and raises ``awready`` and
 ``wready`` together, so AW and W are always accepted in the same cycle,
 which is the write handshake. A transfer ends with its B or R handshake
 before the port accepts the next one.
+
 A write with any strobe clear, or a read or write of an address in a
 session or template that the build does not have, is answered ``SLVERR``
 and has no effect. Reads and writes of reserved addresses answer ``OKAY``,
 read zero and have no effect, and so do writes to read-only registers.
 Unused bits read zero, and ``COMMAND`` reads zero. The session registers
 of a session that has not been opened since reset hold no defined value,
-because reset clears only the state; a refusal on such a session reports
+because reset clears only the state. A refusal on such a session reports
 an undefined sequence number.
 
 .. list-table::
@@ -1175,8 +1220,8 @@ an undefined sequence number.
    * - ``0x000020``
      - ``BG_CAP``
      - RW
-     - [10:0] background frame cap in bytes, 64 to 1518 (reset 1518);
-       other values are clamped
+     - [10:0] background frame cap in bytes, 64 to 1518 (reset 1518).
+       Other values are clamped.
    * - ``0x000024``
      - ``TICK_INCREMENT``
      - RW
@@ -1244,7 +1289,8 @@ an undefined sequence number.
    * - ``0x000090``
      - ``EVENT_SESSIONS_LO``
      - RO
-     - bit s: session s has an enabled event bit set (sessions 0 to 31)
+     - bit s is set while session s has an enabled event bit set
+       (sessions 0 to 31)
    * - ``0x000094``
      - ``EVENT_SESSIONS_HI``
      - RO
@@ -1281,7 +1327,7 @@ an undefined sequence number.
    * - ``0x000110``
      - ``OPEN_MSS``
      - RW
-     - [10:0] our MSS, 64 to 1460
+     - [10:0] local MSS, 64 to 1460
    * - ``0x000114``
      - ``OPEN_RCV_WINDOW``
      - RW
@@ -1360,42 +1406,59 @@ an undefined sequence number.
      - RO
      - ring word j of session s (j below ring bytes / 4)
 
-Session states in ``SESSION_STATE``: 0 CLOSED, 1 SYN_SENT, 2 ESTABLISHED,
-3 FIN_WAIT_1, 4 FIN_WAIT_2, 5 CLOSING, 6 TIME_WAIT, 7 CLOSE_WAIT,
-8 LAST_ACK.
+The state field of ``SESSION_STATE`` is coded as follows.
 
-Command results in ``COMMAND_STATUS``: 0 done, 1 session not CLOSED (open
-refused), 2 session CLOSED (close or abort refused), 3 bad parameter
-(MSS or scale out of range, or a session the build does not have, checked
-first), 4 unknown command, 5 close refused because the session is not
-ESTABLISHED or CLOSE_WAIT. While busy,
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - State
+   * - 0
+     - CLOSED
+   * - 1
+     - SYN_SENT
+   * - 2
+     - ESTABLISHED
+   * - 3
+     - FIN_WAIT_1
+   * - 4
+     - FIN_WAIT_2
+   * - 5
+     - CLOSING
+   * - 6
+     - TIME_WAIT
+   * - 7
+     - CLOSE_WAIT
+   * - 8
+     - LAST_ACK
+
+The result field of ``COMMAND_STATUS`` is coded as follows. While busy,
 ``COMMAND_STATUS`` keeps the previous command's result.
 
-Opening a session
------------------
+.. list-table::
+   :header-rows: 1
 
-Write the open registers, then ``COMMAND`` with command 1. ``busy`` is
-set from the cycle in which the B response of the ``COMMAND`` write is
-valid until the command is done, so a read issued after that response
-returns busy or the new result, never the previous one. While busy,
-further ``COMMAND`` writes are held. Open is refused if the session is not CLOSED. Otherwise it waits
-until the session has no order in flight, no pending control frame and no
-offered retransmitted frame (one cut with ``tuser`` by the old
-connection's reset still counts until its last beat is transferred), then
-initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
-credit, RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive
-lookup key and the header template, enters SYN_SENT and requests the SYN.
-``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is
-``min(window >> scale, 65535)``. The open registers are read during the
-open, so they must not be written while busy.
-
-Abort (command 3) closes the session at once: the state becomes CLOSED,
-every in-flight order of the session is force-aborted, the receive lookup
-key is disabled, and in the next cycle an RST (with ACK, at SND.NXT) is
-requested. Close (command 2) is described in Closing a session.
+   * - Result
+     - Meaning
+   * - 0
+     - done
+   * - 1
+     - session not CLOSED (open refused)
+   * - 2
+     - session CLOSED (close or abort refused)
+   * - 3
+     - bad parameter (MSS or scale out of range, or a session the build
+       does not have, checked first)
+   * - 4
+     - unknown command
+   * - 5
+     - close refused because the session is not ESTABLISHED or CLOSE_WAIT
 
 Where requests meet
 -------------------
+
+These are the outcomes where two requests meet on one session, template,
+counter or port.
 
 .. list-table::
    :header-rows: 1
@@ -1403,86 +1466,86 @@ Where requests meet
    * - Requests
      - Outcome
    * - SND.NXT write (order end) and parser RE write in one cycle
-     - combined: RE is raised to the new SND.NXT if below it, and the
-       credit is taken from the combined result
+     - The writes are combined. RE is raised to the new SND.NXT if below
+       it, and the credit is taken from the combined result.
    * - parser and control writes to one session
-     - control writes only a CLOSED session with nothing in flight
-       (fields) or in its state machine step (state), so they never meet
-       on a field
+     - Control writes the fields only of a CLOSED session with nothing
+       in flight, and the state only in its state machine step, so the
+       two never meet on a field.
    * - late field and decision in one cycle
-     - field first, then decision
+     - The field is applied first, then the decision.
    * - trigger and session reset in one cycle
-     - refused (``REFUSED_STATE``)
+     - The trigger is refused (``REFUSED_STATE``).
    * - session reset and an in-flight order
-     - ``FORCED_RESET`` for every in-flight order of the session whose last
-       beat is not yet loaded
+     - Every in-flight order of the session whose last beat is not yet
+       loaded gets ``FORCED_RESET``.
    * - commit and session reset in one cycle
-     - the reset wins: ``FORCED_RESET``, the commit is consumed and the
-       final result is ``ABORTED``
+     - The reset wins. The order gets ``FORCED_RESET``, the commit is
+       consumed and the final result is ``ABORTED``.
    * - host write and an in-flight order on one template
-     - the write waits for the orders in flight when it began to wait,
+     - The write waits for the orders in flight when it began to wait,
        and triggers on the template meanwhile are refused
-       (``REFUSED_TEMPLATE``)
+       (``REFUSED_TEMPLATE``).
    * - host write and a trigger handshake on its template in one cycle
-     - the write waits in that cycle; the trigger is refused if the write
-       was already waiting, and is otherwise an order the write waits for
+     - The write waits in that cycle. The trigger is refused if the write
+       was already waiting, and is otherwise an order the write waits for.
    * - host template write and the sum of that template
-     - the sum is cancelled and the descriptor stays invalid
+     - The sum is cancelled and the descriptor stays invalid.
    * - two descriptor writes
-     - the second waits until the first sum has finished or been
-       cancelled
+     - The second waits until the first sum has finished or been
+       cancelled.
    * - ACK and probe (or keepalive) pending for one session
-     - one probe is sent and serves both; an ACK picked before the probe
-       request arrives is sent, and the probe follows it
+     - One probe is sent and serves both. An ACK picked before the probe
+       request arrives is sent, and the probe follows it.
    * - order and background frame
-     - the order goes first; a background frame never starts while an
-       accepted order waits
+     - The order goes first. A background frame never starts while an
+       accepted order waits.
    * - session reset or CLOSED and a retransmitted frame of the session
-     - a frame not yet offered is dropped; an offered one ends with
+     - A frame not yet offered is dropped. An offered one ends with
        ``tlast`` and ``tuser`` on the next beat loaded, unless its last
-       beat was loaded before the reset's cycle
+       beat was loaded before the reset's cycle.
    * - peer window that shrinks and a resent segment of the session
        already planned
-     - the segment is sent as planned, bounded by the window read when it
-       was planned, even where it passes the new right edge; segments
-       planned later use the new window
+     - The segment is sent as planned, bounded by the window read when it
+       was planned, even where it passes the new right edge. Segments
+       planned later use the new window.
    * - second RTO expiry and a go-back segment of the session being built
        or planned
-     - the expiry wins: a built or building segment is still sent, a
-       planned one is dropped, and the go-back starts again at SND.UNA
+     - The expiry wins. A built or building segment is still sent, a
+       planned one is dropped, and the go-back starts again at SND.UNA.
    * - go-back segment planned in the cycle the segment before it, of the
        same session, is complete
-     - the plan continues at the end of that segment, as it would one
-       cycle later; if that segment is discarded in that cycle instead,
-       the plan is dropped and the go-back continues at SND.UNA
+     - The plan continues at the end of that segment, as it would one
+       cycle later. If that segment is discarded in that cycle instead,
+       the plan is dropped and the go-back continues at SND.UNA.
    * - session reset, CLOSED or open and a resent segment of the session
        that is planned but not yet built
-     - the segment is dropped and never sent, and the session's go-back
-       and fast-retransmit work is cleared
+     - The segment is dropped and never sent, and the session's go-back
+       and fast-retransmit work is cleared.
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
-     - control applies one state change per cycle, in that order, and a
-       later change sees the state that an earlier one wrote
+     - Control applies one state change per cycle, in that order, and a
+       later change sees the state that an earlier one wrote.
    * - write of CLOSED or TIME_WAIT and an expiry of the session's
        transmit timer
-     - the write cancels an expiry that has not acted, so no give-up,
-       retransmission, probe or keepalive follows it; an expiry that has
-       acted comes before the write
+     - The write cancels an expiry that has not acted, so no give-up,
+       retransmission, probe or keepalive follows it. An expiry that has
+       acted comes before the write.
    * - any other state write, or a refusal for credit, and an expiry of
        the session's transmit timer
-     - the expiry acts first and the write is applied after it, except
+     - The expiry acts first and the write is applied after it, except
        that a refusal that finds the timer in keepalive use cancels a
-       keepalive expiry that has not acted (see Timers)
+       keepalive expiry that has not acted (see Timers).
    * - FIN received in TIME_WAIT and the TIME_WAIT expiry
-     - the FIN restarts the timer 11 cycles after its last beat and
-       cancels an expiry that has not acted by then; a later FIN that
+     - The FIN restarts the timer 11 cycles after its last beat and
+       cancels an expiry that has not acted by then. A later FIN that
        still finds TIME_WAIT is acknowledged, and the session closes (see
-       Closing a session)
+       Closing a session).
    * - close and a peer RST, a give-up or an abort of the same session
-     - whichever comes first wins, and a session that has become CLOSED
-       drops its pending FIN and sends none
+     - Whichever comes first wins, and a session that has become CLOSED
+       drops its pending FIN and sends none.
    * - host abort or close and a trigger of the session
-     - the abort takes effect (the reset's cycle) and close sets the
+     - The abort takes effect (the reset's cycle) and close sets the
        closing flag 5 cycles after the ``COMMAND`` write handshake, 3
        cycles after its B response is valid, and one cycle later for each
        receive event, timer expiry or sent FIN that control applies first.
@@ -1490,18 +1553,18 @@ Where requests meet
        checked first (an abort then ends it with ``FORCED_RESET`` unless
        its last beat was loaded), and a later one is refused
        (``REFUSED_STATE`` or ``REFUSED_CLOSING``). A status read issued
-       after the B response sees the change
+       after the B response sees the change.
    * - RCV.NXT write and a frame that carries the acknowledgment
-     - a segment writes RCV.NXT, and for a SYN-ACK the scale agreement
+     - A segment writes RCV.NXT, and for a SYN-ACK the scale agreement
        that picks the advertised window, 11 cycles after its last beat. A
        control frame reads acknowledgment and window in the cycle before
        its first beat is valid, and an order in its cycle 2. A
        retransmitted segment reads them when it is planned, which is
        before its build and after the third retransmitted frame before it
        has left (its last beat transferred, or dropped). A write in the
-       reading cycle counts as later
+       reading cycle counts as later.
    * - third duplicate ACK and a go-back of the session
-     - the duplicate ACK is judged 15 cycles after its last beat, later by
+     - The duplicate ACK is judged 15 cycles after its last beat, later by
        up to 4 cycles for each retransmission event of another session
        ahead of it. The go-back lasts until the engine plans the session
        again after the last segment of the round has been built and finds
@@ -1509,23 +1572,23 @@ Where requests meet
        window cut the round short. With no other session in a go-back,
        this is the cycle in which that segment's build completes, before
        its first beat is valid. A third duplicate ACK judged later is a
-       counted fast retransmit
+       counted fast retransmit.
    * - ACK that advances SND.UNA and a fast-retransmit segment read from
        the ring
-     - the segment is discarded and planned again at the new SND.UNA. If
+     - The segment is discarded and planned again at the new SND.UNA. If
        data is still outstanding, that segment is sent and counted once in
        ``FAST_RETRANSMITS`` when its first beat is transferred. Otherwise
-       nothing is sent or counted
+       nothing is sent or counted.
    * - AXI4-Lite write and read waiting together
-     - the write goes first when AW and W are both valid as the port
-       becomes free, otherwise the read
+     - The write goes first when AW and W are both valid as the port
+       becomes free, and otherwise the read.
    * - ``RING`` read and an order writing that word
-     - the read sees the ring as it stands 2 cycles after its AR
-       handshake, or later
-       while order bytes are being written. A word completed by a beat
-       transferred at least 3 cycles before the AR handshake reads new
+     - The read sees the ring as it stands 2 cycles after its AR
+       handshake, or later while order bytes are being written. A word
+       completed by a beat transferred at least 3 cycles before the AR
+       handshake reads new.
    * - write of a global register and its users
-     - timer registers (``RTO_*``, ``RETRY_LIMIT``, ``DELACK_TIME``,
+     - Timer registers (``RTO_*``, ``RETRY_LIMIT``, ``DELACK_TIME``,
        ``KEEPALIVE_*``, ``TIME_WAIT_TIME``) are read when a timer is set or
        expires, from 2 cycles after the B response, so an armed deadline
        never moves. A session's RTO meets new ``RTO_MIN`` and ``RTO_MAX``
@@ -1533,22 +1596,23 @@ Where requests meet
        ``KEEPALIVE_IDLE`` at zero sends nothing and stops. ``TICK_*`` apply
        from 2 cycles after the B response without resetting the phase or
        ``TIME_NOW``. ``BG_CAP`` applies to segments planned from the
-       cycle after the B response, and a segment already planned keeps its length.
-       ``LOCAL_MAC`` and ``LOCAL_IP`` are checked on receive from the B
-       response on, but an open session keeps sending the addresses it
-       was opened with, so change them only while every session is CLOSED
+       cycle after the B response, and a segment already planned keeps
+       its length. ``LOCAL_MAC`` and ``LOCAL_IP`` are checked on receive
+       from the B response on, but an open session keeps sending the
+       addresses it was opened with, so change them only while every
+       session is CLOSED.
    * - counter clear and increments of that counter
-     - the clear follows every increment whose event came before it
+     - The clear follows every increment whose event came before it.
    * - sticky bit set and a write of 1 to it in one cycle
-     - the bit stays set
+     - The bit stays set.
    * - SND.NXT write and a received segment of the same session
-     - the segment sees every write made up to the cycle before it takes
-       effect (11 cycles after its last beat); a write in that cycle
-       counts as later
+     - The segment sees every write made up to the cycle before it takes
+       effect (11 cycles after its last beat). A write in that cycle
+       counts as later.
    * - host stream transfers and a segment's FIFO room
-     - the room is judged 6 cycles after the segment's beat 11 is
+     - The room is judged 6 cycles after the segment's beat 11 is
        received, and counts the words and packets the host has taken up
-       to 2 cycles before that
+       to 2 cycles before that.
 
 Reset
 -----
@@ -1560,7 +1624,8 @@ treats as an underrun. A partly delivered host packet is cut the same
 way. Templates, descriptors and rings keep their memory contents, but
 every descriptor valid bit is cleared, so each descriptor must be written
 again. Configuration registers return to the reset values of the register
-map (zero where none is given). In the first cycle after reset every ready
-is still low.
-From the second cycle the block accepts transfers on every port. The
-first receive beat accepted after reset is taken as the start of a frame.
+map (zero where none is given).
+
+In the first cycle after reset every ready is still low. From the second
+cycle the block accepts transfers on every port. The first receive beat
+accepted after reset is taken as the start of a frame.
