@@ -1,8 +1,8 @@
 Coari-TOE unit interfaces
 =========================
 
-The top level ``coa_toe`` connects eight units. This document gives the
-contract of every port between them. Port lists are those of
+The top level ``coa_toe`` connects eight units, and every port between
+them has the contract given here. Port lists are those of
 ``rtl/coa_toe.v``, and field positions, codes and states are those of
 ``rtl/coa_defs.vh``. The behaviour seen at the block's ports is specified
 in the interface specification, which takes precedence.
@@ -30,7 +30,7 @@ in the interface specification, which takes precedence.
 
 All units run on ``clk`` with the synchronous active-high ``rst``.
 Strobes named ``*_valid`` without a ready are one-cycle pulses. Every
-output of a unit comes from a register unless this document says it is
+output of a unit comes from a register unless its contract says it is
 combinational.
 
 Session table
@@ -42,8 +42,7 @@ reader drives ``<reader>_rd_session`` from one of its own registers, and
 every ``<reader>_rd_<field>`` output is a combinational mux of that
 session's field. A read sees every write up to the previous clock edge,
 with no bypass. On the reader the same fields arrive as ``st_<field>``.
-
-Writes:
+The table is written through these ports:
 
 .. list-table::
    :header-rows: 1
@@ -53,7 +52,7 @@ Writes:
      - Effect
    * - ``nxt_wr_*``
      - launch
-     - SND.NXT := value; ``nxt_wr_fin`` also sets FIN_SENT
+     - SND.NXT := value. ``nxt_wr_fin`` also sets FIN_SENT
    * - ``rx_wr_*``
      - parser
      - each enable writes its group: ``una`` (SND.UNA), ``wnd``
@@ -65,7 +64,7 @@ Writes:
      - at open: SND.UNA = ISN, SND.NXT = ISN + 1, RE = ISN + 1,
        credit 0, SND.WND, WL1, WL2, RCV.NXT, duplicate count, peer scale,
        WS_OK and FIN_SENT zero, effective MSS = LOC_MSS =
-       ``init_loc_mss``, and the window and sum fields as given; state and
+       ``init_loc_mss``, and the window and sum fields as given. State and
        closing are not touched
    * - ``state_wr_*``
      - control
@@ -173,7 +172,9 @@ Template store
 
 ``coa_template_store`` owns the descriptor memory, the header templates
 (16 words per session, words 0 to 13 used) and the message templates, the
-descriptor valid bits (reset flops) and the template sum engine.
+descriptor valid bits (reset flops) and the template sum engine. The
+stored descriptor fields are length, pad mode, pad offset and template
+sum (``DESC_*`` in ``coa_defs.vh``).
 
 .. list-table::
    :header-rows: 1
@@ -182,10 +183,10 @@ descriptor valid bits (reset flops) and the template sum engine.
      - Contract
    * - ``desc_rd_en``, ``desc_rd_addr``
      - launch, combinational from the trigger port in the handshake
-       cycle; ``desc_rd_data`` (stored fields) and ``desc_rd_valid``
+       cycle. ``desc_rd_data`` (stored fields) and ``desc_rd_valid``
        follow in the next cycle, straight from the memory
    * - ``hdr_rd_*``, ``msg_rd_*``
-     - launch reads, always served; data in the next cycle. Address
+     - launch reads, always served. Data in the next cycle. Address
        ``{session, word}`` and ``{session, template, word}``
    * - ``use_valid``, ``use_addr``
      - launch's two order slots (registered): ``{session, template}`` of
@@ -203,35 +204,22 @@ descriptor valid bits (reset flops) and the template sum engine.
    * - ``arb_rd_*``
      - arbiter header read. ``arb_rd_en`` and the address are held until
        ``arb_rd_grant`` (combinational, low in a cycle where launch reads
-       the header memory or an accepted header write waits for it); data
+       the header memory or an accepted header write waits for it). Data
        in the cycle after the grant
    * - ``rtx_hdr_rd_*``
-     - retransmit builder header read, same contract as ``arb_rd_*``;
-       when both wait, ``arb_rd_*`` is granted first
+     - retransmit builder header read, same contract as ``arb_rd_*``.
+       When both wait, ``arb_rd_*`` is granted first
    * - ``hdr_wr_*``
      - control writes header words at open, valid/ready
    * - ``host_*``
      - host access through control, valid/ready, one response per
        request (writes too). The store takes one read and one write at a
-       time; a read is answered while a write waits, and a write is
+       time. A read is answered while a write waits, and a write is
        answered only when no read is outstanding. A write to
-       ``DESC_STATUS`` changes nothing and never waits. ``host_addr`` is ``{session, template,
-       word}``; with ``host_desc`` set, word bit 0 selects ``DESC`` (0)
-       or ``DESC_STATUS`` (1). Read data for ``DESC`` uses the register
-       layout of the interface specification
-
-Primitives
-----------
-
-``coa_ram_sp`` returns read data one cycle after a read and keeps it
-through idle and write cycles. ``coa_ram_1r1w`` returns the old data when
-a read and a write meet on one address. ``coa_fifo`` has registered
-outputs, holds DEPTH + 1 words and keeps ``s_ready`` low in reset and in
-the first cycle after it. Arrays of at most 4,096 bits are flops, larger
-ones ASAP7 fakeram macros.
-
-Stored descriptor fields: length, pad mode, pad offset and template sum
-(``DESC_*`` in ``coa_defs.vh``).
+       ``DESC_STATUS`` changes nothing and never waits. ``host_addr`` is
+       ``{session, template, word}``. With ``host_desc`` set, word bit 0
+       selects ``DESC`` (0) or ``DESC_STATUS`` (1). Read data for
+       ``DESC`` uses the register layout of the interface specification
 
 Header template
 ~~~~~~~~~~~~~~~
@@ -257,10 +245,10 @@ Launch and checksum
 
 ``coa_launch`` holds the order slots, the launch check, the forced aborts
 and the loader. Its ports to the strategy are the block's trigger, field,
-decision and result ports. ``coa_launch_beat`` contains, for each of the two
-slots, the late-field unit (``coa_launch_fields``) and ``coa_csum``, and it
-builds the beat that the loader puts into the output register. Its
-contract is given below the launch table.
+decision and result ports. ``coa_launch_beat`` contains, for each of the
+two slots, the late-field unit (``coa_launch_fields``) and ``coa_csum``,
+and it builds the beat that the loader puts into the output register. Its
+ports follow those of launch.
 
 .. list-table::
    :header-rows: 1
@@ -268,7 +256,7 @@ contract is given below the launch table.
    * - Port
      - Contract
    * - ``m_order_*``
-     - order frames, AXI4-Stream from launch's output register; the
+     - order frames, AXI4-Stream from launch's output register. The
        arbiter passes them to the MAC through a mux
    * - ``order_wait``
      - high from a trigger handshake (combinational in that cycle) until
@@ -277,7 +265,7 @@ contract is given below the launch table.
    * - ``st_rd_session``, ``st_*``
      - session table read port ``launch_rd_*`` (state, closing, credit,
        effective MSS, SND.NXT, RCV.NXT, WS_OK, advertised windows and
-       header sums); ``st_rd_session`` is registered
+       header sums). ``st_rd_session`` is registered
    * - ``hold_valid``, ``hold_addr``
      - from the template store. A trigger whose cycle 1 sees
        ``hold_valid`` with ``hold_addr`` equal to its ``{session,
@@ -295,7 +283,7 @@ contract is given below the launch table.
        transfer
    * - ``fin_req_*``
      - control asks for a FIN (valid/ready). Launch sends it once the
-       session has no order in flight and a credit of at least 1: it
+       session has no order in flight and a credit of at least 1. It
        writes SND.NXT + 1 with ``nxt_wr_fin`` and pulses ``fin_done_*``.
        A session reset cancels a waiting FIN without ``fin_done``
    * - ``reset_valid``, ``reset_session``
@@ -315,7 +303,7 @@ contract is given below the launch table.
    * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
      - pulse in the cycle of the ``nxt_wr_*`` write of an order end, with
        the acknowledgment number the frame carried (RCV.NXT as read at
-       its check); a FIN write has none
+       its check). A FIN write has none
 
 ``coa_launch_beat`` is combinational from its inputs to ``beat_data``
 except for the field registers and sums held per slot.
@@ -333,7 +321,7 @@ except for the field registers and sums held per slot.
      - clears a slot's late fields in the cycle the slot is freed
    * - ``field_offset``, ``field_data``, ``field_offer``, ``field_write``
      - a late field offered to at most one slot, and written there when
-       launch found no fault; ``field_write`` is a subset of
+       launch found no fault. ``field_write`` is a subset of
        ``field_offer``
    * - ``overlap``, ``full``
      - per slot, the offered field overlaps a held one, or the slot
@@ -418,7 +406,7 @@ are for ``SESSION_WIDTH`` = SW.
    * - ``cfg_bg_cap``
      - in
      - 11
-     - ``BG_CAP`` in bytes; values below 64 count as 64
+     - ``BG_CAP`` in bytes. Values below 64 count as 64
    * - ``hdr_rd_en``, ``hdr_rd_addr``, ``hdr_rd_grant``, ``hdr_rd_data``
      - out, out, in, in
      - 1, SW + 4, 1, 32
@@ -531,8 +519,9 @@ A planner picks a session with go-back work or a pending fast
 retransmit, round-robin, reads its table entry and hands the planned
 segment to the builder once the builder is idle and its next slot is
 free. The planner starts on the next segment as soon as it has handed one
-over, so planning overlaps the build and the send. The segment is ``[S, S + L)`` with
-``S = max(P, SND.UNA)``, or ``S = SND.UNA`` for a fast retransmit, and
+over, so planning overlaps the build and the send. The segment is
+``[S, S + L)`` with ``S = max(P, SND.UNA)``, or ``S = SND.UNA`` for a
+fast retransmit, and
 ``L = min(end - S, effective MSS, BG_CAP - 58)``. The end is E for a
 go-back and SND.NXT (SND.NXT - 1 with FIN_SENT) for a fast retransmit.
 The end is then cut to ``SND.UNA + SND.WND`` when that comes first, so no
@@ -549,7 +538,7 @@ at SND.UNA. A plan that finds the go-back over behind such a segment
 waits until the segment is complete before it clears the go-back work
 and asks for the FIN. A plan whose table read falls in the cycle in which
 the builder ends a segment of its session still counts as behind that
-segment: it takes the segment's ``S + L``, which equals the P written in
+segment. It takes the segment's ``S + L``, which equals the P written in
 that cycle, and it is given up if the segment is lost in that cycle.
 
 Every restart (``rto_go_back`` or ``rto_fin`` applied), open, session
@@ -565,8 +554,9 @@ included, and meets a segment meanwhile in any cycle from the cycle the
 builder takes it to the cycle the builder ends it, both included. A plan
 that meets such an event is given up in that cycle, and the next plan of
 the session starts at ``max(P, SND.UNA)`` of the new round and never
-chains behind a segment of an older round. A segment that meets a restart is still built and sent, because
-it is a copy of committed bytes, but leaves P alone. One that meets an
+chains behind a segment of an older round. A segment that meets a
+restart is still built and sent, because it is a copy of committed bytes,
+but leaves P alone. One that meets an
 open, a reset or a write to CLOSED is dropped as described below. An
 event applied in the cycle a plan picks its session is not a meeting,
 because the table read that follows sees its P, E and flags. The RTL
@@ -579,13 +569,14 @@ SYN_SENT, the go-back is over. If a FIN was to follow, SND.UNA differs
 from SND.NXT and the window did not cut the end, the FIN is requested. A
 go-back that the window cuts short ends without its FIN, and the next
 expiry starts it again. A fast retransmit that finds the window closed
-sends nothing. A FIN request waits while a data frame
-of the session is in the builder or in a slot, so the FIN follows the
-resent data on the line.
+sends nothing. A FIN request waits while a data frame of the session is
+in the builder or in a slot, so the FIN follows the resent data on the
+line.
 
-The builder reads ring words from the word holding ``S - 2``, so payload
-byte 0 lands in beat 13 lane 2, writes the payload beats into the slot
-and adds them into the TCP checksum as it goes. At the same time it reads
+The builder reads ring words from the word holding ``S - 2``, so that
+payload byte 0 lands in beat 13 lane 2. It writes the payload beats into
+the slot and adds them into the TCP checksum as it goes. At the same time
+it reads
 header words 0 to 11 and writes them with the per-frame fields filled in
 (total length 40 + L, ID 0, IPv4 checksum, sequence S, acknowledgment,
 data offset 5, flags ACK and PSH). Header beats go to a header RAM of 13
@@ -640,9 +631,9 @@ test``):
 A line that is always ready sees the 3 idle cycles of the sender's
 restart between frames. Go-backs of three sessions at once, taking turns,
 leave no ready cycle idle at a cap of 64, and 3 to 4 in 188 segments at
-MSS 64 (cap 1,518), after the short last segment of a session: a 64-byte
-segment takes about 30 cycles to build, longer than a 17-beat frame and
-the MAC pause take to send.
+MSS 64 (cap 1,518), after the short last segment of a session. A 64-byte
+segment takes about 30 cycles to build, which is longer than a 17-beat
+frame and the MAC pause take to send.
 
 Discard rule
 ~~~~~~~~~~~~
@@ -651,10 +642,10 @@ From the cycle of the table read until the segment's ring words and
 header words are all in its slot, a ``seg_una_en`` of the session with
 ``seg_una`` above S discards the segment, whether it is still planned or
 already in the builder. The planner then starts again at the new
-SND.UNA, and a discarded fast retransmit is planned again. A
-segment complete in its slot is always sent. A discard
-or session reset that meets a header read not yet granted waits for the
-grant, because the request must be held. The check takes two cycles after
+SND.UNA, and a discarded fast retransmit is planned again. A segment
+complete in its slot is always sent. A discard or session reset that
+meets a header read not yet granted waits for the grant, because the
+request must be held. The check takes two cycles after
 ``seg_valid``. That is safe because the launch path cannot write a freed
 ring word earlier than 15 cycles after the ACK that freed it.
 
@@ -672,9 +663,8 @@ cut instead, because ``tvalid`` cannot fall before the transfer: the beat
 held in the output register is not changed, and the next beat loaded
 carries ``tlast`` and ``tuser``. With ``m_rtx_tready`` high in the
 reset's cycle, that beat is loaded at the end of it and shown in the next
-cycle. The sender then stops reading the slot, drops
-the beats it has queued and frees the slot with the transfer of the cut
-beat. A frame whose last beat is already in the output register goes out
+cycle. The sender then stops reading the slot, drops the beats it has
+queued and frees the slot with the transfer of the cut beat. A frame whose last beat is already in the output register goes out
 whole. Reset (``rst``) drops both slots and cuts a frame in progress
 without ``tlast``.
 
@@ -1029,9 +1019,9 @@ Receive parser
 --------------
 
 ``coa_rx_parser`` contains the header checks (``coa_rx_header``), the
-session lookup (``coa_rx_cam``: ``cam_wr_*`` loads or disables a
-session's key of remote IP, remote port and local port), the segment
-rules (``coa_rx_segment``) and the receive FIFO (``coa_rx_fifo``). The
+session lookup (``coa_rx_cam``, whose ``cam_wr_*`` port loads or
+disables a session's key of remote IP, remote port and local port), the
+segment rules (``coa_rx_segment``) and the receive FIFO (``coa_rx_fifo``). The
 segment rules read the session entry 5 cycles after the segment's last
 beat, and every effect of the segment comes 11 cycles after that beat, in
 one cycle.
@@ -1061,12 +1051,12 @@ registers. Its outputs are:
      - the registered tests and segment fields, valid with ``test_valid``
        3 cycles after ``start``
    * - ``decide_*``
-     - the decision, combinational from the ``test_*`` registers; it
+     - the decision, combinational from the ``test_*`` registers. It
        assumes the SND.NXT checks pass and asks for them with
        ``decide_check_syn`` (SEG.ACK = SND.NXT) or ``decide_check_ack``
        (SEG.ACK <= SND.NXT)
    * - ``snap_*``
-     - the entry fields held from ``start`` until the next ``start``;
+     - the entry fields held from ``start`` until the next ``start``.
        ``snap_nxt`` and ``snap_fin_sent`` follow the ``nxt_wr_*`` writes of
        the held session
    * - ``live_nxt_hit``
@@ -1085,14 +1075,14 @@ writes every effect.
      - launch's SND.NXT writes (``valid``, ``session``, ``value``,
        ``fin``), the same port the session table takes
    * - ``rx_wr_*``
-     - session table write; each field enable is asserted only with
+     - session table write. Each field enable is asserted only with
        ``rx_wr_valid``
    * - ``ev_*``
      - events to control
    * - ``req_*``
      - frame requests to the arbiter
    * - ``drop_*``
-     - drop reports; ``drop_session_valid`` is set when a session matched
+     - drop reports. ``drop_session_valid`` is set when a session matched
        and the reason is ``DROP_TCP_CHECKSUM`` or later
    * - ``seg_*``
      - the segment report below, in the cycle of the ``rx_wr_*`` write
@@ -1145,14 +1135,13 @@ segment that acknowledges the engine's FIN and carries the peer's FIN sends
 ``EVENT_FIN_ACKED`` and then ``EVENT_FIN`` in the next cycle.
 
 The receive FIFO counts a packet from its commit until the host takes its
-last beat. It holds at most 32 packets, so a segment whose new bytes
-would need a 33rd is treated like one that does not fit in the 4 KiB.
+last beat.
 
 Control
 -------
 
-``coa_ctrl`` is the unit that the top instantiates. It only wires three
-modules together:
+``coa_ctrl`` is the unit that the top instantiates, and it only wires
+three modules together.
 
 .. list-table::
    :header-rows: 1
@@ -1162,12 +1151,12 @@ modules together:
    * - ``coa_ctrl_regs``
      - AXI4-Lite, the address decode, and the forwarding of host accesses
        to the template store (``tpl_*``), the rings (``ring_*``), the
-       session table, the counters and the command sequencer; it contains
+       session table, the counters and the command sequencer. It contains
        ``coa_ctrl_config`` (the configuration and open registers and the
        global read mux)
    * - ``coa_ctrl_cmd``
      - the open, close and abort sequence and the ``hdr_wr_*`` and
-       ``init_*`` writes; it contains ``coa_ctrl_open`` (header words,
+       ``init_*`` writes. It contains ``coa_ctrl_open`` (header words,
        constant sums and window clamps of an open) and ``coa_ctrl_state``
        (the table port owner, the connection state machine, the pending
        FINs, and the ``state_wr_*``, ``reset_*``, ``cam_wr_*`` and
@@ -1189,7 +1178,7 @@ Ports besides those of the other units' contracts:
        ``cfg_keepalive_interval``, ``cfg_keepalive_count``,
        ``cfg_time_wait``
      - the timer registers straight from their flops, as written (the RTO
-       registers already clamped); the timer wheel applies the rules "0
+       registers already clamped). The timer wheel applies the rules "0
        taken as 1" and "``RTO_MAX`` below ``RTO_MIN`` wins"
    * - ``time_now``
      - read back as ``TIME_NOW``
@@ -1209,7 +1198,7 @@ Ports besides those of the other units' contracts:
        ``ORDERS_ABORTED``
    * - ``fin_req_*``
      - one FIN request at a time, held until ``fin_req_ready`` unless the
-       session is reset; it then falls in the cycle of the ``reset_valid``
+       session is reset. It then falls in the cycle of the ``reset_valid``
        pulse
 
 Inner modules
@@ -1224,11 +1213,11 @@ executes it. Its outputs come straight from the flops.
    * - Port
      - Contract
    * - ``config_write``, ``global_offset``, ``write_data``
-     - a full-word write of the global page register at ``global_offset``;
-       a register changes only with such a write or with reset
+     - a full-word write of the global page register at ``global_offset``.
+       A register changes only with such a write or with reset
    * - ``global_rdata``
      - the read value of the global page register at ``global_offset``,
-       combinational; ``TIME_NOW`` is ``time_now`` and
+       combinational. ``TIME_NOW`` is ``time_now`` and
        ``COMMAND_STATUS`` carries ``command_result`` and ``busy``
    * - ``cfg_*``, ``error_enable``, ``event_enable``, ``open_*``
      - the registers as written, with ``BG_CAP`` clamped to 64 to 1518,
@@ -1237,7 +1226,7 @@ executes it. Its outputs come straight from the flops.
        cleared
 
 ``coa_ctrl_state`` owns the table read port and makes every state change
-described below. Its other ports are those of ``coa_ctrl_cmd`` with the
+(see State changes). Its other ports are those of ``coa_ctrl_cmd`` with the
 same names and timing. The command sequencer reaches it through these:
 
 .. list-table::
@@ -1247,21 +1236,21 @@ same names and timing. The command sequencer reaches it through these:
      - Contract
    * - ``command_port_request``, ``take_command``
      - the sequencer asks for the table port for its check or its state
-       write; ``take_command`` grants it in the same cycle when no parser
+       write. ``take_command`` grants it in the same cycle when no parser
        event, timer expiry or finished FIN is waiting
    * - ``sequence_check``, ``sequence_state_write``
      - the sequencer is in its check or its state write step, one cycle
-       after the grant; the check applies an abort or a close, the state
+       after the grant. The check applies an abort or a close, the state
        write sets SYN_SENT and requests the SYN
    * - ``command``, ``command_session``
      - the command code and session that the sequencer holds
    * - ``open_cam_load``
-     - enables the lookup key of ``command_session``; a change to CLOSED
+     - enables the lookup key of ``command_session``. A change to CLOSED
        in the same cycle takes the key write instead, so the sequencer
        waits while ``session_closes`` is high
    * - ``state_now``, ``closing_now``, ``state_is_open``
      - state and closing flag of the session read in this cycle, with the
-       state write of the previous cycle forwarded; ``state_is_open`` is
+       state write of the previous cycle forwarded. ``state_is_open`` is
        ESTABLISHED or CLOSE_WAIT
    * - ``session_closes``
      - the session read in this cycle changes to CLOSED
@@ -1278,7 +1267,7 @@ host status read. Timer expiries wait as one pending bit per session
 consecutive cycles. Finished FINs wait in a two-entry queue. If the owner
 is picked in cycle n, the state is read in cycle n + 1 with the state
 write of cycle n forwarded, ``state_wr_*``, ``reset_*`` and ``cam_wr_*``
-come in cycle n + 2, and a SYN, FIN or RST request in cycle n + 3. So a
+come in cycle n + 2, and a SYN, FIN or RST request in cycle n + 3, so a
 session reset always precedes its RST request by one cycle.
 
 Close sets the closing flag with a state write and the session's pending
@@ -1311,7 +1300,7 @@ the small one to flops. One operation enters per cycle:
        (write stage and the two writes before it), else the RAM data, and
        add the amount (zero for a clear, none for a read)
    * - write
-     - write the RAM; a host read is answered here
+     - write the RAM. A host read is answered here
 
 Each source has its own queue, served in this order: results (up to three
 counters per entry), segments (up to three), session drops, retransmitted
@@ -1400,3 +1389,13 @@ flops that count in the cycle of their pulse. The error and event bits
 are flops too. ``irq`` is registered two cycles after a status or enable
 change, through the per-session enabled-event bits that
 ``EVENT_SESSIONS_LO`` and ``EVENT_SESSIONS_HI`` show.
+
+Primitives
+----------
+
+``coa_ram_sp`` returns read data one cycle after a read and keeps it
+through idle and write cycles. ``coa_ram_1r1w`` returns the old data when
+a read and a write meet on one address. ``coa_fifo`` has registered
+outputs, holds DEPTH + 1 words and keeps ``s_ready`` low in reset and in
+the first cycle after it. Arrays of at most 4,096 bits are built from
+flops, and larger ones from ASAP7 fakeram macros.
