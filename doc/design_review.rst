@@ -1,13 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed four times against the requirements: once
-before design work, once more later, a third time for loss recovery,
-the timers and control, and a fourth time for the overlapped resend
-planning, the split timer wheel and the order result flag. Each finding
-below is a concrete case that breaks the unreviewed plan. The table gives
-the fix that the design carries and the test, assertion or model run that
-covers it.
+The architecture was reviewed four times against the requirements, first
+before design work started. Each row is a concrete case that breaks the
+design as it stood before the review, with its severity, the fix that the
+design carries or the reason for none, and the test, assertion or run
+that covers it.
 
 First review
 ------------
@@ -19,7 +17,7 @@ First review
    * - #
      - Failing case
      - Severity
-     - Fix
+     - Fix or reason
      - Covered by
    * - 1
      - With SND.UNA not word aligned and the ring full, the order ending
@@ -27,14 +25,14 @@ First review
        overwrites up to 3 unacknowledged bytes.
      - serious
      - The ring term of RE starts at ``SND.UNA & ~3``.
-     - Top test ``test_ring_limits_credit`` (receive) with SND.UNA at 0x1002; the ring invariant of the order pipeline model.
+     - Top test ``test_ring_limits_credit`` (receive) with SND.UNA at 0x1002. The ring invariant of the order pipeline model.
    * - 2
      - The peer shrinks its window or sends window 0 with an ACK. A
        monotonic RE keeps the old edge and an order leaves outside the
        window.
      - serious
      - RE follows the peer both ways, floored at SND.NXT.
-     - Top test ``test_window_shrink_refuses_trigger``; unit test ``right_edge_floor`` (session table); the order pipeline model.
+     - Top test ``test_window_shrink_refuses_trigger``. Unit test ``right_edge_floor`` (session table). The order pipeline model.
    * - 3
      - An ACK moves SND.UNA while a go-back segment is read from the
        ring. New orders overwrite the freed words ahead of the read front.
@@ -42,13 +40,13 @@ First review
      - The builder discards a segment still being read when SND.UNA passes
        its start, and restarts at SND.UNA.
      - Unit test ``ack_during_read`` (retransmit builder, new orders
-       written into the freed words); top test ``ack_during_go_back``.
+       written into the freed words). Top test ``ack_during_go_back``.
    * - 4
      - A template word is rewritten without its descriptor, and later
        orders carry the old sum.
      - serious
      - A template write clears the descriptor's valid bit.
-     - Top test ``test_template_write_during_sum`` (registers); unit tests ``test_cancel_sum`` and ``test_held_writes`` (template store).
+     - Top test ``test_template_write_during_sum`` (registers). Unit tests ``test_cancel_sum`` and ``test_held_writes`` (template store).
    * - 5
      - An RST, close or abort between a trigger handshake and its check
        lets the order escape, commit on a CLOSED session or take the FIN's
@@ -56,7 +54,7 @@ First review
      - serious
      - Orders are in flight from the handshake, the check reads state in
        cycle 2, and a reset force-aborts every in-flight order.
-     - Top tests ``test_rst_meets_trigger`` (triggers swept across an accepted RST) and ``rst_during_frame``; unit test ``test_session_reset`` (launch); the order pipeline model, which applies an RST in any cycle.
+     - Top tests ``test_rst_meets_trigger`` (triggers swept across an accepted RST) and ``rst_during_frame``. Unit test ``test_session_reset`` (launch). The order pipeline model, which applies an RST in any cycle.
    * - 6
      - A control frame built in the background carries an old SND.NXT and
        the peer drops it.
@@ -71,13 +69,13 @@ First review
      - The check reads SND.NXT, credit and in-flight length together in
        cycle 2, and the in-flight length clears at the edge at which
        SND.NXT takes it.
-     - Unit tests ``test_back_to_back`` and ``test_random`` (launch, SND.NXT writes and sequence numbers checked per order); top test ``test_order_random``; the order pipeline model's check that each committed frame starts at SND.NXT.
+     - Unit tests ``test_back_to_back`` and ``test_random`` (launch, SND.NXT writes and sequence numbers checked per order). Top test ``test_order_random``. The order pipeline model's check that each committed frame starts at SND.NXT.
    * - 8
      - After a FIN and an RTO, the go-back segment sends the FIN's
        sequence number as data.
      - serious
      - A FIN-sent bit ends data at SND.NXT - 1.
-     - Unit test ``syn_and_fin`` (retransmit builder); top test
+     - Unit test ``syn_and_fin`` (retransmit builder). Top test
        ``fin_then_rto``.
    * - 9
      - Cycle 2 chains an add, a subtract and a compare with SRAM data,
@@ -85,23 +83,24 @@ First review
      - serious
      - A 14-bit credit kept by the session table, the descriptor read from
        the trigger port in cycle 0, and a 14-bit compare in cycle 2.
-     - ``make synth``: before placement, the launch unit alone has a worst setup slack of
-       +855 ps, and the large build joined at the top, which times the check through the
-       session table's read mux, has +531 ps.
+     - ``make synth``. Before placement, the launch unit alone has a
+       worst setup slack of +855 ps, and the large build joined at the
+       top, which times the check through the session table's read mux,
+       has +531 ps.
    * - 10
      - Counters in a single-port RAM collide on consecutive increments.
      - serious
      - A 1R1W RAM with a queue per source.
      - Unit tests ``test_three_sources_consecutive``,
        ``test_same_counter_two_sources`` and ``test_forwarding_distances``
-       (control counters); top test ``test_counters_consecutive_and_clear``.
+       (control counters). Top test ``test_counters_consecutive_and_clear``.
    * - 11
      - The timer wheel in a single-port RAM cannot re-arm fourteen RTOs in
        one tick and loses arms made during a visit.
      - serious
      - Slot bitmaps and deadlines in flops.
      - Unit tests ``many_rtos_in_one_tick`` and ``all_sessions_at_once``
-       (timer wheel) with the ``timer_kept`` assertion; top test
+       (timer wheel) with the ``timer_kept`` assertion. Top test
        ``rtos_on_one_tick``.
    * - 12
      - One checksum accumulator needs seventeen adds before beat 12 for an
@@ -109,13 +108,13 @@ First review
      - serious
      - A separate IPv4 adder, a two-stage tree for the header terms and a
        field-sum accumulator.
-     - Top tests ``late_field_deadline`` and ``pad_mode_checksum``; unit test ``test_late_fields`` (launch); ``make synth`` as for finding 9.
+     - Top tests ``late_field_deadline`` and ``pad_mode_checksum``. Unit test ``test_late_fields`` (launch). ``make synth`` as for finding 9.
    * - 13
      - A refusal and the previous order's completion meet on the result
        port in one cycle.
      - minor
      - A result queue with a stated order.
-     - Unit test ``test_random`` (launch), whose scoreboard checks the result stream cycle by cycle; model self-test ``test_result_queue_order``.
+     - Unit test ``test_random`` (launch), whose scoreboard checks the result stream cycle by cycle. Model self-test ``test_result_queue_order``.
    * - 14
      - A 62-byte SYN exceeds a 64-byte cap by a beat, so a waiting order
        misses its bound.
@@ -128,20 +127,20 @@ First review
        undefined in SYN_SENT.
      - minor
      - In SYN_SENT an RST is accepted when its ACK acknowledges the SYN.
-     - Top test ``test_syn_sent_rst_closes``; unit test ``test_syn_sent`` (receive parser).
+     - Top test ``test_syn_sent_rst_closes``. Unit test ``test_syn_sent`` (receive parser).
    * - 16
      - After an RTO the FIN outranks the go-back data and arrives out of
        order.
      - minor
      - The FIN is requested after the data before it is resent.
      - Unit test ``syn_and_fin`` (retransmit builder, the FIN is held while
-       a data frame of its session waits); top test ``fin_then_rto``.
+       a data frame of its session waits). Top test ``fin_then_rto``.
    * - 17
      - With the host stream stalled, a segment dropped for FIFO space also
        loses its ACK and window.
      - minor
      - Only the payload is dropped.
-     - Top test ``test_receive_fifo_full``; unit test ``test_fifo_full`` (receive parser).
+     - Top test ``test_receive_fifo_full``. Unit test ``test_fifo_full`` (receive parser).
 
 Second review
 -------------
@@ -153,7 +152,7 @@ Second review
    * - #
      - Failing case
      - Severity
-     - Fix
+     - Fix or reason
      - Covered by
    * - S1
      - A window shrink lets RE fall behind SND.NXT when an order ends, and
@@ -161,14 +160,14 @@ Second review
      - serious
      - The session table raises RE to the new SND.NXT, combined with a
        same-cycle parser write, so the credit is never negative.
-     - Unit test ``right_edge_floor`` (session table, the case as stated); model self-test ``test_credit_after_zero_window_during_order``; the order pipeline model, which fails without the floor.
+     - Unit test ``right_edge_floor`` (session table, the case as stated). Model self-test ``test_credit_after_zero_window_during_order``. The order pipeline model, which fails without the floor.
    * - S2
      - A small window and one lost window update block a session for good,
        because no probe runs while the window is not zero.
      - serious
      - The probe timer runs whenever nothing is outstanding and the credit
        is below the effective MSS, or after a refusal for credit.
-     - Unit test ``zero_window_probe`` (timer wheel); top test
+     - Unit test ``zero_window_probe`` (timer wheel). Top test
        ``lost_window_update`` (a 1000-byte peer buffer, fifteen 64-byte
        orders and the window update lost).
    * - S3
@@ -177,20 +176,20 @@ Second review
      - serious
      - A write to the template being summed cancels the sum, and the
        descriptor stays invalid until it is written again.
-     - Top test ``test_template_write_during_sum``; unit test ``test_cancel_sum`` (template store, 30 delays).
+     - Top test ``test_template_write_during_sum``. Unit test ``test_cancel_sum`` (template store, 30 delays).
    * - S4
-     - The plan had two opposite rules for RE on a window shrink.
+     - The design had two opposite rules for RE on a window shrink.
      - serious
      - One rule, the RE formula of the order path, in the interface
        specification.
-     - The interface specification (The receive path); top test ``test_window_shrink_refuses_trigger``; model self-test ``test_window_shrink_follows_peer``.
+     - The interface specification (The receive path). Top test ``test_window_shrink_refuses_trigger``. Model self-test ``test_window_shrink_follows_peer``.
    * - S5
      - A close sends the FIN into a closed window, and the retry limit then
        resets a healthy peer.
      - serious
-     - The FIN takes one byte of credit: launch advances SND.NXT for it only
+     - The FIN takes one byte of credit. Launch advances SND.NXT for it only
        when the credit is at least 1.
-     - Unit test ``test_fin_waits_for_credit`` (launch); top test
+     - Unit test ``test_fin_waits_for_credit`` (launch). Top test
        ``test_close_into_zero_window``.
    * - S6
      - A reopen on the same ports meets a peer that still holds the old
@@ -198,15 +197,15 @@ Second review
      - serious
      - In SYN_SENT such an ACK is answered with an RST at SEG.ACK, and the
        session stays in SYN_SENT.
-     - Top test ``test_syn_sent_old_connection``; unit test ``test_syn_sent`` (receive parser).
+     - Top test ``test_syn_sent_old_connection``. Unit test ``test_syn_sent`` (receive parser).
 
 Third review
 ------------
 
-Loss recovery, the timers and control were reviewed as a plan before
-their RTL was integrated, and the landed order path was read again as a
-design review. The first eighteen rows are the plan findings and the rest
-are faults found in the landed design.
+The third review covered loss recovery, the timers and control before
+their RTL was integrated, and read the integrated order path again. Rows
+T1 to T18 were found in the design before integration, and rows T19 to
+T25 in the integrated design.
 
 .. list-table::
    :header-rows: 1
@@ -215,7 +214,7 @@ are faults found in the landed design.
    * - #
      - Failing case
      - Severity
-     - Fix
+     - Fix or reason
      - Covered by
    * - T1
      - An ACK that empties the flight lands in the cycle in which an order
@@ -235,7 +234,7 @@ are faults found in the landed design.
      - Unit tests ``random_traffic`` and ``all_sessions_at_once`` (timer wheel) with the ``timer_kept`` assertion.
    * - T3
      - A visited timer is restarted by an ACK between its deadline read
-       and its firing, and fires anyway: a spurious go-back.
+       and its firing, and fires anyway, which starts a spurious go-back.
      - serious
      - A write that sets the timer of the session while the firing
        pipeline holds it cancels the firing, and the timer is visited
@@ -249,7 +248,7 @@ are faults found in the landed design.
      - serious
      - Resent data ends at SND.UNA + SND.WND. With a zero window the
        expiry sends a probe and does not count a retry.
-     - Unit tests ``peer_window`` (retransmit builder) and ``rto_into_zero_window`` (timer wheel) with the ``segment_in_window`` and ``zero_window_no_retry`` assertions; top test ``zero_window_with_data_outstanding``.
+     - Unit tests ``peer_window`` (retransmit builder) and ``rto_into_zero_window`` (timer wheel) with the ``segment_in_window`` and ``zero_window_no_retry`` assertions. Top test ``zero_window_with_data_outstanding``.
    * - T5
      - After 2^31 acknowledged bytes without a fast retransmit, the
        recovery point compares as ahead of SND.UNA and every later fast
@@ -267,13 +266,13 @@ are faults found in the landed design.
      - A reset spares an order whose last beat was loaded before the
        reset's cycle.
      - Unit test ``test_reset_sweep`` (launch, reset swept over every
-       cycle with the last beat held); top test ``test_abort_meets_trigger``.
+       cycle with the last beat held). Top test ``test_abort_meets_trigger``.
    * - T7
      - Messages every 150 us with a 200 us delayed ACK re-arm the ACK timer
        each time, so no ACK is sent.
      - serious
      - A segment that arrives while an ACK is pending keeps the deadline.
-     - Unit test ``delayed_ack_holds_deadline`` (timer wheel); top test ``delayed_ack``.
+     - Unit test ``delayed_ack_holds_deadline`` (timer wheel). Top test ``delayed_ack``.
    * - T8
      - The peer's window update is read in the cycle it is written, so the
        probe is not started, and a close into a zero window never sends
@@ -281,7 +280,7 @@ are faults found in the landed design.
      - serious
      - The timer's use is chosen again from the state as written by each
        event.
-     - Unit test ``use_chosen_again`` (timer wheel); top tests ``lost_window_update`` and ``test_close_into_zero_window``.
+     - Unit test ``use_chosen_again`` (timer wheel). Top tests ``lost_window_update`` and ``test_close_into_zero_window``.
    * - T9
      - A retransmitted SYN is timed, so SRTT starts near 1 s and every
        loss then waits 1 s.
@@ -301,7 +300,7 @@ are faults found in the landed design.
      - minor
      - RTO registers are clamped to 50 to 1,000,000 us, the long times are
        31 bits, and every deadline is at least 1 us ahead.
-     - Unit test of the timer registers (control); unit test ``shortest_delays`` (timer wheel); top test ``test_register_read_write``.
+     - Unit test of the timer registers (control). Unit test ``shortest_delays`` (timer wheel). Top test ``test_register_read_write``.
    * - T12
      - A go-back segment built before a normal close leaves inside the
        next connection of the session.
@@ -313,7 +312,7 @@ are faults found in the landed design.
      - Truncating and flooring the RTT divisions give RTOs 22 us apart.
      - minor
      - The specification fixes arithmetic shifts and the widths.
-     - Unit test ``rtt_estimate_and_karn`` (timer wheel) against an independent fixed-point model; model self-tests ``test_sender_model``.
+     - Unit test ``rtt_estimate_and_karn`` (timer wheel) against an independent fixed-point model. Model self-tests ``test_sender_model``.
    * - T14
      - 64 expiries in one microsecond, refusals and segments exceed one
        counter increment per cycle and overflow a small queue.
@@ -326,7 +325,7 @@ are faults found in the landed design.
        ``irq`` when events are enabled.
      - minor
      - Reset clears the session events and the last error.
-     - Top test ``test_reset_keeps_counters_and_clears_status``; unit test ``test_reset_values`` (control).
+     - Top test ``test_reset_keeps_counters_and_clears_status``. Unit test ``test_reset_values`` (control).
    * - T16
      - With a sped-up tick a slot's visit cannot finish in one
        microsecond.
@@ -345,7 +344,7 @@ are faults found in the landed design.
      - minor
      - None. The TIME_WAIT time is configurable, and the deviation is
        stated in the specification and the known issues.
-     - None.
+     - None (see T25).
    * - T19
      - The parser reads SND.NXT about six cycles before it applies an ACK,
        so an ACK of bytes whose frame ended in those cycles is answered as
@@ -353,27 +352,29 @@ are faults found in the landed design.
      - serious
      - Launch's SND.NXT writes are forwarded into the parser's checks.
      - Unit tests ``test_nxt_forwarding`` and
-       ``test_nxt_forwarding_random`` (receive parser); top test ``test_ack_right_after_order_end``.
+       ``test_nxt_forwarding_random`` (receive parser). Top test ``test_ack_right_after_order_end``.
    * - T20
      - Triggers on one template every few cycles hold a host write to
        that template, and the configuration port with it, for ever.
      - serious
      - Once a write waits, new triggers on its template are refused with
        ``REFUSED_TEMPLATE`` until it lands.
-     - Unit tests of the held write (launch and template store); top test ``test_template_write_not_starved``.
+     - Unit tests of the held write (launch and template store). Top test ``test_template_write_not_starved``.
    * - T21
      - The receive FIFO stopped counting a packet once the host started
        to read it, so 34 packets were taken against a limit of 32.
      - serious
      - A packet counts until the host takes its last beat.
-     - Unit test ``test_packet_limit`` (receive parser); top test
+     - Unit test ``test_packet_limit`` (receive parser). Top test
        ``test_receive_fifo_packet_limit``.
    * - T22
      - Every reader of the session table got the whole entry, about
        331,000 cells with the hierarchy kept.
      - minor
      - Each reader has a port with only the fields it reads.
-     - ``make -C syn netlist TOP=coa_session_table`` (the table alone, hierarchy kept): 331,107 cells with the wide ports, 216,872 with the narrow ones.
+     - ``make -C syn netlist TOP=coa_session_table`` (the table alone,
+       hierarchy kept) gives 331,107 cells with the wide ports and 216,872
+       with the narrow ones.
    * - T23
      - A state write or a refusal for credit in the three cycles of a
        transmit-timer expiry cancelled the firing and put the timer 1 us
@@ -388,7 +389,7 @@ are faults found in the landed design.
        the tick) with the ``timer_live`` assertion.
    * - T24
      - A delayed-ACK arm and an ACK report of the session in the same
-       cycle: the report was not compared, so a frame that already
+       cycle. The report was not compared, so a frame that already
        carried the acknowledgment was followed by a second ACK.
      - minor
      - A report is compared with the RCV.NXT of a segment in its cycle,
@@ -408,15 +409,14 @@ are faults found in the landed design.
 Fourth review
 -------------
 
-The overlapped planning of resent segments, the cut of an offered resend,
-the expiry bound of the timer wheel, the TIME_WAIT restart and the
-result flag behind ``ORDERS_ABORTED`` were reviewed from the interface
-specification and the unit contracts alone. A row whose last column
-names a test has its fix in the design, and a row marked open does not
-yet. The forced-abort flag on results and the delayed-ACK report rule
-held in every case tried, as did the frame
-lengths of the resend spacing table, the 15-cycle margin of the discard
-rule and the visit budget of the wheel (at most 138 cycles against 160).
+The fourth review covered the overlapped planning of resent segments,
+the cut of an offered resend, the expiry bound of the timer wheel, the
+TIME_WAIT restart and the result flag behind ``ORDERS_ABORTED``, working
+from the interface specification and the unit contracts alone. The
+forced-abort flag on results and the delayed-ACK report rule held in
+every case tried, as did the frame lengths of the resend spacing table,
+the 15-cycle margin of the discard rule and the visit budget of the
+wheel (at most 138 cycles against 160).
 
 .. list-table::
    :header-rows: 1
@@ -425,7 +425,7 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
    * - #
      - Failing case
      - Severity
-     - Fix
+     - Fix or reason
      - Covered by
    * - F1
      - The last go-back segment of a session is in the builder, and the
@@ -434,7 +434,7 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        P to SND.UNA and the go-back work. When the segment completes, the
        waiting plan clears the go-back work and asks for the FIN, so the
        expiry resends no data but counts a retry. Earlier in a round the
-       same restart is lost another way: a plan chained behind the
+       same restart is lost another way. A plan chained behind the
        builder's segment after the restart takes that segment's end, and
        when its own frame completes P moves past every byte from
        SND.UNA. Either way a second expiry does not start again from
@@ -449,10 +449,10 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        with the plan and with the builder's segment, which acts as that
        bit, so the fix is the round rule in the unit contracts and the
        interface specification.
-     - unit test ``restart_behind_built_segment`` (both cases, and it
-       fails on the RTL with either flag removed), assertions
+     - Unit test ``restart_behind_built_segment`` (both cases, and it
+       fails on the RTL with either flag removed). Assertions
        ``round_job``, ``round_chain``, ``round_finish`` and
-       ``round_advance`` in the scheduler checker
+       ``round_advance`` in the scheduler checker.
    * - F2
      - A go-back segment [3000, 3500) is planned with SND.UNA 1000 and a
        peer window of 4000. Before it is offered, the peer sends ACK 1000
@@ -470,8 +470,8 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        The specification now states the bound at plan time and has a row
        for it in Where requests meet. The discard is not built, because
        the parser reports no window writes to the retransmit unit.
-     - assertion ``segment_in_window`` in the scheduler checker (the
-       window read at plan time), unit test ``peer_window``
+     - Assertion ``segment_in_window`` in the scheduler checker (the
+       window read at plan time). Unit test ``peer_window``.
    * - F3
      - A resend of session 5 is offered while orders of other sessions
        hold the line, and a host abort of session 5 cuts it before its
@@ -488,9 +488,9 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
        (``offer_valid``, ``offer_session``), from the start of the slot
        read to the transfer of the last beat, and the open waits while it
        names the session being opened.
-     - unit test ``test_open`` (``make test``, control), assertions
+     - Unit test ``test_open`` (``make test``, control). Assertions
        ``report_while_offered`` and ``offer_held_to_end`` in the builder
-       checker, run by every retransmit unit test
+       checker, run by every retransmit unit test.
    * - F4
      - The TIME_WAIT timer of a session is visited in cycle v and acts in
        v + 3. A peer FIN whose last beat arrives between v - 19 and v + 2
@@ -521,7 +521,7 @@ rule and the visit budget of the wheel (at most 138 cycles against 160).
      - minor
      - Limit the rule that an expiry is taken first to state writes other
        than CLOSED and TIME_WAIT, and to refusals, and add a row to Where
-       requests meet: a write to CLOSED or TIME_WAIT cancels an expiry of
-       the session that has not acted.
+       requests meet, in which a write to CLOSED or TIME_WAIT cancels an
+       expiry of the session that has not acted.
      - Unit test ``close_meets_expiry`` (timer wheel, CLOSED and TIME_WAIT
        swept from 6 cycles before to 3 after the action of a give-up).
