@@ -8,25 +8,20 @@ and a job file ``dv/formal/<unit>.sby``. The harness instantiates the unit
 at small parameters, drives every input freely, restricts the inputs only
 by the unit's contract in the unit interfaces document, and states each
 property as a one-expression ``assert property`` that Yosys reads through
-``read_slang``. The same properties are written as concurrent SVA in a block
-marked "Formal proof properties" in the unit's bound checker in
+``read_slang``. The same properties are written as concurrent SVA in a
+block marked "Formal proof properties" in the unit's bound checker in
 ``dv/checkers``, so every simulation checks them too. Where a checker can
 see a contract that a proof assumes (the session table's write rules, the
 counter queues' room, the stream rules of the arbiter's sources, the word
 count of a receive commit), it asserts it on the real neighbours.
 
-You run the proofs with
-
-.. code-block:: text
-
-   make formal
-
-which starts one SymbiYosys job per unit (``FORMAL_JOBS``, 8 by default),
-prints the status line of every task and fails if any task fails, times
-out (the limit is in each job file) or ends undecided. The work folders
+You run the proofs with ``make formal``. It starts one SymbiYosys job
+per unit (``FORMAL_JOBS``, 8 by default), prints the status line of every
+task and fails if any task fails, times out (the limit is in each job
+file) or ends undecided. The work folders
 are ``build/formal/<unit>*``, with the counterexample traces of a failed
 task. ``make formal-open`` runs the proofs that fail today (see Failing
-proofs below), so it fails.
+proofs), so it fails.
 
 Sizes
 -----
@@ -43,9 +38,9 @@ Results
 
 Induction means k-induction with the depth given, which is a full proof.
 The times are the wall-clock times of each task in one run of ``make
-formal`` on a shared 8-core machine with a load average of about 37; the
-whole run took 1 minute 58 seconds (7 minutes of processor time). They
-vary with load. Every job has a time limit of 600 seconds.
+formal`` on a shared 8-core machine with a load average of about 37. The
+whole run took 1 minute 58 seconds (7 minutes of processor time), and the
+times vary with load. Every job has a time limit of 600 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -108,9 +103,9 @@ vary with load. Every job has a time limit of 600 seconds.
      - induction, 20
      - proved
      - (same run)
-   * - No increment is lost or repeated: the counter word, plus the
+   * - No increment is lost or repeated. The counter word, plus the
        increments in the pipeline, the queues and the timer bits, equals
-       its value after reset plus every increment accepted since
+       its value after reset plus every increment accepted since.
      - ``coa_ctrl_counters``
      - smtbmc bitwuzla
      - induction, 2
@@ -150,7 +145,8 @@ vary with load. Every job has a time limit of 600 seconds.
      - ``coa_rx_fifo``
      - smtbmc bitwuzla
      - induction, 4
-     - proved (framing; the payload words are not covered, see below)
+     - proved for the framing (the payload words are not covered, see
+       Receive FIFO coverage)
      - 37 s
 
 Assumptions
@@ -269,7 +265,7 @@ Byte counters
 -------------
 
 The byte counters add 11-bit amounts from up to 27 places. Comparing the
-whole sums is beyond the bit-level solvers: with the sums and the
+whole sums is beyond the bit-level solvers. With the sums and the
 compared counter bits cut to 8 bits the step still does not close within
 10 minutes, nor does it when each queue's share is kept in a register
 that is proved against the queue's entries. The job
@@ -359,16 +355,22 @@ Checker counterparts
 
 The concurrent versions differ from the proofs only where a proof watches
 one freely chosen item. In simulation the checkers follow every item
-instead: ``coa_fifo_checker`` keeps a reference copy of the held words,
-``coa_rx_fifo_checker`` keeps every committed packet until its last
-beat, ``coa_launch_checker`` follows both order slots and takes the sequence
-number from the frame's own beats, ``coa_ctrl_counters_checker`` keeps
-the amount owed to every counter word, asserts that an increment is
-issued only when owed, that nothing is owed once the queues and timer bits
-are empty, and that every read and increment starts from the newest value
-of its word, and ``coa_timer_wheel_bound_checker`` follows the TIME_WAIT
-timer of every session. It checks the lower bound always and the upper
-bound while ``TICK_MODULUS`` is at least 160 times ``TICK_INCREMENT``,
-because the sped-up ticks of the tests leave less than a visit in a
-microsecond. It does not exclude SND.NXT writes in TIME_WAIT, so a
-simulation that reaches the failing case above fails.
+instead:
+
+- ``coa_fifo_checker`` keeps a reference copy of the held words.
+- ``coa_rx_fifo_checker`` keeps every committed packet until its last
+  beat.
+- ``coa_launch_checker`` follows both order slots and takes the sequence
+  number from the frame's own beats.
+- ``coa_ctrl_counters_checker`` keeps the amount owed to every counter
+  word. It asserts that an increment is issued only when owed, that
+  nothing is owed once the queues and timer bits are empty, and that
+  every read and increment starts from the newest value of its word.
+- ``coa_timer_wheel_bound_checker`` follows the TIME_WAIT timer of every
+  session.
+
+The timer checker checks the lower bound always and the upper bound
+while ``TICK_MODULUS`` is at least 160 times ``TICK_INCREMENT``, because
+the sped-up ticks of the tests leave less than a visit in a microsecond.
+It does not exclude SND.NXT writes in TIME_WAIT, so a simulation that
+reaches the case in Failing proofs fails.
