@@ -24,18 +24,19 @@ committed frame reaches the peer at its RCV.NXT, so no byte is lost or sent
 twice), that every accepted order fits inside RE and inside the ring, that
 the credit equals RE - SND.NXT and never exceeds the ring, and that the
 in-flight length equals the committed bytes still on their way. Rumur also
-reports a deadlock. The last run explored 100,524 states in about one minute
-with no error.
+reports a deadlock. The last run explored 100,524 states in about one
+minute with no error.
 
-With the SND.NXT floor of RE removed (RE stays behind SND.NXT after a window
-shrink, and the credit is clamped instead of computed), the model fails the
-first invariant within 287 states. That case is the reason the session table
-raises RE to SND.NXT.
+With the SND.NXT floor of RE removed (RE stays behind SND.NXT after a
+window shrink, and the credit is clamped instead of computed), the model
+fails the first invariant within 287 states. That case is the reason the
+session table raises RE to SND.NXT.
 
-What the model's writer had to decide, now in the interface specification:
+Two rules had to be decided while the model was written, and both are now
+in the interface specification:
 
-- A commit and a session reset in one cycle: the reset wins and the order
-  is force-aborted.
+- When a commit and a session reset meet in one cycle, the reset wins and
+  the order is force-aborted.
 - The in-flight length can hold two committed orders of one session for a
   while (the active one and the staged one), although the launch check of a
   new trigger only ever sees one of them, because a trigger waits for the
@@ -102,8 +103,8 @@ An aborted frame writes its byte into the ring beyond SND.NXT, as the
 design does. Acknowledged bytes are released (undefined in the model), so a
 retransmission that reads a released ring byte is reported as a read of an
 undefined value. Byte values are a symmetric type, because they are only
-compared. The last run (``make model``) explored 5,836,240 states in 262 seconds
-with no error, on 8 cores that were shared with other jobs.
+compared. The last run (``make model``) explored 5,836,240 states in 262
+seconds with no error, on 8 cores that were shared with other jobs.
 
 Counterexample
 ~~~~~~~~~~~~~~
@@ -112,9 +113,9 @@ Written literally from the fast retransmit rule ("resends one segment
 starting at SND.UNA"), the model fails the window assertion in 12 steps:
 two bytes are sent, the peer acknowledges the first with a zero window,
 two probes draw the same ACK again, and the third duplicate ACK resends
-the byte at SND.UNA past SND.UNA + 0. The window rule of the go-back
-section also covers fast retransmit segments, so a fast retransmit with a
-zero window sends nothing and only enters recovery. The top-level test
+the byte at SND.UNA past SND.UNA + 0. The window rule in Go-back of the
+interface specification also covers fast retransmit segments, so a fast
+retransmit with a zero window sends nothing and only enters recovery. The top-level test
 ``zero_window_duplicate_acks`` drives this case through the design, which
 sends no data until the window opens.
 
