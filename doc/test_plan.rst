@@ -1,9 +1,9 @@
 Test plan
 =========
 
-The tests run under ``make test``: unit testbenches in ``dv/units`` and
-top-level tests in ``dv/tests``, all cocotb on Verilator with every bound
-checker in ``dv/checkers`` and a random initial state. Expected values come
+``make test`` runs the unit testbenches in ``dv/units`` and the top-level
+tests in ``dv/tests``, all in cocotb on Verilator with every bound checker
+in ``dv/checkers`` and a random initial state. Expected values come
 from the transaction-level model (``dv/tb/model.py``), the retransmission and
 timer model (``dv/tb/sender_model.py``), the peer model (``dv/tb/peer.py``)
 or a Python computation written for the test, and every frame that the MAC
@@ -17,11 +17,13 @@ window runs from one microsecond before the deadline, because the arming
 cycle can fall anywhere in a microsecond, to the deadline plus the wheel's
 2 us and the time to build the frame that shows the expiry. With a sped-up
 tick (fewer than 160 cycles per microsecond) the wheel has no bound, and the
-tests allow 1% of the timer on top. The timer tests
-let the clock run without the cycle loop while every port is idle. Even so,
-``rto_one_second`` takes about six minutes on the small build, so it is not
-run on the large one, and it runs under ``make test-long`` with the
-large-build runs of the loss tests and of the timer wheel's 1 s RTO.
+tests allow 1% of the timer on top.
+
+The timer tests let the clock run without the cycle loop while every port
+is idle. Even so, ``rto_one_second`` takes about six minutes on the small
+build, so it is not run on the large one. It runs under ``make test-long``
+with the large-build runs of the loss tests and of the timer wheel's 1 s
+RTO.
 
 Top level
 ---------
@@ -156,14 +158,13 @@ The two figures are Verilator 5.052's own point types:
 
 Expression coverage (``--coverage-expr``) and toggle coverage are not
 collected. Verilator names each point after the module with its parameters
-mangled in, so the merge keys every point by its source location alone: a
-line of ``coa_rtx_sched.v`` is one point whether the rtx testbench or the
-top level ran it, and whatever the number of its instances. Exclusions are
-listed, each with its reason, in ``dv/coverage/exclusions.txt`` and nowhere
-else. ``make coverage`` also writes annotated sources to
-``build/coverage/annotate_large`` and ``annotate_small``, and
-``python3 dv/coverage/report.py --hits`` lists the runs that hit each cover
-point.
+mangled in, so the merge keys every point by its source location alone.
+A line of ``coa_rtx_sched.v`` is one point whether the rtx testbench or
+the top level ran it, and whatever the number of its instances.
+Exclusions are listed, each with its reason, in
+``dv/coverage/exclusions.txt`` and nowhere else. ``make coverage`` also
+writes annotated sources to ``build/coverage/annotate_large`` and
+``annotate_small``.
 
 Cover points
 ------------
@@ -172,9 +173,8 @@ The cover points are ``cover property`` statements in bound cover modules
 (``dv/checkers/coa_cover.sv``) and in the arbiter checker. The rtx and
 receive parser testbenches load the cover modules as well, so the unit test
 ``ack_during_read`` counts its ACK during a ring read in every run, in
-both builds. ``make coverage`` fails if any cover point was missed in
-either build. ``python3 dv/coverage/report.py --hits`` lists every run that
-hit each point; the table names the tests that hit it on purpose.
+both builds. ``python3 dv/coverage/report.py --hits`` lists every run that
+hit each point, and the table names the tests that hit it on purpose.
 
 .. list-table::
    :header-rows: 1
