@@ -342,9 +342,8 @@ T25 in the integrated design.
      - A FIN retransmitted by the peer in TIME_WAIT does not restart the
        TIME_WAIT time, as RFC 9293 asks.
      - minor
-     - None. The TIME_WAIT time is configurable, and the deviation is
-       stated in the specification and the known issues.
-     - None (see T25).
+     - Fixed later as T25.
+     - See T25.
    * - T19
      - The parser reads SND.NXT about six cycles before it applies an ACK,
        so an ACK of bytes whose frame ended in those cycles is answered as

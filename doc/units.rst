@@ -157,9 +157,6 @@ The field widths are:
      - 1
      - set while SND.WND is zero
 
-Note that ``rtx_rd_snd_wnd`` and ``tmr_rd_wnd_zero`` are driven, but the
-retransmit builder and the timer wheel do not take them yet.
-
 RE and credit are recomputed in the cycle that ``rx_wr_re_en`` or
 ``nxt_wr_valid`` writes the session (or ``init_valid``), from the values
 being written combined with the stored ones:
@@ -1398,4 +1395,4 @@ through idle and write cycles. ``coa_ram_1r1w`` returns the old data when
 a read and a write meet on one address. ``coa_fifo`` has registered
 outputs, holds DEPTH + 1 words and keeps ``s_ready`` low in reset and in
 the first cycle after it. Arrays of at most 4,096 bits are built from
-flops, and larger ones from ASAP7 fakeram macros.
+flops, and larger ones from the ASAP7 fakeram and fakeregfile macros.
