@@ -9,11 +9,11 @@ BUILDS  := large small
 JOBS    ?= $(shell nproc)
 SYNTH_JOBS ?= 3
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr gate mutants formal formal-open clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab model synth pnr gate mutants formal formal-open clean
 
 all: lint elab test coverage mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 # Verilator -Wall on each shipped build; waivers sit in the source with a reason
 lint-verilator:
@@ -27,6 +27,16 @@ lint-slang:
 	  echo "lint: slang, $$b build"; \
 	  slang --top coa_toe $(RTL_INC) -F rtl/coa_toe_$$b.f dv/models/*.v -Werror --quiet || exit 1; \
 	done
+
+# Verible formatting of every RTL file. Any message fails the check, because
+# --verify exits 0 on a syntax error.
+lint-format:
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@echo "lint: verible-verilog-format, rtl/*.v"
+	@status=0; for file in rtl/*.v; do \
+	  message=$$(verible-verilog-format --indentation_spaces=4 --verify $$file 2>&1 > /dev/null) && [ -z "$$message" ] \
+	    || { echo "lint: $${message:-$$file: verible-verilog-format failed}"; status=1; }; \
+	done; exit $$status
 
 .PHONY: test-long coverage
 
