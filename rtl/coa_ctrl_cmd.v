@@ -219,9 +219,9 @@ module coa_ctrl_cmd #(
     wire open_scale_bad = open_scale > SCALE_MAX;
     wire open_session_exists = {26'd0, command_session_reg} < SESSIONS;
 
-    // Look for orders, control frames and an offered resend of the session being opened.
-    // A resend cut by the old connection's reset still reports its first beat, which must
-    // not reach the timers or the delayed ACK of the new connection.
+    // Check that the session being opened is quiet. A resend cut by the old connection's reset
+    // still reports its first beat, which must not reach the timers or the delayed ACK of the new
+    // connection.
     wire [SW-1:0] open_session = command_session_reg[SW-1:0];
     wire inflight_hit = (inflight_valid[0] && inflight_session[SW-1:0] == open_session) ||
         (inflight_valid[1] && inflight_session[2*SW-1:SW] == open_session);
@@ -400,7 +400,7 @@ module coa_ctrl_cmd #(
             command_session_reg <= command_session;
         end
 
-        // Reset the registers behind control outputs, so they leave reset known
+        // Reset the registers that drive outputs, to avoid X after reset
         if (rst) begin
             step_reg <= 4'd0;
             command_reg <= 4'd0;

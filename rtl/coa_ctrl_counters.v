@@ -67,7 +67,8 @@ module coa_ctrl_counters #(
 
     // Queue entry: amount, counter mask, session
     localparam QUEUES = 5;
-    localparam QW = 11 + COUNTS + SW;
+    localparam AMOUNT_WIDTH = 11;
+    localparam QW = AMOUNT_WIDTH + COUNTS + SW;
     localparam QUEUE_DEPTH = 4;
     localparam LEVEL_WIDTH = $clog2(QUEUE_DEPTH + 2);
     localparam [3:0] HOST_WAIT_LIMIT = 4'd15;
@@ -216,8 +217,7 @@ module coa_ctrl_counters #(
         end
     endgenerate
 
-    // Keep timer expiries as one pending bit per session, because the wheel can fire every session
-    // in consecutive cycles
+    // Loop indices
     integer t;
     integer k;
     integer m;
@@ -228,6 +228,9 @@ module coa_ctrl_counters #(
     integer d;
     integer e;
     integer j;
+
+    // Hold timer events as one pending bit per session, because the wheel can fire every session
+    // in consecutive cycles
     reg [SESSIONS-1:0] rto_pending_reg;
     reg [SESSIONS-1:0] give_up_pending_reg;
     reg [SESSIONS-1:0] rto_owed_reg;
@@ -315,7 +318,7 @@ module coa_ctrl_counters #(
     wire [COUNTS-1:0] pick_bit = single_one << pick_index;
     wire pick_last = (pick_left & ~pick_bit) == {COUNTS{1'b0}};
     wire pick_bytes = pick_index == COUNT_BYTES_COMMITTED || pick_index == COUNT_BYTES_DELIVERED;
-    wire [10:0] pick_amount = pick_bytes ? pick_head[SW+COUNTS+:11] : 11'd1;
+    wire [10:0] pick_amount = pick_bytes ? pick_head[SW+COUNTS+:AMOUNT_WIDTH] : 11'd1;
     assign pop = pick_last ? pick_queue : {QUEUES{1'b0}};
 
     // Set and take the pending timer bits
@@ -344,9 +347,8 @@ module coa_ctrl_counters #(
     wire host_issue = host_op_pending_reg && owed == {QUEUES{1'b0}} &&
         rto_owed_reg == {SESSIONS{1'b0}} && give_up_owed_reg == {SESSIONS{1'b0}};
 
-    // Note the increments that a host operation waits for. The list is taken again in each of the
-    // first 15 cycles of the wait to take in a burst that is still arriving, then frozen to bound
-    // the wait however busy the sources are.
+    // Note the increments that a host operation waits for. The list is renewed in the first 15
+    // cycles of the wait to take in a burst still arriving, then frozen to bound the wait.
     reg [3:0] host_wait_reg;
     wire host_refresh = host_snapshot ||
         (host_op_pending_reg && !host_issue && host_wait_reg != HOST_WAIT_LIMIT);
@@ -469,7 +471,7 @@ module coa_ctrl_counters #(
         history2_data_reg <= history1_data_reg;
     end
 
-    // Host access to flops answers in the next cycle
+    // Answer host access to flops in the next cycle
     wire host_flop_write = host_accept && host_write;
     wire host_pipe_done = s2_valid_reg && s2_op_reg != OP_INCREMENT;
     reg [31:0] flop_rdata;
@@ -530,7 +532,7 @@ module coa_ctrl_counters #(
         end
     end
 
-    // Count global drops, a clear winning over an increment in the same cycle
+    // Count global drops, where a clear wins over an increment
     wire clear_field = host_flop_write && region_global && global_offset == ADDR_FIELD_DROPS;
     wire clear_decision = host_flop_write && region_global && global_offset == ADDR_DECISION_DROPS;
     wire drop_counted = drop_valid && drop_reason >= DROP_MAC_ERROR && drop_reason <= DROP_STATE;
@@ -561,7 +563,7 @@ module coa_ctrl_counters #(
         end
     end
 
-    // Set sticky error bits, which win over a clear in the same cycle
+    // Set sticky error bits, which win over a clear
     reg [5:0] error_set;
 
     always @* begin
@@ -621,7 +623,7 @@ module coa_ctrl_counters #(
     assign host_rdata = host_rdata_reg;
     assign irq = irq_reg;
 
-    // The queue readies are checked by the bound checker
+    // Leave the queue readies to the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     wire unused_ready = &{1'b0, queue_ready};
     /* verilator lint_on UNUSEDSIGNAL */

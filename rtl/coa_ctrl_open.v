@@ -124,7 +124,6 @@ module coa_ctrl_open (
         window_shift_reg <= open_window >> open_scale;
         rcv_wnd_reg <= |window_shift_reg[29:16] ? 16'hFFFF : window_shift_reg[15:0];
         syn_wnd_reg <= |open_window[29:16] ? 16'hFFFF : open_window[15:0];
-
     end
 
     assign ip_sum  = ip_sum_reg[15:0];

@@ -294,7 +294,7 @@ module coa_ctrl_regs #(
 
         case (axi_state_reg)
             AXI_IDLE: begin
-                // Raise ready one cycle after valid, so ready is registered
+                // Accept a write ahead of a read
                 if (s_axil_awvalid && s_axil_wvalid) begin
                     awready_next = 1'b1;
                     wready_next = 1'b1;
@@ -327,7 +327,7 @@ module coa_ctrl_regs #(
                         bvalid_next = 1'b1;
                         axi_state_next = AXI_WRITE_RESPONSE;
                     end else if (region_global && global_offset == ADDR_COMMAND) begin
-                        // Hold the command until the previous one is done
+                        // Hold a command while the previous one runs
                         if (!busy) begin
                             command_write = 1'b1;
                             bvalid_next = 1'b1;
@@ -499,7 +499,7 @@ module coa_ctrl_regs #(
             status_una_reg   <= st_snd_una;
         end
 
-        // Reset the registers behind control outputs, so they leave reset known
+        // Reset the registers that drive outputs, to avoid X after reset
         if (rst) begin
             axi_addr_reg <= 21'd0;
             axi_write_reg <= 1'b0;
@@ -509,7 +509,6 @@ module coa_ctrl_regs #(
         end
     end
 
-    // Configuration port outputs
     // Hold every ready low in a reset cycle, before the ready registers clear
     assign s_axil_awready = awready_reg && !rst;
     assign s_axil_wready = wready_reg && !rst;

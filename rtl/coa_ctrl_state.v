@@ -137,7 +137,7 @@ module coa_ctrl_state #(
     wire expire_head_valid = |expire_pending_reg;
     wire [SW+1:0] expire_head = {expire_code_reg[2*expire_pick+:2], expire_pick};
 
-    // Queue finished FINs
+    // Grant the table port, parser events first
     wire fin_head_valid;
     wire [SW-1:0] fin_head;
     wire fin_queue_ready;
@@ -148,6 +148,7 @@ module coa_ctrl_state #(
     wire take_status = !ev_valid && !expire_head_valid && !fin_head_valid &&
         !command_port_request && status_request;
 
+    // Hold the pending expiries
     always @(posedge clk) begin
         if (take_expire) begin
             expire_pending_reg[expire_pick] <= 1'b0;
@@ -161,6 +162,7 @@ module coa_ctrl_state #(
         end
     end
 
+    // Queue finished FINs
     coa_fifo #(
         .WIDTH(SW),
         .DEPTH(2)
@@ -175,7 +177,7 @@ module coa_ctrl_state #(
         .m_data (fin_head)
     );
 
-    // Pick one table port owner, parser events first
+    // Pick the table port owner and its session
     always @* begin
         owner_next = OWNER_NONE;
         st_rd_session_next = st_rd_session_reg;
@@ -430,7 +432,7 @@ module coa_ctrl_state #(
         note_events_reg <= events_after;
         note_last_error_reg <= last_error_after;
 
-        // Reset the registers behind control outputs, so they leave reset known
+        // Reset the registers that drive outputs, to avoid X after reset
         if (rst) begin
             st_rd_session_reg <= {SW{1'b0}};
             stage_code_reg <= 3'd0;
@@ -475,7 +477,7 @@ module coa_ctrl_state #(
     assign note_events = note_events_reg;
     assign note_last_error = note_last_error_reg;
 
-    // The queue ready is checked by the bound checker
+    // Leave the queue ready to the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     wire unused_ready = &{1'b0, fin_queue_ready};
     /* verilator lint_on UNUSEDSIGNAL */
