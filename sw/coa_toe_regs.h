@@ -33,7 +33,7 @@
 #define COA_EVENT_SESSIONS_LO       0x000090u
 #define COA_EVENT_SESSIONS_HI       0x000094u
 
-/* Global counters; a write of any value clears one */
+/* Global counters, cleared by any write */
 #define COA_FIELD_DROPS             0x0000C0u
 #define COA_DECISION_DROPS          0x0000C4u
 #define COA_DROP_COUNT(r)           (0x0000C8u + 4u * ((r) - 1u))
@@ -66,7 +66,7 @@
 #define COA_SESSION_EVENTS(s)       (COA_SESSION(s) + 0x1Cu)
 #define COA_SESSION_LAST_ERROR(s)   (COA_SESSION(s) + 0x20u)
 
-/* Per-session counters; a write of any value clears one */
+/* Per-session counters, cleared by any write */
 #define COA_COUNTER_BASE            0x020000u
 #define COA_COUNTER(s, c)           (COA_COUNTER_BASE + 64u * (s) + 4u * (c))
 #define COA_COUNT_ORDERS_LAUNCHED   0u
@@ -127,10 +127,13 @@
 #define COA_RETRY_LIMIT_RESET       8u
 #define COA_DELACK_TIME_MASK        0x0000FFFFu
 #define COA_DELACK_TIME_RESET       200u
+#define COA_KEEPALIVE_IDLE_MASK     0x7FFFFFFFu
 #define COA_KEEPALIVE_IDLE_RESET    0u
+#define COA_KEEPALIVE_INTERVAL_MASK 0x7FFFFFFFu
 #define COA_KEEPALIVE_INTERVAL_RESET 1000000u
 #define COA_KEEPALIVE_COUNT_MASK    0x000000FFu
 #define COA_KEEPALIVE_COUNT_RESET   5u
+#define COA_TIME_WAIT_TIME_MASK     0x7FFFFFFFu
 #define COA_TIME_WAIT_TIME_RESET    1000000u
 
 /* ERROR_STATUS and ERROR_ENABLE bits */
@@ -141,6 +144,7 @@
 #define COA_ERROR_FORCED_ABORT      0x00000010u
 #define COA_ERROR_STRATEGY_DROP     0x00000020u
 #define COA_ERROR_MASK              0x0000003Fu
+#define COA_ERROR_ENABLE_RESET      0u
 
 /* SESSION_EVENTS and EVENT_ENABLE bits */
 #define COA_EVENT_ESTABLISHED       0x00000001u
@@ -149,6 +153,7 @@
 #define COA_EVENT_CLOSED            0x00000008u
 #define COA_EVENT_GIVE_UP           0x00000010u
 #define COA_EVENT_MASK              0x0000001Fu
+#define COA_EVENT_ENABLE_RESET      0u
 
 /* IRQ_STATUS bits */
 #define COA_IRQ_STATUS_ERROR        0x00000001u
