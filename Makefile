@@ -15,7 +15,7 @@ all: lint elab test coverage mutants
 
 lint: lint-verilator lint-slang lint-format
 
-# Verilator -Wall on each shipped build; waivers sit in the source with a reason
+# Verilator -Wall on each shipped build, with every waiver and its reason in the source
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "lint: verilator -Wall, $$b build"; \
@@ -40,7 +40,7 @@ lint-format:
 
 .PHONY: test-long coverage
 
-# One instrumented run: every simulation leaves its coverage data under $(BUILD)/coverage
+# Run every test once, leaving the coverage data of each simulation under $(BUILD)/coverage
 test:
 	rm -rf $(BUILD)/coverage
 	$(PYTHON) -m pytest -q -rA -n $(JOBS) -m "not long" --maxschedchunk 1 --durations=15 dv
@@ -63,7 +63,7 @@ elab:
 model:
 	$(MAKE) -C dv/murphi
 
-# SymbiYosys proofs at small sizes, one job per proof; an undecided proof or a time-out fails
+# SymbiYosys proofs at small sizes, one job per proof. An undecided proof or a time-out fails.
 FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch coa_ctrl_counters coa_ctrl_counters_bytes coa_rx_fifo coa_timer_wheel
 FORMAL_OPEN   := coa_timer_wheel_send
 FORMAL_JOBS   ?= 8

@@ -37,7 +37,7 @@ SMALL_RING_WIDTH     := 12
 large_params = $(foreach param,$(PARAMS_OF_$(1)),$(param)=$(LARGE_$(param)))
 small_params = $(foreach param,$(PARAMS_OF_$(1)),$(param) $(SMALL_$(param)))
 
-# Units of the large build, each synthesized and timed alone; the longest run goes first
+# Units of the large build, longest run first
 UNITS       ?= coa_session_table coa_rtx coa_ctrl coa_launch coa_template_store coa_timer_wheel \
                coa_rx_parser coa_tx_arbiter
 LARGE_BUILD := $(BUILD)/large
@@ -66,8 +66,8 @@ endef
 
 .PHONY: synth netlist timing pnr clean
 
-# Every unit of the large build, at most MAKEFLAGS -j jobs at once, then the units joined by
-# the top, so that the paths between units are timed whole
+# Time every unit of the large build, then the units joined by the top to time the paths
+# between them
 synth: $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt) $(LARGE_BUILD)/coa_toe/report.txt
 	python3 synth_summary.py $(LARGE_BUILD) $(UNITS) coa_toe | tee $(LARGE_BUILD)/summary.txt
 
@@ -109,8 +109,8 @@ FORCE:
 
 .PRECIOUS: $(LARGE_BUILD)/%/netlist.v
 
-# Layout of each unit at the small size; units are independent runs, so make -j
-# lays several out at once (NUM_CORES sets the threads of each)
+# Lay out each unit at the small size. Units are independent runs that make -j can start
+# together (NUM_CORES sets the threads of each).
 PNR_BUILD := $(abspath $(BUILD)/../pnr)
 PNR_UNITS ?= $(UNITS)
 

@@ -40,7 +40,7 @@ def synth_cells(path):
 
 
 def corner_figures(path):
-    """Return the slack table and net counts of the corner report; every line must parse."""
+    """Return the slack table and net counts of the corner report, failing on an unparsed line."""
     if not path.exists():
         raise ReportError(f"{path} is missing")
     slack = {}

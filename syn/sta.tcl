@@ -51,9 +51,9 @@ proc count_cells {} {
 set synthesized [count_cells]
 puts "timing: $top, [dict get $synthesized cells] cells, unbuffered worst slack [format %.1f [sta::worst_slack -max]] ps"
 
-# Repair fanout, slew and capacitance with ideal wires, without placement; the units of a joined
-# top come buffered. The buffers from synthesis stay, because with every tree rebuilt the timing
-# step of the session table ran past 15 minutes.
+# Repair fanout, slew and capacitance before placement, except in a joined top, whose units come
+# buffered. The synthesis buffers are kept, because rebuilding every tree made the timing step of
+# the session table run past 15 minutes.
 if {[llength $units] == 0} {
     puts "timing: $top, buffering fanout, slew and capacitance"
     set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}

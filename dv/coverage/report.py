@@ -17,7 +17,7 @@ KEY_FIELD = re.compile(r"\x01([^\x02]+)\x02([^\x01]*)")
 
 
 def read_exclusions():
-    """Return {(file, line)} from the exclusion list; every entry needs a reason."""
+    """Return {(file, line)} from the exclusion list, where every entry needs a reason."""
     excluded = set()
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         text = text.strip()
@@ -36,9 +36,9 @@ def read_exclusions():
 def normalize(files, excluded, output):
     """Write the points of rtl/ and the checkers' cover points of every run, keyed by source only.
 
-    Verilator names each point after the module with its parameters mangled in (coa_rtx__S2_R12), so
-    a unit testbench and the top level would count one line twice. The module suffix and the
-    instance path are dropped, so every point is one source location of rtl/ or dv/checkers/.
+    Verilator names each point after its module with the parameters mangled in (coa_rtx__S2_R12).
+    The module suffix and the instance path are dropped, because a unit testbench and the top level
+    would otherwise count one line twice.
     """
     counts = defaultdict(int)
     for path in files:
@@ -161,7 +161,7 @@ def main():
             print(f"coverage:   missed {name}")
             failures.append(f"{build} cover point {name}")
 
-        # Annotated sources for finding the unhit lines
+        # Annotate the sources to show the unhit lines
         subprocess.run(["verilator_coverage", "--annotate", str(data / f"annotate_{build}"), str(merged)],
                        capture_output=True, cwd=ROOT, check=True)
 

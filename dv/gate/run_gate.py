@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Gate-level run of the synthesized small build in Icarus Verilog."""
+# Gate-level run of the small build in Icarus
 
 import argparse
 import os

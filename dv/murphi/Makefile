@@ -8,8 +8,8 @@ CC     ?= cc
 
 all: $(MODELS)
 
-# Generate with a 16-bit value type: the automatic choice is unsigned and
-# the models subtract sequence numbers
+# Generate with a signed 16-bit value type, because the models subtract
+# sequence numbers
 $(MODELS):
 	@mkdir -p $(BUILD)
 	@echo "model: $@"

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Mutant line draw: appends rows for units that have none yet
+# Mutant line draw
 
 import csv
 import hashlib
@@ -122,7 +122,7 @@ def main():
             share = max(share, TOTAL - len(rows))
         pool = candidates(files)
         picks = []
-        # Keep the whole table half control: an odd share's extra row goes to the class behind
+        # Give an odd share's extra row to the class behind, to keep the table half control
         control_rows = sum(1 for row in rows if row["class"] == "control")
         extra_to_control = control_rows <= len(rows) - control_rows
         control_count = share // 2 + (share % 2 if extra_to_control else 0)

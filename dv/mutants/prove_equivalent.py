@@ -34,7 +34,7 @@ depth 10
 
 
 def loop_variables(path):
-    """Return the integer names of a module; their values after a loop are not part of the design."""
+    """Return the integer names of a module, which are loop variables and not part of the design."""
     names = []
     for declaration in re.findall(r"^\s*integer\s+([^;]+);", path.read_text(), re.MULTILINE):
         names += [name.strip() for name in declaration.split(",")]

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Mutant runner: each deliberate fault on a copy of rtl/, against its test
+# Mutant runner
 
 import argparse
 import csv
@@ -18,12 +18,12 @@ WORK = Path(os.environ.get("COA_BUILD", ROOT / "build")) / "mutants"
 
 
 def apply(row, copy):
-    """Write the mutated line into the copy; None if the table row no longer fits the source."""
+    """Write the mutated line into the copy, or return None if the row no longer fits the source."""
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that moved: the old text must still stand exactly once
+        # Follow a moved line whose old text stands exactly once
         matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
         if len(matches) != 1:
             return None
