@@ -48,6 +48,14 @@ module coa_toe_cover #(
 
     localparam [2:0] KIND_RST_SEQ = 3'd6;
 
+    // Command results
+    localparam [3:0] COMMAND_DONE = 4'd0;
+    localparam [3:0] COMMAND_NOT_CLOSED = 4'd1;
+    localparam [3:0] COMMAND_NOT_OPEN = 4'd2;
+    localparam [3:0] COMMAND_BAD_PARAMETER = 4'd3;
+    localparam [3:0] COMMAND_UNSUPPORTED = 4'd4;
+    localparam [3:0] COMMAND_WRONG_STATE = 4'd5;
+
     // Sequence wrap inside a committed order
     wire [32:0] result_end = {1'b0, result_seq} + {24'd0, result_length};
     cover_sequence_wrap: cover property (@(posedge clk) disable iff (rst)
@@ -86,17 +94,17 @@ module coa_toe_cover #(
     // Command results, taken when a command ends
     wire command_end = command_busy && !command_busy_next;
     cover_command_done: cover property (@(posedge clk) disable iff (rst)
-        command_end && command_result_next == 4'd0);
+        command_end && command_result_next == COMMAND_DONE);
     cover_command_not_closed: cover property (@(posedge clk) disable iff (rst)
-        command_end && command_result_next == 4'd1);
+        command_end && command_result_next == COMMAND_NOT_CLOSED);
     cover_command_not_open: cover property (@(posedge clk) disable iff (rst)
-        command_end && command_result_next == 4'd2);
+        command_end && command_result_next == COMMAND_NOT_OPEN);
     cover_command_bad_parameter: cover property (@(posedge clk) disable iff (rst)
-        command_end && command_result_next == 4'd3);
+        command_end && command_result_next == COMMAND_BAD_PARAMETER);
     cover_command_unsupported: cover property (@(posedge clk) disable iff (rst)
-        command_end && command_result_next == 4'd4);
+        command_end && command_result_next == COMMAND_UNSUPPORTED);
     cover_command_wrong_state: cover property (@(posedge clk) disable iff (rst)
-        command_end && command_result_next == 4'd5);
+        command_end && command_result_next == COMMAND_WRONG_STATE);
 
     // Frame classes at the arbiter
     cover_frame_order: cover property (@(posedge clk) disable iff (rst)
@@ -369,7 +377,7 @@ bind coa_timer_wheel coa_timer_cover u_cover (
 bind coa_rx_fifo coa_rx_fifo_cover #(
     .PACKET_ADDR_WIDTH(PACKET_ADDR_WIDTH)
 ) u_cover (
-    .clk         (clk),
-    .rst         (rst),
-    .held_count  (held_count_reg)
+    .clk       (clk),
+    .rst       (rst),
+    .held_count(held_count_reg)
 );

@@ -70,35 +70,23 @@ module coa_ctrl_checker #(
 
     // Master holds address and data until accepted
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
-        s_axil_awaddr
-    ))
+        s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
     else $error("coa_ctrl: AW changed before its handshake");
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
-        s_axil_wdata
-    ) && $stable(
-        s_axil_wstrb
-    ))
+        s_axil_wvalid && !s_axil_wready |=>
+            s_axil_wvalid && $stable(s_axil_wdata) && $stable(s_axil_wstrb))
     else $error("coa_ctrl: W changed before its handshake");
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
-        s_axil_araddr
-    ))
+        s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
     else $error("coa_ctrl: AR changed before its handshake");
 
     // Responses held until taken
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-        s_axil_bresp
-    ))
+        s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
     else $error("coa_ctrl: B response dropped before bready");
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-        s_axil_rdata
-    ) && $stable(
-        s_axil_rresp
-    ))
+        s_axil_rvalid && !s_axil_rready |=>
+            s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp))
     else $error("coa_ctrl: R response dropped before rready");
     assert property (@(posedge clk) disable iff (rst)
         s_axil_bvalid |-> s_axil_bresp != RESP_EXOKAY && s_axil_bresp != RESP_DECERR)
@@ -118,27 +106,16 @@ module coa_ctrl_checker #(
 
     // Unit requests held until accepted
     assert property (@(posedge clk) disable iff (rst)
-        hdr_wr_valid && !hdr_wr_ready |=> hdr_wr_valid && $stable(
-        hdr_wr_addr
-    ) && $stable(
-        hdr_wr_data
-    ))
+        hdr_wr_valid && !hdr_wr_ready |=>
+            hdr_wr_valid && $stable(hdr_wr_addr) && $stable(hdr_wr_data))
     else $error("coa_ctrl: header write dropped before ready");
     assert property (@(posedge clk) disable iff (rst)
-        tpl_valid && !tpl_ready |=> tpl_valid && $stable(
-        tpl_addr
-    ) && $stable(
-        tpl_write
-    ) && $stable(
-        tpl_desc
-    ) && $stable(
-        tpl_wdata
-    ))
+        tpl_valid && !tpl_ready |=>
+            tpl_valid && $stable(tpl_addr) && $stable(tpl_write) && $stable(tpl_desc) &&
+            $stable(tpl_wdata))
     else $error("coa_ctrl: template request dropped before ready");
     assert property (@(posedge clk) disable iff (rst)
-        ring_valid && !ring_ready |=> ring_valid && $stable(
-        ring_addr
-    ))
+        ring_valid && !ring_ready |=> ring_valid && $stable(ring_addr))
     else $error("coa_ctrl: ring request dropped before ready");
     assert property (@(posedge clk) disable iff (rst) !(tpl_valid && ring_valid))
     else $error("coa_ctrl: template and ring requests together");
@@ -146,34 +123,21 @@ module coa_ctrl_checker #(
     // FIN request held until taken or cancelled by a session reset
     assert property (@(posedge clk) disable iff (rst)
         fin_req_valid && !fin_req_ready |=>
-            (fin_req_valid && $stable(
-        fin_req_session
-    )) || (reset_valid && reset_session == $past(
-        fin_req_session
-    )))
+            (fin_req_valid && $stable(fin_req_session)) ||
+            (reset_valid && reset_session == $past(fin_req_session)))
     else $error("coa_ctrl: FIN request dropped without a session reset");
 
     // RST request in the cycle after its session reset
     assert property (@(posedge clk) disable iff (rst)
-        req_valid && req_type == REQUEST_RST |-> $past(
-        reset_valid
-    ) && $past(
-        reset_session
-    ) == req_session)
+        req_valid && req_type == REQUEST_RST |->
+            $past(reset_valid) && $past(reset_session) == req_session)
     else $error("coa_ctrl: RST request without a session reset before it");
 
     // FIN request after the state write that sends it
     assert property (@(posedge clk) disable iff (rst)
         req_valid && req_type == REQUEST_FIN |->
-            $past(
-        state_wr_valid
-    ) && $past(
-        state_wr_session
-    ) == req_session && ($past(
-        state_wr_state
-    ) == STATE_FIN_WAIT_1 || $past(
-        state_wr_state
-    ) == STATE_LAST_ACK))
+            $past(state_wr_valid) && $past(state_wr_session) == req_session &&
+            ($past(state_wr_state) == STATE_FIN_WAIT_1 || $past(state_wr_state) == STATE_LAST_ACK))
     else $error("coa_ctrl: FIN request without its state change");
 
     // Never a state write beside the init of the same session
@@ -183,7 +147,8 @@ module coa_ctrl_checker #(
 
     // Session reset comes with its CLOSED state write
     assert property (@(posedge clk) disable iff (rst)
-        reset_valid |-> state_wr_valid && state_wr_state == STATE_CLOSED && reset_session == state_wr_session)
+        reset_valid |->
+            state_wr_valid && state_wr_state == STATE_CLOSED && reset_session == state_wr_session)
     else $error("coa_ctrl: session reset without its CLOSED state write");
 
     // Lookup key disabled only when a session closes

@@ -29,26 +29,23 @@ module coa_ctrl_config_checker (
     else $error("coa_ctrl_config: a 31-bit timer register with bit 31 set");
 
     // Registers change only on a write
-    assert property (@(posedge clk) disable iff (rst) !config_write |=> $stable(
-        global_values
-    ) && $stable(
-        open_values
-    ))
+    assert property (@(posedge clk) disable iff (rst)
+        !config_write |=> $stable(global_values) && $stable(open_values))
     else $error("coa_ctrl_config: a register changed without a write");
 
 endmodule
 
 bind coa_ctrl_config coa_ctrl_config_checker u_coa_ctrl_config_checker (
-    .clk(clk),
-    .rst(rst),
-    .config_write(config_write),
-    .cfg_bg_cap(cfg_bg_cap),
-    .cfg_rto_min(cfg_rto_min),
-    .cfg_rto_max(cfg_rto_max),
-    .cfg_rto_initial(cfg_rto_initial),
-    .cfg_keepalive_idle(cfg_keepalive_idle),
+    .clk                   (clk),
+    .rst                   (rst),
+    .config_write          (config_write),
+    .cfg_bg_cap            (cfg_bg_cap),
+    .cfg_rto_min           (cfg_rto_min),
+    .cfg_rto_max           (cfg_rto_max),
+    .cfg_rto_initial       (cfg_rto_initial),
+    .cfg_keepalive_idle    (cfg_keepalive_idle),
     .cfg_keepalive_interval(cfg_keepalive_interval),
-    .cfg_time_wait(cfg_time_wait),
+    .cfg_time_wait         (cfg_time_wait),
     .global_values({
         cfg_local_mac,
         cfg_local_ip,

@@ -51,15 +51,20 @@ module coa_ctrl_counters_checker #(
     input wire [                    1:0]   s1_op_reg
 );
 
-    // Sources are reset with the counters, so none reports an event in the first cycle after reset
-    assert property (@(posedge clk) disable iff (rst) $past(
-        rst
-    ) |-> !(result_valid || seg_valid || drop_valid || rtx_sent_valid || rtx_fast_valid ||
-            rto_valid || expire_valid || field_drop || decision_drop))
+    `include "coa_defs.vh"
+
+    localparam QUEUES = 5;
+    localparam [1:0] OP_INCREMENT = 2'd0;
+    localparam [1:0] OP_CLEAR = 2'd2;
+
+    // No event in the first cycle after reset, because the sources reset with the counters
+    assert property (@(posedge clk) disable iff (rst)
+        $past(rst) |-> !(result_valid || seg_valid || drop_valid || rtx_sent_valid ||
+            rtx_fast_valid || rto_valid || expire_valid || field_drop || decision_drop))
     else $error("coa_ctrl_counters: event in the first cycle after reset");
 
     // No counter queue overflows
-    assert property (@(posedge clk) disable iff (rst) (push & ~queue_ready) == 5'd0)
+    assert property (@(posedge clk) disable iff (rst) (push & ~queue_ready) == {QUEUES{1'b0}})
     else
         $error(
             "coa_ctrl_counters: counter queue full, an increment is lost (push %b ready %b)",
@@ -77,8 +82,8 @@ module coa_ctrl_counters_checker #(
             (timer_taken && timer_pick_give_up && timer_pick == expire_session))
     else $error("coa_ctrl_counters: give-up of a session while its last one is still pending");
 
-    // A waiting host operation gets its slot within its wait bound: 15 cycles of refreshed
-    // snapshots, then every op of full queues and every pending timer bit
+    // Bound the wait of a host operation. The bound adds 15 cycles of renewed lists, every
+    // increment of full queues and every pending timer bit.
     localparam HOST_WAIT_BOUND = 15 + 5 * 5 * 3 + 2 * (1 << SESSION_WIDTH) + 4;
     reg [15:0] host_wait_reg;
 
@@ -102,7 +107,7 @@ module coa_ctrl_counters_checker #(
 
     // A host operation leaves the pipeline only for a waiting request
     assert property (@(posedge clk) disable iff (rst)
-        s2_valid_reg && s2_op_reg != 2'd0 |-> host_valid)
+        s2_valid_reg && s2_op_reg != OP_INCREMENT |-> host_valid)
     else $error("coa_ctrl_counters: host operation without a request");
 
     // An enabled error raises the interrupt two cycles later
@@ -110,10 +115,7 @@ module coa_ctrl_counters_checker #(
         (error_status_reg & error_enable) != 6'd0 ##1 (error_status_reg & error_enable) != 6'd0 |=> irq)
     else $error("coa_ctrl_counters: enabled error without irq");
 
-    // ---- Formal proof properties (dv/formal/coa_ctrl_counters_formal.sv) ----
-
-    // Keep what each counter word is owed by queued and pending increments, and the value last
-    // written to it
+    // Track what each counter word is owed and its last written value
     localparam SW = SESSION_WIDTH;
     localparam COUNTS = 13;
     localparam QW = 24 + SW;
@@ -132,13 +134,13 @@ module coa_ctrl_counters_checker #(
     always @* begin
         for (w = 0; w < WORDS; w = w + 1) owed_next[w] = owed_reg[w];
         total_next = owed_total_reg;
-        for (q = 0; q < 5; q = q + 1) begin
+        for (q = 0; q < QUEUES; q = q + 1) begin
             entry = push_data[q*QW+:QW];
             if (push[q] && queue_ready[q]) begin
                 for (c = 0; c < COUNTS; c = c + 1) begin
                     if (entry[SW+c]) begin
                         w = {entry[SW-1:0], 4'(c)};
-                        if (c == 5 || c == 11) begin
+                        if (c == COUNT_BYTES_COMMITTED || c == COUNT_BYTES_DELIVERED) begin
                             owed_next[w] = owed_next[w] + {21'd0, entry[SW+COUNTS+:11]};
                             total_next = total_next + {21'd0, entry[SW+COUNTS+:11]};
                         end else begin
@@ -151,11 +153,13 @@ module coa_ctrl_counters_checker #(
         end
         for (w = 0; w < (1 << SW); w = w + 1) begin
             if (rto_set[w]) begin
-                owed_next[{w[SW-1:0], 4'd7}] = owed_next[{w[SW-1:0], 4'd7}] + 32'd1;
+                owed_next[{w[SW-1:0], COUNT_RTO_TIMEOUTS}] =
+                    owed_next[{w[SW-1:0], COUNT_RTO_TIMEOUTS}] + 32'd1;
                 total_next = total_next + 32'd1;
             end
             if (give_up_set[w]) begin
-                owed_next[{w[SW-1:0], 4'd7}] = owed_next[{w[SW-1:0], 4'd7}] + 32'd1;
+                owed_next[{w[SW-1:0], COUNT_RTO_TIMEOUTS}] =
+                    owed_next[{w[SW-1:0], COUNT_RTO_TIMEOUTS}] + 32'd1;
                 total_next = total_next + 32'd1;
             end
         end
@@ -187,8 +191,8 @@ module coa_ctrl_counters_checker #(
         increment_issue |-> owed_at_issue >= {21'd0, issue_amount});
 
     // Owe nothing once the queues, timer bits and the increment in issue are empty
-    wire quiet = head_valid == 5'd0 && rto_pending_reg == '0 && give_up_pending_reg == '0 &&
-        push == 5'd0 && rto_set == '0 && give_up_set == '0;
+    wire quiet = head_valid == {QUEUES{1'b0}} && rto_pending_reg == '0 &&
+        give_up_pending_reg == '0 && push == {QUEUES{1'b0}} && rto_set == '0 && give_up_set == '0;
     nothing_lost :
     assert property (@(posedge clk) disable iff (rst) quiet |-> owed_total_reg == 32'd0);
 
@@ -197,7 +201,7 @@ module coa_ctrl_counters_checker #(
     wire [31:0] shadow_at_s2 = wr_at_s2 ? wr_data_reg : shadow_reg[s2_addr_reg];
     newest_value :
     assert property (@(posedge clk) disable iff (rst)
-        s2_valid_reg && s2_op_reg != 2'd2 && (known_reg[s2_addr_reg] || wr_at_s2)
+        s2_valid_reg && s2_op_reg != OP_CLEAR && (known_reg[s2_addr_reg] || wr_at_s2)
         |-> counter_base == shadow_at_s2)
     else
         $error(
@@ -208,8 +212,6 @@ module coa_ctrl_counters_checker #(
             known_reg[s2_addr_reg],
             wr_at_s2
         );
-
-    // ---- End of formal proof properties ----
 
 endmodule
 

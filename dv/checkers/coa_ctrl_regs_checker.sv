@@ -22,9 +22,8 @@ module coa_ctrl_regs_checker (
     else $error("coa_ctrl_regs: status request dropped before the table port");
 
     // One unit request at a time
-    assert property (@(posedge clk) disable iff (rst) $onehot0(
-        {counter_valid, status_request, tpl_valid, ring_valid}
-    ))
+    assert property (@(posedge clk) disable iff (rst)
+        $onehot0({counter_valid, status_request, tpl_valid, ring_valid}))
     else $error("coa_ctrl_regs: two unit requests at once");
 
     // A command is written only when the previous one is done

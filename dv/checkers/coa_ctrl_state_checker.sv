@@ -23,6 +23,9 @@ module coa_ctrl_state_checker #(
 
     `include "coa_defs.vh"
 
+    localparam [2:0] OWNER_NONE = 3'd0;
+    localparam [2:0] OWNER_STATUS = 3'd5;
+
     // Expiries and finished FINs are never lost
     assert property (@(posedge clk) disable iff (rst)
         expire_valid |-> !expire_pending[expire_session] ||
@@ -32,13 +35,10 @@ module coa_ctrl_state_checker #(
     else $error("coa_ctrl_state: FIN done queue full");
 
     // One table port owner and state change per cycle
-    assert property (@(posedge clk) disable iff (rst) owner_reg <= 3'd5)
+    assert property (@(posedge clk) disable iff (rst) owner_reg <= OWNER_STATUS)
     else $error("coa_ctrl_state: unknown table port owner");
-    assert property (@(posedge clk) disable iff (rst) state_wr_valid |-> $past(
-        owner_reg
-    ) != 3'd0 && $past(
-        owner_reg
-    ) != 3'd5)
+    assert property (@(posedge clk) disable iff (rst)
+        state_wr_valid |-> $past(owner_reg) != OWNER_NONE && $past(owner_reg) != OWNER_STATUS)
     else $error("coa_ctrl_state: state write without an owner that changes state");
 
     // A closed session never carries the closing flag

@@ -116,9 +116,7 @@ module coa_toe_checker #(
     // Transmit stream
     tx_hold :
     assert property (@(posedge clk) disable iff (rst)
-        m_axis_tx_tvalid && !m_axis_tx_tready |=> m_axis_tx_tvalid && $stable(
-        tx_payload
-    ))
+        m_axis_tx_tvalid && !m_axis_tx_tready |=> m_axis_tx_tvalid && $stable(tx_payload))
     else $error("m_axis_tx beat changed or dropped while held by tready");
 
     tx_no_gap :
@@ -141,7 +139,7 @@ module coa_toe_checker #(
         || m_axis_tx_tkeep == 4'b0111 || m_axis_tx_tkeep == 4'b1111)
     else $error("m_axis_tx tkeep not contiguous from lane 0");
 
-    // Only orders and SYNs are cut; every other frame is built complete before it starts
+    // Only orders and SYNs are cut, because every other frame is built complete before it starts
     tx_user_order_or_syn :
     assert property (@(posedge clk) disable iff (rst)
         m_axis_tx_tvalid && m_axis_tx_tuser && tx_flags_known |-> tx_data_or_syn)
@@ -163,9 +161,7 @@ module coa_toe_checker #(
     // Host stream
     host_hold :
     assert property (@(posedge clk) disable iff (rst)
-        m_axis_host_tvalid && !m_axis_host_tready |=> m_axis_host_tvalid && $stable(
-        host_payload
-    ))
+        m_axis_host_tvalid && !m_axis_host_tready |=> m_axis_host_tvalid && $stable(host_payload))
     else $error("m_axis_host beat changed or dropped while held by tready");
 
     host_no_gap :
@@ -191,37 +187,27 @@ module coa_toe_checker #(
     // Register port requests held until taken
     axil_aw_hold :
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
-        s_axil_awaddr
-    ))
+        s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
     else $error("s_axil AW request withdrawn");
 
     axil_w_hold :
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
-        w_payload
-    ))
+        s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(w_payload))
     else $error("s_axil W request withdrawn");
 
     axil_ar_hold :
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
-        s_axil_araddr
-    ))
+        s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
     else $error("s_axil AR request withdrawn");
 
     axil_b_hold :
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-        s_axil_bresp
-    ))
+        s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
     else $error("s_axil B response withdrawn or changed");
 
     axil_r_hold :
     assert property (@(posedge clk) disable iff (rst)
-        s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-        r_payload
-    ))
+        s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(r_payload))
     else $error("s_axil R response withdrawn or changed");
 
     // Responses only after requests

@@ -53,6 +53,12 @@ module coa_ctrl_counters_formal #(
     localparam COUNTS = 13;
     localparam QW = 11 + COUNTS + SW;
     localparam ADDR_WIDTH = SW + 4;
+    localparam QUEUE_DEPTH = 4;
+
+    // Counter pipeline operations
+    localparam [1:0] OP_INCREMENT = 2'd0;
+    localparam [1:0] OP_CLEAR = 2'd2;
+    localparam [1:0] OP_NONE = 2'd3;
 
     wire host_done;
     wire [31:0] host_rdata;
@@ -114,9 +120,8 @@ module coa_ctrl_counters_formal #(
         watch_counter == COUNT_BYTES_DELIVERED;
     wire watch_timer = watch_counter == COUNT_RTO_TIMEOUTS;
 
-    // Amount that a queue entry still owes the watched counter
-    // Sums stay below 2^16 (at most 27 amounts of 11 bits), so they are kept to 16 bits, or to the
-    // compared bits when fewer
+    // Amount that a queue entry still owes the watched counter. Sums are kept to 16 bits, or to
+    // the compared bits when fewer, because at most 27 amounts of 11 bits are outstanding.
     localparam CW = SUM_WIDTH;
     localparam OW = SUM_WIDTH < 16 ? SUM_WIDTH : 16;
     function [OW-1:0] owed;
@@ -130,8 +135,8 @@ module coa_ctrl_counters_formal #(
         end
     endfunction
 
-    // Contract of the sources: no push meets a full queue, and a timer event of a session
-    // waits until its earlier one has been counted
+    // Assume no push into a full queue and no timer event of a session before its last one is
+    // counted
     wire [QUEUES-1:0] push = dut.push;
     wire [QUEUES-1:0] queue_ready = dut.queue_ready;
     wire [(1<<SW)-1:0] rto_held = dut.rto_pending_reg & ~dut.rto_taken;
@@ -152,8 +157,7 @@ module coa_ctrl_counters_formal #(
             assume ((dut.rto_set & rto_held) == 0);
             assume ((dut.give_up_set & give_up_held) == 0);
 
-            // Hold a counter request until it is answered, and leave the watched word uncleared;
-            // clears of other words stay free
+            // Hold a counter request until it is answered, and never clear the watched word
             assume (!dut.host_busy_reg || (host_addr == held_addr_reg && host_write == held_write_reg));
             assume (!host_clear_watch);
         end
@@ -180,8 +184,10 @@ module coa_ctrl_counters_formal #(
     wire [31:0] current = (dut.wr_valid_reg && dut.wr_addr_reg == watch_reg) ? dut.wr_data_reg : stored;
 
     // Sum what is still on its way: pipeline, queue entries and pending timer bits
-    wire s1_owes = dut.s1_valid_reg && dut.s1_op_reg == 2'd0 && dut.s1_addr_reg == watch_reg;
-    wire s2_owes = dut.s2_valid_reg && dut.s2_op_reg == 2'd0 && dut.s2_addr_reg == watch_reg;
+    wire s1_owes = dut.s1_valid_reg && dut.s1_op_reg == OP_INCREMENT &&
+        dut.s1_addr_reg == watch_reg;
+    wire s2_owes = dut.s2_valid_reg && dut.s2_op_reg == OP_INCREMENT &&
+        dut.s2_addr_reg == watch_reg;
     reg [OW-1:0] waiting;
     genvar g;
     generate
@@ -193,7 +199,7 @@ module coa_ctrl_counters_formal #(
             wire [1:0] write_pointer = dut.g_queue[g].u_queue.wr_ptr_reg;
             wire [COUNTS-1:0] served = dut.served_reg[g*COUNTS+:COUNTS];
             wire [OW-1:0] owed_head = head_valid ? owed(head, served) : OW'(0);
-            wire [OW-1:0] owed_store[0:3];
+            wire [OW-1:0] owed_store[0:QUEUE_DEPTH-1];
             wire [OW-1:0] owed_sum = owed_head + owed_store[0] + owed_store[1] + owed_store[2] +
                 owed_store[3];
             // Counters that each source can name
@@ -204,7 +210,7 @@ module coa_ctrl_counters_formal #(
                 (head[SW+:COUNTS] != {COUNTS{1'b0}} && (head[SW+:COUNTS] & ~ALLOWED) == {COUNTS{1'b0}}));
 
             genvar e;
-            for (e = 0; e < 4; e = e + 1) begin : g_entry
+            for (e = 0; e < QUEUE_DEPTH; e = e + 1) begin : g_entry
                 wire [1:0] position = e[1:0] - read_pointer;
                 wire held = {1'b0, position} < count;
                 wire [QW-1:0] entry = dut.g_queue[g].u_queue.u_formal_store.store[e];
@@ -261,11 +267,11 @@ module coa_ctrl_counters_formal #(
     assert property (@(posedge clk) rst || !based_reg || total == expected_reg);
 
     // Carry no clear of the watched word, which the host never asks for
-    wire s1_host = dut.s1_valid_reg && dut.s1_op_reg != 2'd0;
-    wire s2_host = dut.s2_valid_reg && dut.s2_op_reg != 2'd0;
+    wire s1_host = dut.s1_valid_reg && dut.s1_op_reg != OP_INCREMENT;
+    wire s2_host = dut.s2_valid_reg && dut.s2_op_reg != OP_INCREMENT;
     ops_known :
-    assert property (@(posedge clk) rst || ((!dut.s1_valid_reg || dut.s1_op_reg != 2'd3) &&
-        (!dut.s2_valid_reg || dut.s2_op_reg != 2'd3)));
+    assert property (@(posedge clk) rst || ((!dut.s1_valid_reg || dut.s1_op_reg != OP_NONE) &&
+        (!dut.s2_valid_reg || dut.s2_op_reg != OP_NONE)));
     host_op_busy :
     assert property (@(posedge clk) rst || !(s1_host || s2_host) ||
         (dut.host_busy_reg && !dut.host_op_pending_reg && !(s1_host && s2_host)));
@@ -279,10 +285,10 @@ module coa_ctrl_counters_formal #(
         {held_addr_reg[SW+5:6], held_addr_reg[5:2]} != watch_reg);
     no_clear_s1 :
     assert property (@(posedge clk) rst || !dut.s1_valid_reg || dut.s1_addr_reg != watch_reg ||
-        dut.s1_op_reg != 2'd2);
+        dut.s1_op_reg != OP_CLEAR);
     no_clear_s2 :
     assert property (@(posedge clk) rst || !dut.s2_valid_reg || dut.s2_addr_reg != watch_reg ||
-        dut.s2_op_reg != 2'd2);
+        dut.s2_op_reg != OP_CLEAR);
 
     // Forward the writes that a read in flight has missed
     wire h1_hit = dut.history1_valid_reg && dut.history1_addr_reg == watch_reg;
@@ -301,7 +307,7 @@ module coa_ctrl_counters_formal #(
     // Let every read or increment of the watched word start from its newest value
     s2_base :
     assert property (@(posedge clk) rst || !dut.s2_valid_reg || dut.s2_addr_reg != watch_reg ||
-        dut.s2_op_reg == 2'd2 || dut.counter_base == current);
+        dut.s2_op_reg == OP_CLEAR || dut.counter_base == current);
 
 endmodule
 
