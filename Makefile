@@ -9,13 +9,13 @@ BUILDS  := large small
 JOBS    ?= $(shell nproc)
 SYNTH_JOBS ?= 3
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr gate mutants formal formal-open clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab model synth pnr gate mutants formal formal-open clean
 
 all: lint elab test coverage mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
-# Verilator -Wall on each shipped build; waivers sit in the source with a reason
+# Verilator -Wall on each shipped build, with every waiver and its reason in the source
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "lint: verilator -Wall, $$b build"; \
@@ -28,9 +28,19 @@ lint-slang:
 	  slang --top coa_toe $(RTL_INC) -F rtl/coa_toe_$$b.f dv/models/*.v -Werror --quiet || exit 1; \
 	done
 
+# Verible formatting of every RTL file. Any message fails the check, because
+# --verify exits 0 on a syntax error.
+lint-format:
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@echo "lint: verible-verilog-format, rtl/*.v"
+	@status=0; for file in rtl/*.v; do \
+	  message=$$(verible-verilog-format --indentation_spaces=4 --verify $$file 2>&1 > /dev/null) && [ -z "$$message" ] \
+	    || { echo "lint: $${message:-$$file: verible-verilog-format failed}"; status=1; }; \
+	done; exit $$status
+
 .PHONY: test-long coverage
 
-# One instrumented run: every simulation leaves its coverage data under $(BUILD)/coverage
+# Run every test once, leaving the coverage data of each simulation under $(BUILD)/coverage
 test:
 	rm -rf $(BUILD)/coverage
 	$(PYTHON) -m pytest -q -rA -n $(JOBS) -m "not long" --maxschedchunk 1 --durations=15 dv
@@ -53,7 +63,7 @@ elab:
 model:
 	$(MAKE) -C dv/murphi
 
-# SymbiYosys proofs at small sizes, one job per proof; an undecided proof or a time-out fails
+# SymbiYosys proofs at small sizes, one job per proof. An undecided proof or a time-out fails.
 FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch coa_ctrl_counters coa_ctrl_counters_bytes coa_rx_fifo coa_timer_wheel
 FORMAL_OPEN   := coa_timer_wheel_send
 FORMAL_JOBS   ?= 8
