@@ -99,7 +99,7 @@ module coa_launch #(
     localparam [BEAT_W-1:0] BEAT_DEADLINE_SLACK = 8'd3;
     localparam [BEAT_W-1:0] BEAT_IN_ORDER_LIMIT = 8'd9;
 
-    // Descriptor fields from the memory
+    // Split the descriptor word
     wire [LENGTH_W-1:0] desc_length = desc_rd_data[DESC_LENGTH_LSB+:DESC_LENGTH_W];
     wire desc_pad_mode = desc_rd_data[DESC_PAD_MODE];
     wire [8:0] desc_pad = desc_rd_data[DESC_PAD_LSB+:DESC_PAD_W];
@@ -182,7 +182,7 @@ module coa_launch #(
     assign desc_rd_addr = {s_trig_session, s_trig_template};
 
     // Check the order in cycle 2
-    // Both credit sums are formed in cycle 1, so this stage holds the session mux and a 14-bit
+    // Both credit sums are formed in cycle 1 to leave this stage only the session mux and a 14-bit
     // compare. The sequence add after the mux feeds only slot registers and the refusal result.
     wire check_slot = stage2_slot_reg;
     wire check_other = ~stage2_slot_reg;
@@ -239,9 +239,8 @@ module coa_launch #(
     wire field_full = unit_full[target_slot];
 
     // Check the handshake-cycle field in cycle 1
-    // The length is unknown in the handshake cycle, so that field is stored unchecked and its range
-    // and pad checks run in cycle 1. Aborts found before the check are held until cycle 2, because
-    // a refusal discards them.
+    // A field that arrives with the trigger is stored unchecked, because the length is not known
+    // yet. Aborts found before the check are held until cycle 2, because a refusal discards them.
     wire early_range = early_offset_reg < FIELD_FIRST ||
         {1'b0, early_offset_reg} > FIELD_SLACK + {1'b0, desc_length};
     wire early_pad_bad = desc_pad_mode && {1'b0, early_offset_reg} + 10'd4 > {1'b0, desc_pad};
@@ -374,6 +373,7 @@ module coa_launch #(
 
     // Read header and message words ahead of the loader
     wire [1:0] slot_alloc = trig_fire ? (2'b01 << alloc_slot) : 2'b00;
+
     // Read by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     wire fifo_overflow;
@@ -640,10 +640,10 @@ module coa_launch #(
     wire               older = head_reg;
     wire               newer = ~head_reg;
     reg     [     3:0] push_valid;
-    reg     [    15:0] push_code;
+    reg     [ 4*4-1:0] push_code;
     reg     [4*SW-1:0] push_session;
-    reg     [   127:0] push_seq;
-    reg     [    35:0] push_length;
+    reg     [4*32-1:0] push_seq;
+    reg     [ 4*9-1:0] push_length;
     reg     [     3:0] push_forced;
     reg                order_slot;
     integer            p;

@@ -38,6 +38,7 @@ module coa_launch_beat #(
 
     `include "coa_defs.vh"
 
+    localparam [15:0] IP_HEADERS = 16'd40;
     localparam [7:0] DATA_OFFSET = 8'h50;
     localparam [7:0] ORDER_FLAGS = TCP_ACK | TCP_PSH;
 
@@ -129,7 +130,7 @@ module coa_launch_beat #(
         end
     endfunction
 
-    wire    [15:0] total_length = 16'd40 + {7'd0, slot_length[load_slot]};
+    wire    [15:0] total_length = IP_HEADERS + {7'd0, slot_length[load_slot]};
     wire    [31:0] load_seq = slot_seq[load_slot];
     wire    [31:0] load_ack = slot_ack[load_slot];
     wire    [ 8:1] load_pad = slot_pad[load_slot][8:1];
@@ -167,6 +168,5 @@ module coa_launch_beat #(
         end
         beat_data = beat_data & beat_mask;
     end
-
 
 endmodule

@@ -42,6 +42,7 @@ module coa_launch_fields (
     integer i;
     integer m;
 
+    // Align the field and sum its checksum words
     wire [1:0] shift = field_offset[1:0];
     wire [15:0] word_first = field_offset[0] ? {field_data[15:8], field_data[7:0]}
                                              : {field_data[7:0], field_data[15:8]};
@@ -72,12 +73,15 @@ module coa_launch_fields (
     assign overlap = |(near & ~same);
     assign full    = &valid_reg && !(|same);
 
+    // Replace the entry at the same offset, else take a free one
+    wire [INDEX_W-1:0] write_index = (|same) ? same_index : free_index;
+
     // Write or replace an entry
     always @(posedge clk) begin
         if (rst || clear) begin
             valid_reg <= {ENTRIES{1'b0}};
         end else if (field_write) begin
-            valid_reg[(|same)?same_index : free_index] <= 1'b1;
+            valid_reg[write_index] <= 1'b1;
         end
     end
 
@@ -86,13 +90,13 @@ module coa_launch_fields (
     // its order forced, and no beat it could reach is loaded after that.
     always @(posedge clk) begin
         if (field_offer) begin
-            offset_reg[(|same)?same_index : free_index] <= field_offset;
-            beat_reg[(|same)?same_index : free_index] <= {1'b0, field_offset[8:2]};
-            beat_next_reg[(|same)?same_index : free_index] <= {1'b0, field_offset[8:2]} + 8'd1;
-            spans_reg[(|same)?same_index : free_index] <= shift != 2'd0;
-            low_part_reg[(|same)?same_index : free_index] <= field_data << {shift, 3'b000};
-            high_part_reg[(|same)?same_index : free_index] <= field_data >> {~shift + 2'd1, 3'b000};
-            sum_reg[(|same)?same_index : free_index] <= field_sum;
+            offset_reg[write_index] <= field_offset;
+            beat_reg[write_index] <= {1'b0, field_offset[8:2]};
+            beat_next_reg[write_index] <= {1'b0, field_offset[8:2]} + 8'd1;
+            spans_reg[write_index] <= shift != 2'd0;
+            low_part_reg[write_index] <= field_data << {shift, 3'b000};
+            high_part_reg[write_index] <= field_data >> {~shift + 2'd1, 3'b000};
+            sum_reg[write_index] <= field_sum;
         end
     end
 

@@ -56,7 +56,7 @@ module coa_launch_reader #(
     // never overflows and the enable depends on registers only.
     wire [SW-1:0] session = slot_reg ? slot_session[SW+:SW] : slot_session[0+:SW];
     wire [TW-1:0] template = slot_reg ? slot_template[TW+:TW] : slot_template[0+:TW];
-    wire [BEAT_W-1:0] last_beat = slot_reg ? slot_last_beat[8+:8] : slot_last_beat[0+:8];
+    wire [BEAT_W-1:0] last_beat = slot_reg ? slot_last_beat[BEAT_W+:BEAT_W] : slot_last_beat[0+:BEAT_W];
     wire read_ok = slot_valid[slot_reg] && !done_reg[slot_reg] && !slot_loaded[slot_reg];
     wire read_go = read_ok && ({1'b0, count_reg} + {2'b00, pending_reg} < DEPTH);
     wire read_header = beat_reg < BEAT_PAYLOAD;

@@ -22,7 +22,14 @@ module coa_launch_results #(
 
     localparam DEPTH = 4;
     localparam COUNT_W = 3;
-    localparam ENTRY_W = 1 + 4 + SESSION_WIDTH + 32 + 9;
+
+    // Entry fields
+    localparam LENGTH_W = 9;
+    localparam SEQ_LSB = LENGTH_W;
+    localparam SESSION_LSB = SEQ_LSB + 32;
+    localparam CODE_LSB = SESSION_LSB + SESSION_WIDTH;
+    localparam FORCED_BIT = CODE_LSB + 4;
+    localparam ENTRY_W = FORCED_BIT + 1;
 
     reg     [ENTRY_W-1:0] entry_reg  [0:DEPTH-1];
     reg     [ENTRY_W-1:0] entry_next [0:DEPTH-1];
@@ -35,8 +42,9 @@ module coa_launch_results #(
     reg                   taken;
     reg                   valid_reg;
     integer               i;
-    integer j, p;
-    integer k;
+    integer               j;
+    integer               p;
+    integer               k;
 
     // Rank the pushes behind the entries that stay
     always @* begin
@@ -47,7 +55,7 @@ module coa_launch_results #(
                 push_code[4*j+:4],
                 push_session[SESSION_WIDTH*j+:SESSION_WIDTH],
                 push_seq[32*j+:32],
-                push_length[9*j+:9]
+                push_length[LENGTH_W*j+:LENGTH_W]
             };
         end
         rank[0] = base;
@@ -76,6 +84,7 @@ module coa_launch_results #(
         end
     end
 
+    // Register the queue
     always @(posedge clk) begin
         if (rst) begin
             count_reg <= {COUNT_W{1'b0}};
@@ -93,10 +102,10 @@ module coa_launch_results #(
     end
 
     assign m_result_valid        = valid_reg;
-    assign m_result_code         = entry_reg[0][ENTRY_W-2-:4];
-    assign m_result_session      = entry_reg[0][41+:SESSION_WIDTH];
-    assign m_result_seq          = entry_reg[0][9+:32];
-    assign m_result_length       = entry_reg[0][8:0];
-    assign m_result_order_forced = entry_reg[0][ENTRY_W-1];
+    assign m_result_code         = entry_reg[0][CODE_LSB+:4];
+    assign m_result_session      = entry_reg[0][SESSION_LSB+:SESSION_WIDTH];
+    assign m_result_seq          = entry_reg[0][SEQ_LSB+:32];
+    assign m_result_length       = entry_reg[0][0+:LENGTH_W];
+    assign m_result_order_forced = entry_reg[0][FORCED_BIT];
 
 endmodule

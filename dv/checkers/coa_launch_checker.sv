@@ -168,7 +168,7 @@ module coa_launch_checker #(
     a_held_refused :
     assert property (p_held_refused);
 
-    // ---- Formal proof properties (dv/formal/coa_launch_formal.sv) ----
+    // Concurrent forms of the proof properties
 
     // Follow every accepted order by its slot, taking the first decision after its handshake
     wire formal_fire = s_trig_valid && s_trig_ready;
@@ -208,10 +208,10 @@ module coa_launch_checker #(
             end
             if (formal_transfer) begin
                 formal_bytes_reg[out_slot_reg] <= formal_bytes_now;
-                if (formal_beat == 9'd9) begin
+                if (formal_beat == BEAT_SEQ_HIGH) begin
                     formal_seq_high_reg[out_slot_reg] <= {m_order_tdata[23:16], m_order_tdata[31:24]};
                 end
-                if (formal_beat == 9'd10) begin
+                if (formal_beat == BEAT_SEQ_LOW) begin
                     formal_seq_low_reg[out_slot_reg] <= {m_order_tdata[7:0], m_order_tdata[15:8]};
                 end
             end
@@ -237,45 +237,43 @@ module coa_launch_checker #(
     // Advance SND.NXT of the order's session to its sequence number plus its message length
     wire [SESSION_WIDTH-1:0] formal_out_session = formal_session_reg[out_slot_reg];
     wire [31:0] formal_out_seq = {formal_seq_high_reg[out_slot_reg], formal_seq_low_reg[out_slot_reg]};
-    wire [31:0] formal_end_value = formal_out_seq + {21'd0, formal_bytes_now} - 32'd54;
+    wire [31:0] formal_end_value = formal_out_seq + {21'd0, formal_bytes_now} - HEADER_BYTES;
     advance_by_length :
     assert property (@(posedge clk) disable iff (rst)
         formal_last && !m_order_tuser |=> nxt_wr_session == $past(formal_out_session) &&
         nxt_wr_value == $past(formal_end_value));
-
-    // ---- End of formal proof properties ----
 
 endmodule
 
 bind coa_launch coa_launch_checker #(
     .SESSION_WIDTH(SESSION_WIDTH)
 ) u_launch_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .m_order_tdata   (m_order_tdata),
-    .m_order_tkeep   (m_order_tkeep),
-    .m_order_tvalid  (m_order_tvalid),
-    .m_order_tready  (m_order_tready),
-    .m_order_tlast   (m_order_tlast),
-    .m_order_tuser   (m_order_tuser),
-    .slot_valid_reg  (slot_valid_reg),
-    .slot_decided_reg(slot_decided_reg),
-    .slot_loaded_reg (slot_loaded_reg),
-    .head_reg        (head_reg),
-    .out_slot_reg    (out_slot_reg),
-    .push_valid      (push_valid),
-    .push_code       (push_code),
-    .nxt_wr_valid    (nxt_wr_valid),
-    .nxt_wr_fin      (nxt_wr_fin),
-    .nxt_wr_session  (nxt_wr_session),
-    .ack_sent_valid  (ack_sent_valid),
-    .ack_sent_session(ack_sent_session),
-    .stage1_valid    (stage1_valid_reg),
-    .stage1_held     (stage1_held),
-    .check_refuse    (check_refuse),
-    .refuse_code     (refuse_code),
-    .fifo_overflow   (fifo_overflow),
-    .result_overflow (result_overflow),
+    .clk              (clk),
+    .rst              (rst),
+    .m_order_tdata    (m_order_tdata),
+    .m_order_tkeep    (m_order_tkeep),
+    .m_order_tvalid   (m_order_tvalid),
+    .m_order_tready   (m_order_tready),
+    .m_order_tlast    (m_order_tlast),
+    .m_order_tuser    (m_order_tuser),
+    .slot_valid_reg   (slot_valid_reg),
+    .slot_decided_reg (slot_decided_reg),
+    .slot_loaded_reg  (slot_loaded_reg),
+    .head_reg         (head_reg),
+    .out_slot_reg     (out_slot_reg),
+    .push_valid       (push_valid),
+    .push_code        (push_code),
+    .nxt_wr_valid     (nxt_wr_valid),
+    .nxt_wr_fin       (nxt_wr_fin),
+    .nxt_wr_session   (nxt_wr_session),
+    .ack_sent_valid   (ack_sent_valid),
+    .ack_sent_session (ack_sent_session),
+    .stage1_valid     (stage1_valid_reg),
+    .stage1_held      (stage1_held),
+    .check_refuse     (check_refuse),
+    .refuse_code      (refuse_code),
+    .fifo_overflow    (fifo_overflow),
+    .result_overflow  (result_overflow),
     .s_trig_valid     (s_trig_valid),
     .s_trig_ready     (s_trig_ready),
     .s_trig_session   (s_trig_session),

@@ -149,7 +149,7 @@ module coa_launch_formal #(
     always @(posedge clk) started_reg <= 1'b1;
     always @(*) if (!started_reg) assume (rst);
 
-    // Keep SND.NXT of each session as the table would, from launch's own writes
+    // Keep SND.NXT of each session from the writes of launch, as the table would
     reg [31:0] snd_nxt_reg[0:SESSIONS-1];
     always @(posedge clk) begin
         if (nxt_wr_valid) snd_nxt_reg[nxt_wr_session] <= nxt_wr_value;
@@ -240,7 +240,7 @@ module coa_launch_formal #(
         (order_write && nxt_wr_session == watch_session_reg &&
          nxt_wr_value == watched_nxt + {21'd0, message_bytes}));
 
-    // Tie the watch to launch's own slot state, so induction closes
+    // Tie the watch to the slot state of launch to close the induction
     wire [1:0] slot_valid = dut.slot_valid_reg;
     wire [1:0] slot_decided = dut.slot_decided_reg;
     wire [1:0] slot_commit = dut.slot_commit_reg;
@@ -317,9 +317,10 @@ module coa_launch_formal #(
                 dut.stage1_slot_reg != k || (valid && !slot_checked[k] && !slot_loaded[k]));
         end
     endgenerate
+
     // Relate sequence numbers, lengths and beat counts of the slots
     wire head = dut.head_reg;
-    wire ws = watch_slot_reg;
+    wire watch_slot = watch_slot_reg;
     wire [7:0] out_beat = dut.out_beat_reg;
     wire [7:0] load_beat = dut.load_beat_reg;
     wire load_slot = dut.load_slot_reg;
@@ -328,7 +329,7 @@ module coa_launch_formal #(
             wire valid = slot_valid[k];
             wire other = slot_valid[1-k];
             wire [8:0] length = dut.u_formal_slots.length[k];
-            wire [9:0] frame_end = {1'b0, length} + 10'd53;
+            wire [9:0] frame_end = {1'b0, length} + HEADER[9:0] - 10'd1;
             wire [SESSION_WIDTH-1:0] session = dut.u_formal_slots.session[k];
             wire other_counts = other && head == (1 - k) && slot_checked[1-k] && slot_commit[1-k] &&
                 !slot_forced[1-k] && dut.u_formal_slots.session[1-k] == session;
@@ -418,13 +419,13 @@ module coa_launch_formal #(
     assert property (@(posedge clk) rst || !out_valid || m_order_tlast || m_order_tkeep == 4'hF);
 
     // Count the watched frame's bytes from the loader's position
-    wire [7:0] watch_sent = (out_valid && out_slot == ws) ? out_beat :
-        (load_slot == ws && !slot_loaded[ws]) ? load_beat : 8'd0;
+    wire [7:0] watch_sent = (out_valid && out_slot == watch_slot) ? out_beat :
+        (load_slot == watch_slot && !slot_loaded[watch_slot]) ? load_beat : 8'd0;
     lemma_watch_bytes :
     assert property (@(posedge clk) rst || !watch_valid || frame_done_reg ||
         bytes_reg == {1'b0, watch_sent, 2'b00});
     lemma_watch_session :
-    assert property (@(posedge clk) rst || !watch_valid || watch_session_reg == dut.u_formal_slots.session[ws]);
+    assert property (@(posedge clk) rst || !watch_valid || watch_session_reg == dut.u_formal_slots.session[watch_slot]);
 
     lemma_stages_apart :
     assert property (@(posedge clk) rst || !dut.stage1_valid_reg || !dut.stage2_valid_reg ||
