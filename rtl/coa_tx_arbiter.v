@@ -93,7 +93,7 @@ module coa_tx_arbiter #(
     localparam [1:0] SELECT_CTRL = 2'd1;
     localparam [1:0] SELECT_RTX = 2'd2;
 
-    // Frame kinds, the request codes plus a bare RST
+    // Frame kinds: the request codes and an RST without ACK
     localparam [2:0] KIND_ACK = REQUEST_ACK;
     localparam [2:0] KIND_SYN = REQUEST_SYN;
     localparam [2:0] KIND_FIN = REQUEST_FIN;
@@ -101,7 +101,7 @@ module coa_tx_arbiter #(
     localparam [2:0] KIND_PROBE = REQUEST_PROBE;
     localparam [2:0] KIND_RST_SEQ = 3'd6;
 
-    // Lowest set bit at or above the pointer, else the lowest set bit
+    // Pick the lowest request at or above the pointer, else the lowest
     function [SW:0] round_robin;
         input [SESSIONS-1:0] requests;
         input [SW-1:0] pointer;
@@ -123,7 +123,7 @@ module coa_tx_arbiter #(
         end
     endfunction
 
-    // Probe and keepalive requests make one frame kind
+    // Merge probe and keepalive requests
     function is_probe;
         input [2:0] request;
         begin
@@ -207,7 +207,7 @@ module coa_tx_arbiter #(
     wire [SESSIONS-1:0] set_probe = (ctl_probe ? ctl_select : NONE) | (rx_probe ? rx_select : NONE)
         | (tmr_probe ? tmr_select : NONE);
 
-    // A probe request also sets the ACK class bit, so the pick scans one vector per class
+    // Count a probe in the ACK class to give the pick one vector per class
     wire [SESSIONS-1:0] set_ack = (ctl_req_type == REQUEST_ACK ? ctl_select : NONE)
         | (rx_req_type == REQUEST_ACK ? rx_select : NONE)
         | (tmr_req_type == REQUEST_ACK ? tmr_select : NONE) | set_probe;
@@ -236,15 +236,15 @@ module coa_tx_arbiter #(
         end
     end
 
-    // Line handshakes and frame boundary
+    // Find the frame boundary on the line
     wire line_transfer = m_axis_tx_tvalid && m_axis_tx_tready;
     wire line_boundary = line_transfer ? m_axis_tx_tlast : !frame_open_reg && !m_axis_tx_tvalid;
     wire ctrl_start = line_boundary && !order_wait && frame_ready;
     wire rtx_start = line_boundary && !order_wait && !frame_ready && s_rtx_tvalid;
     assign ctrl_tready = m_axis_tx_tready && select_reg == SELECT_CTRL;
 
-    // Decode each class's grant straight from its own pick. Clearing by class
-    // and pending bit keeps the kind and session muxes off the next-state path.
+    // Decode the grant of each class from its pick
+    // Grants are decoded per class to keep the kind and session muxes off the next-state path.
     wire take_rst = pick && pick_rst[SW];
     wire take_open_close = pick && !pick_rst[SW] && pick_open_close[SW];
     wire take_ack = pick && !pick_rst[SW] && !pick_open_close[SW];
@@ -252,8 +252,9 @@ module coa_tx_arbiter #(
     wire [SESSIONS-1:0] grant_open_close = take_open_close ? ONE << pick_open_close[SW-1:0] : NONE;
     wire [SESSIONS-1:0] grant_ack = take_ack ? ONE << pick_ack[SW-1:0] : NONE;
 
-    // Take the picked request, keeping one that arrives in the same cycle. A
-    // probe also acknowledges, so it takes a pending ACK of its session along.
+    // Clear the granted requests
+    // A request that arrives in the grant cycle is kept. A probe carries an ACK and clears a
+    // pending ACK of its session.
     always @(*) begin
         req_rst_seq_next = (req_rst_seq_reg & ~grant_rst & ~reset_select) | set_rst_seq;
         req_rst_next = (req_rst_reg & ~(grant_rst & ~req_rst_seq_reg) & ~reset_select) | set_rst;
@@ -270,8 +271,9 @@ module coa_tx_arbiter #(
         rr_ack_next = take_ack ? pick_ack[SW-1:0] + 1'b1 : rr_ack_reg;
     end
 
-    // Pending per session. A picked session stays pending through its build,
-    // so the pick's session mux is not needed here.
+    // Track pending sessions
+    // A picked session stays pending through its build to keep the session mux of the pick off
+    // this path.
     wire [SESSIONS-1:0] grant_any = grant_rst | grant_open_close | grant_ack;
     wire [SESSIONS-1:0] requests = req_rst_reg | req_rst_seq_reg | req_syn_reg | req_fin_reg
         | req_ack_reg;
@@ -306,7 +308,7 @@ module coa_tx_arbiter #(
         end
     end
 
-    // MAC stream mux
+    // Drive the MAC stream from the selected source
     always @(*) begin
         case (select_reg)
             SELECT_CTRL: begin
@@ -336,6 +338,7 @@ module coa_tx_arbiter #(
     assign s_order_tready = m_axis_tx_tready && select_reg == SELECT_ORDER;
     assign s_rtx_tready   = m_axis_tx_tready && select_reg == SELECT_RTX;
 
+    // Build control frames
     coa_tx_ctrl_frame #(
         .SESSION_WIDTH(SESSION_WIDTH)
     ) u_ctrl_frame (
@@ -386,7 +389,7 @@ module coa_tx_arbiter #(
         .hdr_rd_data      (hdr_rd_data)
     );
 
-    // Control state
+    // Register control state
     always @(posedge clk) begin
         if (rst) begin
             req_rst_reg <= NONE;

@@ -66,7 +66,7 @@ module coa_tx_ctrl_frame #(
 
     localparam SW = SESSION_WIDTH;
 
-    // Frame kinds, the request codes plus a bare RST
+    // Frame kinds: the request codes and an RST without ACK
     localparam [2:0] KIND_ACK = REQUEST_ACK;
     localparam [2:0] KIND_SYN = REQUEST_SYN;
     localparam [2:0] KIND_FIN = REQUEST_FIN;
@@ -109,8 +109,7 @@ module coa_tx_ctrl_frame #(
     localparam [7:0] OPTION_NOP = 8'h01;
     localparam [7:0] OPTION_SCALE_KIND = 8'h03;
 
-    // Checksum steps. The constant terms are added while the header is
-    // read, and the per-frame terms and two folds after the frame starts.
+    // Checksum steps
     localparam [3:0] STEP_TCP_SUM = 4'd0;
     localparam [3:0] STEP_TCP_LENGTH = 4'd1;
     localparam [3:0] STEP_FLAGS = 4'd2;
@@ -129,7 +128,7 @@ module coa_tx_ctrl_frame #(
     localparam [3:0] STEP_DONE = 4'd15;
     localparam SUM_W = 20;
 
-    // TCP flags of a frame kind
+    // Map a frame kind to its TCP flags
     function [7:0] kind_flags;
         input [2:0] kind;
         begin
@@ -221,8 +220,8 @@ module coa_tx_ctrl_frame #(
     reg [3:0] load_index_reg;
     reg [3:0] load_index_next;
 
-    // The next frame reads a header word only after the frame being sent
-    // has loaded that word, so both share one staging buffer
+    // Read a header word only after the sender has loaded it
+    // The next frame shares one staging buffer with the frame being sent.
     wire read_allowed = !send_active_reg || read_word_reg < load_index_reg;
 
     assign idle = build_state_reg == BUILD_IDLE;
@@ -240,14 +239,14 @@ module coa_tx_ctrl_frame #(
     assign m_ctrl_tlast = out_last_reg;
     assign m_ctrl_tuser = out_user_reg;
 
-    // A session reset drops a frame that has not started, except an RST
+    // Drop a frame that has not started on a session reset, except an RST
     wire build_is_rst = build_kind_reg == KIND_RST || build_kind_reg == KIND_RST_SEQ;
     wire build_drop = build_cancel_reg && !build_is_rst;
     wire reset_hits_build = reset_valid && reset_session == build_session_reg;
     wire reset_hits_send = reset_valid && reset_session == send_session_reg;
     assign frame_ready = build_state_reg == BUILD_READY && !build_drop;
 
-    // Beat loads, cutting a SYN when an order waits
+    // Step the beats and cut a SYN when an order waits
     wire send_syn = send_kind_reg == KIND_SYN;
     wire [3:0] frame_last_beat = send_syn ? SYN_LAST_BEAT : LAST_BEAT;
     wire [3:0] beat_index = load_index_reg;
@@ -302,7 +301,7 @@ module coa_tx_ctrl_frame #(
         endcase
     end
 
-    // Constant checksum terms, added while the header is read
+    // Select the constant checksum terms, added while the header is read
     wire build_syn = build_kind_reg == KIND_SYN;
     wire [15:0] build_ip_length = build_syn ? SYN_IP_LENGTH : IP_LENGTH;
     wire [7:0] build_offset = build_syn ? SYN_OFFSET_BYTE : OFFSET_BYTE;
@@ -331,11 +330,11 @@ module coa_tx_ctrl_frame #(
         endcase
     end
 
-    // Kinds sent one below SND.NXT, and kinds carrying the ACK flag
+    // Classify the kind being sent
     wire send_steps_back = send_kind_reg == KIND_FIN || send_kind_reg == KIND_PROBE;
     wire send_acknowledges = send_kind_reg != KIND_SYN && send_kind_reg != KIND_RST_SEQ;
 
-    // Per-frame checksum terms, added after the start
+    // Select the per-frame checksum terms, added after the start
     wire send_stepping = send_active_reg && send_step_reg != STEP_DONE;
     reg [15:0] send_term;
     always @(*) begin
@@ -349,7 +348,7 @@ module coa_tx_ctrl_frame #(
         endcase
     end
 
-    // Header reads, checksums and frame fields
+    // Read the header, sum the checksum and take the fields
     always @(*) begin
         build_state_next = build_state_reg;
         build_session_next = build_session_reg;
@@ -490,7 +489,7 @@ module coa_tx_ctrl_frame #(
         end
     end
 
-    // Output register
+    // Load the output register
     always @(*) begin
         send_active_next = send_active_reg;
         send_kind_next = send_kind_reg;
@@ -516,8 +515,8 @@ module coa_tx_ctrl_frame #(
             out_valid_next = 1'b0;
         end
 
-        // Load the first beat straight from the buffer, keeping the start
-        // decision off the field substitution path
+        // Load the first beat from the buffer
+        // This keeps the start decision off the field substitution path.
         if (frame_start) begin
             out_valid_next  = 1'b1;
             out_data_next   = buffer_reg[0];
@@ -556,7 +555,7 @@ module coa_tx_ctrl_frame #(
         ack_sent_value   <= ack_reg;
     end
 
-    // Control state
+    // Register control state
     always @(posedge clk) begin
         if (rst) begin
             build_state_reg <= BUILD_IDLE;
@@ -603,7 +602,7 @@ module coa_tx_ctrl_frame #(
         end
     end
 
-    // Frame data
+    // Register frame data
     always @(posedge clk) begin
         build_rst_seq_reg <= build_rst_seq_next;
         build_sum_reg <= build_sum_next;

@@ -127,7 +127,7 @@ module coa_tx_arbiter_checker #(
     tx_no_gap :
     assert property (@(posedge clk) disable iff (rst) frame_open_reg |-> m_axis_tx_tvalid);
 
-    // Error flag and partial beats only at the end
+    // Allow tuser and a partial beat only at the end
     tx_user_on_last :
     assert property (@(posedge clk) disable iff (rst)
         m_axis_tx_tvalid && m_axis_tx_tuser |-> m_axis_tx_tlast);
@@ -175,7 +175,7 @@ module coa_tx_arbiter_checker #(
         hdr_rd_addr
     ));
 
-    // Quiet through reset
+    // Stay quiet through reset
     quiet_after_reset :
     assert property (@(posedge clk) rst |=> !hdr_rd_en && !out_valid_reg && !frame_open_reg);
 
@@ -192,7 +192,7 @@ module coa_tx_arbiter_checker #(
     cover_probe_with_ack :
     cover property (@(posedge clk) disable iff (rst) (req_probe_reg & req_ack_reg) != 0);
 
-    // ---- Formal proof properties (dv/formal/coa_tx_arbiter_formal.sv) ----
+    // Concurrent forms of the proof properties
 
     // Note the source of the frame on the line at its first transfer
     localparam [1:0] SOURCE_ORDER = 2'd0;
@@ -235,8 +235,6 @@ module coa_tx_arbiter_checker #(
     assert property (@(posedge clk) disable iff (rst)
         order_wait && tracked_boundary
         |=> s_order_tready == m_axis_tx_tready && line_beat == order_beat);
-
-    // ---- End of formal proof properties ----
 
 endmodule
 

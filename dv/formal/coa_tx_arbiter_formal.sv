@@ -191,7 +191,7 @@ module coa_tx_arbiter_formal #(
         line_beat_reg  <= line_beat;
     end
 
-    // Contract of the order and retransmit streams
+    // Constrain the order and retransmit streams
     always @(*) begin
         if (!rst) begin
             // Hold a beat until taken and keep tvalid up inside a frame
@@ -234,7 +234,7 @@ module coa_tx_arbiter_formal #(
     assert property (@(posedge clk) rst || !order_due_reg ||
         (s_order_tready == m_axis_tx_tready && line_beat == {order_beat, s_order_tvalid}));
 
-    // Tie the trackers to the arbiter's own state, so induction closes
+    // Tie the trackers to the arbiter state to close the induction
     open_matches :
     assert property (@(posedge clk) rst || line_open_reg == dut.frame_open_reg);
     select_known :
