@@ -198,7 +198,7 @@ module coa_rtx #(
         end
     end
 
-    // Pick the beat: a tapped beat, or the carried bytes after an order's last beat
+    // Pick a tapped beat, or the bytes carried past the last beat of an order
     wire beat_valid = tap_valid_reg || flush_reg;
     wire first = tap_valid_reg && tap_first_reg;
     wire last = tap_valid_reg && tap_last_reg;
@@ -279,6 +279,7 @@ module coa_rtx #(
         end
     end
 
+    // Write the word, and flush or save what is left
     wire write = beat_valid && (|word_keep);
     wire flush_next = last && (|next_keep);
     wire save_tail = (last && tap_commit_reg && !(|next_keep)) || (flush_reg && flush_commit_reg);
@@ -391,6 +392,7 @@ module coa_rtx #(
     // Treat a state write to CLOSED as a session reset
     wire close_valid = state_wr_valid && state_wr_state == STATE_CLOSED;
 
+    // Plan the resends
     coa_rtx_sched #(
         .SESSION_WIDTH(SESSION_WIDTH)
     ) u_sched (
@@ -447,6 +449,7 @@ module coa_rtx #(
         .held_session_1  (held_session_1)
     );
 
+    // Build and send the resent frames
     coa_rtx_builder #(
         .SESSION_WIDTH(SESSION_WIDTH),
         .RING_WIDTH   (RING_WIDTH)
@@ -499,9 +502,10 @@ module coa_rtx #(
         .offer_session   (offer_session)
     );
 
-    // Report one segment resent by fast retransmit per cycle. A resent data segment and a
-    // FIN request can meet in one cycle, and then the FIN waits a cycle. Data segments are
-    // at least 15 cycles apart and FIN requests 4, so one held report is enough.
+    // Report one fast retransmit per cycle
+    // A resent data segment and a FIN request can meet in one cycle, and then the FIN waits a
+    // cycle. Data segments are at least 15 cycles apart and FIN requests 4, so one held report
+    // is enough.
     always @(posedge clk) begin
         if (rst) begin
             fast_valid_reg <= 1'b0;

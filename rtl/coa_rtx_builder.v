@@ -112,9 +112,12 @@ module coa_rtx_builder #(
     localparam [BEAT_WIDTH-1:0] FIRST_PAYLOAD_BEAT = BEAT_PAYLOAD;
     localparam [BEAT_WIDTH-1:0] LAST_HEADER_BEAT = BEAT_TCP_CSUM;
     localparam [3:0] KEEP_ALL = 4'b1111;
-    localparam QUEUE_WIDTH = 38;
+
+    // Output queue entry fields
+    localparam QUEUE_KEEP = 32;
     localparam QUEUE_LAST = 36;
     localparam QUEUE_FIRST = 37;
+    localparam QUEUE_WIDTH = 38;
 
     // Build control
     reg [2:0] build_state_reg;
@@ -213,7 +216,7 @@ module coa_rtx_builder #(
     wire [31:0] stage_rd_data;
     wire [31:0] header_rd_data;
 
-    // Session resets that hit the build or a slot
+    // Match session resets to the build and the slots
     wire build_busy = build_state_reg != BUILD_IDLE;
     wire build_hit = (init_valid && init_session == build_session_reg) ||
         (reset_valid && reset_session == build_session_reg) ||
@@ -226,8 +229,8 @@ module coa_rtx_builder #(
         (reset_valid && reset_session == slot_session_reg[1]) ||
         (close_valid && close_session == slot_session_reg[1]);
 
-    // End a build early on a discard before it is built, or on a session reset. The abort
-    // waits while a header read is not yet granted, because the request must be held.
+    // End a build early on a discard or a session reset
+    // The abort waits for a pending header read to be granted, because the request must be held.
     wire abort_request = build_busy &&
         (build_hit || (job_discard && build_state_reg == BUILD_READ));
     wire header_waiting = hdr_rd_en && !hdr_rd_grant;
@@ -263,12 +266,12 @@ module coa_rtx_builder #(
         {8{lane_used[3]}}, {8{lane_used[2]}}, {8{lane_used[1]}}, {8{lane_used[0]}}
     };
 
-    // Segment shape from the job
+    // Shape the segment from the job
     wire [RING_WIDTH-1:0] base = seq_reg[RING_WIDTH-1:0] - {{(RING_WIDTH - 2) {1'b0}}, 2'd2};
     wire [10:0] frame_words_wide = length_reg + WORD_ROUND;
     wire [BEAT_WIDTH-1:0] frame_words = frame_words_wide[10:2];
 
-    // Header term for this step
+    // Select the header term of this step
     reg [15:0] header_term;
     always @(*) begin
         case (term_step_reg)
@@ -300,7 +303,7 @@ module coa_rtx_builder #(
         endcase
     end
 
-    // Build steps
+    // Step the build
     always @(*) begin
         build_state_next = build_state_reg;
         case (build_state_reg)
@@ -322,7 +325,7 @@ module coa_rtx_builder #(
         end
     end
 
-    // Build control state
+    // Register build control
     always @(posedge clk) begin
         if (rst) begin
             build_state_reg <= BUILD_IDLE;
@@ -414,7 +417,7 @@ module coa_rtx_builder #(
     assign hdr_rd_en   = hdr_active_reg;
     assign hdr_rd_addr = {build_session_reg, hdr_word_reg};
 
-    // Lanes of the last beat, from (length + 5) mod 4
+    // Find the lanes of the last beat from (length + 5) mod 4
     reg [3:0] last_keep;
     always @(*) begin
         case (frame_words_wide[1:0])
@@ -425,7 +428,7 @@ module coa_rtx_builder #(
         endcase
     end
 
-    // Build data
+    // Register build data
     always @(posedge clk) begin
         if (job_take) begin
             seq_reg <= job_start;
@@ -517,14 +520,14 @@ module coa_rtx_builder #(
     // Drop a frame of a session that resets while its first beat is still unseen
     wire send_drop = send_active_reg && !out_valid_reg && slot_hit[send_slot_reg];
 
-    // End a frame already offered, as an aborted order ends: the beat held in the output
-    // register stays, and the next one loaded carries tlast and tuser
+    // Cut an offered frame like an aborted order
+    // The beat held in the output register stays, and the next beat loaded carries tlast and tuser.
     wire out_last = out_data_reg[QUEUE_LAST];
     wire cut_hit = send_active_reg && out_valid_reg && !out_last && !cut_done_reg &&
         slot_hit[send_slot_reg];
     wire cut = (cut_hit || cut_pending_reg) && m_rtx_tready;
 
-    // Sender reads a full slot when the output queue has room
+    // Fetch from a full slot while the queue has room
     wire [2:0] queued = {2'b00, out_valid_reg} + {1'b0, spare_count_reg} + {2'b00, fetch_pending_reg};
     wire fetch = send_active_reg && !send_reads_done_reg && queued <= 3'd2 && !send_drop &&
         !cut_done_reg;
@@ -535,7 +538,7 @@ module coa_rtx_builder #(
     wire send_skip = send_start && (slot_cancel_reg[send_slot_reg] || slot_hit[send_slot_reg]);
     wire send_last_fetch = send_beat_reg == slot_last_beat_reg[send_slot_reg];
 
-    // Slot and sender state
+    // Register slot and sender state
     always @(posedge clk) begin
         if (rst) begin
             slot_full_reg <= 2'b00;
@@ -634,11 +637,13 @@ module coa_rtx_builder #(
         !cut_done_reg;
     wire to_spare = fetch_pending_reg && !bypass && !send_drop && !cut_done_reg;
 
-    // The cut beat is the next beat of the frame, or any data when none is queued yet
+    // Form the cut beat
+    // It carries the next beat of the frame, or any data when none is queued yet.
     wire [QUEUE_LAST-1:0] spare_beat = spare_reg[spare_head_reg][QUEUE_LAST-1:0];
     wire [QUEUE_LAST-1:0] next_beat = spare_count_reg != 2'd0 ? spare_beat : fetched[QUEUE_LAST-1:0];
     wire [QUEUE_WIDTH-1:0] cut_beat = {1'b0, 1'b1, next_beat};
 
+    // Load the output register and the spares
     always @(posedge clk) begin
         if (rst) begin
             out_valid_reg   <= 1'b0;
@@ -676,6 +681,7 @@ module coa_rtx_builder #(
         end
     end
 
+    // Stage payload and header words
     coa_ram_1r1w #(
         .WIDTH     (32),
         .DEPTH     (STAGE_DEPTH),
@@ -705,7 +711,7 @@ module coa_rtx_builder #(
     );
 
     assign m_rtx_tdata = out_data_reg[31:0];
-    assign m_rtx_tkeep = out_data_reg[35:32];
+    assign m_rtx_tkeep = out_data_reg[QUEUE_KEEP+:4];
     assign m_rtx_tvalid = out_valid_reg;
     assign m_rtx_tlast = out_data_reg[QUEUE_LAST];
     assign m_rtx_tuser = out_user_reg;

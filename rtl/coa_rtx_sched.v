@@ -199,7 +199,7 @@ module coa_rtx_sched #(
     reg fin_fast_valid_reg;
     reg [SW-1:0] fin_fast_session_reg;
 
-    // Event decode
+    // Decode session events
     wire [SESSIONS-1:0] init_hit = init_valid ? ONE_HOT << init_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] reset_hit = reset_valid ? ONE_HOT << reset_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] close_hit = close_valid ? ONE_HOT << close_session : {SESSIONS{1'b0}};
@@ -208,8 +208,8 @@ module coa_rtx_sched #(
     wire [SESSIONS-1:0] dup_hit = seg_valid && seg_dup_third ? ONE_HOT << seg_session :
         {SESSIONS{1'b0}};
 
-    // Hold a FIN back while a data frame of its session is built or waits in a slot, so
-    // that it follows the resent data on the line
+    // Hold back a FIN while a data frame of its session is built or waits in a slot
+    // The FIN then follows the resent data on the line.
     wire [SESSIONS-1:0] held_mask = (held_valid[0] ? ONE_HOT << held_session_0 : {SESSIONS{1'b0}}) |
         (held_valid[1] ? ONE_HOT << held_session_1 : {SESSIONS{1'b0}}) |
         (build_valid_reg ? ONE_HOT << build_session_reg : {SESSIONS{1'b0}});
@@ -272,24 +272,24 @@ module coa_rtx_sched #(
         .fin_sent    (res_fin_sent)
     );
 
-    // Sequence differences
+    // Compare sequence numbers
     wire [31:0] snoop_past = snoop_una_reg - start_reg;
     wire [31:0] build_snoop_past = build_snoop_una_reg - build_start_reg;
     wire plan_resend_behind = seq_less(plan_resend_reg, plan_una_reg);
     wire [31:0] plan_nxt_before_fin = plan_nxt_reg - 32'd1;
     wire exit_below = seq_less(exit_una_reg, exit_point_reg);
 
-    // End of the job held by the builder
+    // Decode the end of the built job
     wire job_take = job_valid && job_ready;
     wire build_end_built = job_end_valid && job_end_built;
     wire build_end_lost = job_end_valid && !job_end_built;
     wire build_drop = build_drop_reg || clear_hit[build_session_reg];
     wire build_restart = build_restart_reg || (res_restart && res_session == build_session_reg);
 
-    // A plan of the session whose go-back segment is being built starts where that
-    // segment ends, so it is given up if the segment is lost. The loss is taken from a
-    // register to keep the builder's end off the hand-off path, which is safe because the
-    // builder takes the next job one cycle after its end at the earliest.
+    // Chain a plan behind the go-back segment being built
+    // The plan starts where that segment ends and is given up if the segment is lost. The loss
+    // is taken from a register to keep the end of the build off the hand-off path. This is safe
+    // because the builder takes its next job one cycle after an end at the earliest.
     wire chain_now = build_valid_reg && build_session_reg == plan_session_reg && !build_fast_reg &&
         !build_restart && !build_drop;
     wire plan_chained = plan_state_reg == PLAN_TABLE ? chain_now : plan_chained_reg;
@@ -301,8 +301,7 @@ module coa_rtx_sched #(
     wire plan_restart = plan_restart_reg || (res_restart && res_session == plan_session_reg);
     wire plan_abandon = plan_drop || plan_restart || discard_reg || plan_chain_lost_reg;
 
-    // Keep SND.UNA of the planned session from the cycle its table entry is read, and of
-    // the session being built
+    // Snoop SND.UNA of the planned and the built session
     wire plan_seg_una = seg_valid && seg_una_en && seg_session == plan_session_reg;
     wire build_seg_una = seg_valid && seg_una_en && seg_session == build_session_reg;
 
@@ -360,7 +359,7 @@ module coa_rtx_sched #(
     assign fin_fast_valid = fin_fast_valid_reg;
     assign fin_fast_session = fin_fast_session_reg;
 
-    // Planner steps
+    // Step the planner
     always @(*) begin
         plan_state_next = plan_state_reg;
         case (plan_state_reg)
@@ -397,7 +396,7 @@ module coa_rtx_sched #(
         end
     end
 
-    // Per-session flags
+    // Update the per-session flags
     always @(*) begin
         work_next = work_reg;
         fast_next = fast_reg;
@@ -424,9 +423,9 @@ module coa_rtx_sched #(
             fast_next[plan_session_reg] = 1'b0;
         end
 
-        // Close a finished go-back and ask for the FIN after its data. A go-back that the
-        // peer's window cut short leaves the FIN to the next expiry, so the FIN never
-        // passes unsent data.
+        // Close a finished go-back and ask for the FIN after its data
+        // A go-back cut short by the peer's window leaves the FIN to the next expiry, so the FIN
+        // never passes unsent data.
         if (plan_finish && !plan_fast_reg) begin
             work_next[plan_session_reg] = 1'b0;
             fin_after_next[plan_session_reg] = 1'b0;
@@ -484,7 +483,7 @@ module coa_rtx_sched #(
         fin_req_next = fin_req_next & ~clear_hit;
     end
 
-    // Control state
+    // Register control state
     always @(posedge clk) begin
         if (rst) begin
             work_reg <= {SESSIONS{1'b0}};
@@ -602,7 +601,7 @@ module coa_rtx_sched #(
         cap_payload_reg <= (cfg_bg_cap < CAP_MIN ? CAP_MIN : cfg_bg_cap) - CAP_OVERHEAD;
     end
 
-    // Planner data
+    // Register planner data
     always @(posedge clk) begin
         case (plan_state_reg)
             PLAN_TABLE: begin
@@ -646,7 +645,7 @@ module coa_rtx_sched #(
         endcase
     end
 
-    // Resend, end and recovery points
+    // Keep the resend, end and recovery points
     genvar g;
     generate
         for (g = 0; g < SESSIONS; g = g + 1) begin : g_point
@@ -683,7 +682,7 @@ module coa_rtx_sched #(
         end
     end
 
-    // Request and report data
+    // Register request and report data
     always @(posedge clk) begin
         if (req_found) begin
             req_session_reg <= req_pick_session;

@@ -108,9 +108,10 @@ module coa_rtx_checker #(
     assert property (@(posedge clk) rst |=> !m_rtx_tvalid);
 
     // Count frame bytes against the cap, which counts the FCS
+    localparam [10:0] CAP_MIN = 11'd64;
     reg  [11:0] beat_bytes;
     reg  [11:0] frame_bytes;
-    wire [10:0] cap = cfg_bg_cap < 11'd64 ? 11'd64 : cfg_bg_cap;
+    wire [10:0] cap = cfg_bg_cap < CAP_MIN ? CAP_MIN : cfg_bg_cap;
     always @(*) begin
         beat_bytes = {
             9'd0, 3'(m_rtx_tkeep[0]) + 3'(m_rtx_tkeep[1]) + 3'(m_rtx_tkeep[2]) + 3'(m_rtx_tkeep[3])
@@ -197,9 +198,11 @@ module coa_rtx_sched_checker #(
     input wire                          chain_now
 );
 
-    wire [31:0] start_past_una = job_start - plan_una_reg;
     localparam SESSIONS = 1 << SESSION_WIDTH;
+    localparam [2:0] PLAN_TABLE = 3'd1;
+    localparam [2:0] PLAN_WAIT = 3'd6;
 
+    wire [31:0] start_past_una = job_start - plan_una_reg;
     wire [31:0] end_past_window = job_start + {21'd0, job_length} - plan_una_reg - plan_wnd_reg;
     wire [31:0] end_past_nxt = job_start + {21'd0, job_length} + {31'd0, plan_fin_sent_reg} -
         plan_nxt_reg;
@@ -260,12 +263,12 @@ module coa_rtx_sched_checker #(
     cover_chain_lost :
     cover property (@(posedge clk) disable iff (rst) plan_chain_lost_reg);
     cover_wait :
-    cover property (@(posedge clk) disable iff (rst) plan_state_reg == 3'd6);
+    cover property (@(posedge clk) disable iff (rst) plan_state_reg == PLAN_WAIT);
 
     // Wait after a finished plan only behind the segment it follows
     wait_chained :
     assert property (@(posedge clk) disable iff (rst)
-        plan_state_reg == 3'd6 |-> plan_chained_reg && (build_valid_reg || plan_chain_lost_reg));
+        plan_state_reg == PLAN_WAIT |-> plan_chained_reg && (build_valid_reg || plan_chain_lost_reg));
 
     // Report a lone FIN of a fast retransmit once, in the cycle after it is asked for
     fin_fast_report :
@@ -286,7 +289,7 @@ module coa_rtx_sched_checker #(
         end else begin
             round_reg <= round_reg ^ round_change;
         end
-        if (plan_state_reg == 3'd1) begin
+        if (plan_state_reg == PLAN_TABLE) begin
             plan_round_reg <= round_reg[plan_session_reg];
         end
         if (job_take) begin
@@ -299,13 +302,14 @@ module coa_rtx_sched_checker #(
     wire build_current = build_round_reg == round_reg[build_session_reg] &&
         !round_change[build_session_reg];
 
-    // Hand over, chain behind, clear the go-back work and move P only within the current round
+    // Hand over, chain behind, clear the go-back work and move the resend point only within the
+    // current round
     round_job :
     assert property (@(posedge clk) disable iff (rst)
         job_take |-> plan_current && job_session == plan_session_reg);
     round_chain :
     assert property (@(posedge clk) disable iff (rst)
-        plan_state_reg == 3'd1 && chain_now |-> build_current &&
+        plan_state_reg == PLAN_TABLE && chain_now |-> build_current &&
         !round_change[plan_session_reg]);
     round_finish :
     assert property (@(posedge clk) disable iff (rst)
@@ -316,7 +320,7 @@ module coa_rtx_sched_checker #(
     // Reach a restart while a plan waits, and one while a go-back segment is built
     cover_restart_waiting :
     cover property (@(posedge clk) disable iff (rst)
-        plan_state_reg == 3'd6 && restart_hit[plan_session_reg]);
+        plan_state_reg == PLAN_WAIT && restart_hit[plan_session_reg]);
     cover_restart_building :
     cover property (@(posedge clk) disable iff (rst)
         build_valid_reg && restart_hit[build_session_reg]);
@@ -336,28 +340,28 @@ module coa_rtx_builder_checker #(
     input wire [SESSION_WIDTH-1:0] close_session,
     input wire [SESSION_WIDTH-1:0] held_session_0,
     input wire [SESSION_WIDTH-1:0] held_session_1,
-    input wire       clk,
-    input wire       rst,
-    input wire       job_valid,
-    input wire       job_ready,
-    input wire       fetch_pending_reg,
-    input wire [1:0] spare_count_reg,
-    input wire       out_valid_reg,
-    input wire       m_rtx_tvalid,
-    input wire [1:0] slot_full_reg,
-    input wire       send_slot_reg,
-    input wire       stage_wr_en,
-    input wire       fetch,
-    input wire       build_slot_reg,
-    input wire       send_active_reg,
-    input wire       send_drop,
-    input wire       m_rtx_tready,
-    input wire       m_rtx_tlast,
-    input wire       m_rtx_tuser,
-    input wire       cut_hit,
-    input wire       cut_pending_reg,
-    input wire       cut_done_reg,
-    input wire [1:0] slot_hit
+    input wire                     clk,
+    input wire                     rst,
+    input wire                     job_valid,
+    input wire                     job_ready,
+    input wire                     fetch_pending_reg,
+    input wire [              1:0] spare_count_reg,
+    input wire                     out_valid_reg,
+    input wire                     m_rtx_tvalid,
+    input wire [              1:0] slot_full_reg,
+    input wire                     send_slot_reg,
+    input wire                     stage_wr_en,
+    input wire                     fetch,
+    input wire                     build_slot_reg,
+    input wire                     send_active_reg,
+    input wire                     send_drop,
+    input wire                     m_rtx_tready,
+    input wire                     m_rtx_tlast,
+    input wire                     m_rtx_tuser,
+    input wire                     cut_hit,
+    input wire                     cut_pending_reg,
+    input wire                     cut_done_reg,
+    input wire [              1:0] slot_hit
 );
 
     // Never push into a full output queue
@@ -373,6 +377,7 @@ module coa_rtx_builder_checker #(
     build_apart_from_send :
     assert property (@(posedge clk) disable iff (rst)
         stage_wr_en && send_active_reg |-> build_slot_reg != send_slot_reg);
+
     // Offer nothing of a frame dropped before its first beat
     drop_before_offer :
     assert property (@(posedge clk) disable iff (rst) send_drop |-> !m_rtx_tvalid);
@@ -462,42 +467,42 @@ bind coa_rtx coa_rtx_checker #(
 bind coa_rtx_sched coa_rtx_sched_checker #(
     .SESSION_WIDTH(SESSION_WIDTH)
 ) u_checker (
-    .clk              (clk),
-    .rst              (rst),
-    .plan_wnd_reg     (plan_wnd_reg),
-    .close_valid      (close_valid),
-    .close_session    (close_session),
-    .dup_set          (dup_set),
-    .work_reg         (work_reg),
-    .fast_reg         (fast_reg),
-    .recovery_reg     (recovery_reg),
-    .clear_hit        (clear_hit),
-    .exit_valid_reg   (exit_valid_reg),
-    .job_valid        (job_valid),
-    .job_start        (job_start),
-    .job_length       (job_length),
-    .plan_una_reg     (plan_una_reg),
-    .plan_nxt_reg     (plan_nxt_reg),
-    .plan_fin_sent_reg(plan_fin_sent_reg),
-    .cap_payload_reg  (cap_payload_reg),
-    .plan_mss_reg     (plan_mss_reg),
-    .job_end_valid       (job_end_valid),
-    .job_take            (job_take),
-    .build_valid_reg     (build_valid_reg),
-    .fin_fast_valid_reg  (fin_fast_valid_reg),
-    .dup_fin             (dup_fin),
-    .plan_chained_reg    (plan_chained_reg),
-    .plan_chain_lost_reg (plan_chain_lost_reg),
-    .plan_state_reg      (plan_state_reg),
-    .res_restart         (res_restart),
-    .res_session         (res_session),
-    .plan_session_reg    (plan_session_reg),
-    .build_session_reg   (build_session_reg),
-    .job_session         (job_session),
-    .plan_fast_reg       (plan_fast_reg),
-    .plan_finish         (plan_finish),
-    .build_advance       (build_advance),
-    .chain_now           (chain_now)
+    .clk                (clk),
+    .rst                (rst),
+    .plan_wnd_reg       (plan_wnd_reg),
+    .close_valid        (close_valid),
+    .close_session      (close_session),
+    .dup_set            (dup_set),
+    .work_reg           (work_reg),
+    .fast_reg           (fast_reg),
+    .recovery_reg       (recovery_reg),
+    .clear_hit          (clear_hit),
+    .exit_valid_reg     (exit_valid_reg),
+    .job_valid          (job_valid),
+    .job_start          (job_start),
+    .job_length         (job_length),
+    .plan_una_reg       (plan_una_reg),
+    .plan_nxt_reg       (plan_nxt_reg),
+    .plan_fin_sent_reg  (plan_fin_sent_reg),
+    .cap_payload_reg    (cap_payload_reg),
+    .plan_mss_reg       (plan_mss_reg),
+    .job_end_valid      (job_end_valid),
+    .job_take           (job_take),
+    .build_valid_reg    (build_valid_reg),
+    .fin_fast_valid_reg (fin_fast_valid_reg),
+    .dup_fin            (dup_fin),
+    .plan_chained_reg   (plan_chained_reg),
+    .plan_chain_lost_reg(plan_chain_lost_reg),
+    .plan_state_reg     (plan_state_reg),
+    .res_restart        (res_restart),
+    .res_session        (res_session),
+    .plan_session_reg   (plan_session_reg),
+    .build_session_reg  (build_session_reg),
+    .job_session        (job_session),
+    .plan_fast_reg      (plan_fast_reg),
+    .plan_finish        (plan_finish),
+    .build_advance      (build_advance),
+    .chain_now          (chain_now)
 );
 
 bind coa_rtx_builder coa_rtx_builder_checker #(
@@ -558,9 +563,12 @@ module coa_rtx_resolve_checker #(
     input wire                          rto_go_back
 );
 
+    localparam [1:0] RESOLVE_IDLE = 2'd0;
+
     // Take one event at a time, in a cycle the planner leaves the table port
     resolve_one_at_a_time :
-    assert property (@(posedge clk) disable iff (rst) load |-> stage_reg == 2'd0 && !plan_load);
+    assert property (@(posedge clk) disable iff (rst)
+        load |-> stage_reg == RESOLVE_IDLE && !plan_load);
 
     // Apply three cycles after the table read was asked for
     resolve_latency :
