@@ -507,8 +507,7 @@ module coa_rtx_builder #(
         end
     end
 
-    // Write payload beats to the stage RAM and header words to the header RAM, the
-    // checksum word last
+    // Write payload and header words, the checksum word last
     wire [31:0] close_word = {
         tcp_csum_reg[7:0], tcp_csum_reg[15:8], window_reg[7:0], window_reg[15:8]
     };

@@ -12,11 +12,12 @@ module coa_rtx_pick #(
     localparam COUNT = 1 << INDEX_WIDTH;
     localparam NODES = 2 * COUNT - 1;
 
-    // Requests at or above the pointer go first
+    // Take requests at or above the pointer first
     wire [COUNT-1:0] upper = requests & ({COUNT{1'b1}} << pointer);
 
-    // Find the lowest request of each set in a tree of two-way picks, so the depth grows
-    // with the index width rather than the session count
+    // Find the lowest request of each set
+    // A tree of two-way picks is used to make the depth grow with the index width rather than
+    // with the session count.
     wire [1:0] tree_found;
     wire [INDEX_WIDTH-1:0] tree_index[0:1];
     genvar t;
