@@ -82,6 +82,7 @@ formal-open:
 
 formal-%:
 	@echo "formal: proving $*"
+	@mkdir -p $(BUILD)/formal
 	@TMPDIR=/tmp sby -f -j 3 --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
 	  || { echo "formal: $* failed, see $(BUILD)/formal/$*.log"; grep -h "summary:" $(BUILD)/formal/$*.log; exit 1; }
 
