@@ -6,18 +6,25 @@ create_clock -name clk -period $period [get_ports clk]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
+# Time ports against the clock at one of the unit's own flops
+# The flops that drive and take a unit's ports, in the next unit or in the
+# MAC, strategy and host logic, hang on the same clock tree. Without the
+# reference pin the propagated clock after CTS makes every port-to-flop path
+# look one tree insertion delay short of hold.
+set reference [lindex [all_registers -clock_pins] 0]
+
 # Inputs come from flops of the MAC, the strategy and the host logic
-set_input_delay -max [expr {$period * 0.20}] -clock clk $inputs
-set_input_delay -min [expr {$period * 0.02}] -clock clk $inputs
+set_input_delay -max [expr {$period * 0.20}] -clock clk -reference_pin $reference $inputs
+set_input_delay -min [expr {$period * 0.02}] -clock clk -reference_pin $reference $inputs
 
 # Outputs go to flops behind a short wire
-set_output_delay -max [expr {$period * 0.20}] -clock clk $outputs
-set_output_delay -min [expr {-$period * 0.02}] -clock clk $outputs
+set_output_delay -max [expr {$period * 0.20}] -clock clk -reference_pin $reference $outputs
+set_output_delay -min [expr {-$period * 0.02}] -clock clk -reference_pin $reference $outputs
 
 # The trigger session and template address the descriptor SRAM in the handshake cycle
 set trigger [get_ports -quiet {s_trig_session* s_trig_template*}]
 if {[llength $trigger] > 0} {
-    set_input_delay -max [expr {$period * 0.50}] -clock clk $trigger
+    set_input_delay -max [expr {$period * 0.50}] -clock clk -reference_pin $reference $trigger
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
