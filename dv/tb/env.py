@@ -167,6 +167,47 @@ class SessionInfo:
         return min(self.window, 0xFFFF)
 
 
+@dataclass
+class AxilAccess:
+    """One AXI4-Lite transfer: the address handshake cycle, the response cycle, address and data."""
+
+    start: int
+    end: int
+    address: int
+    data: int
+
+    @property
+    def latency(self):
+        return self.end - self.start
+
+
+class AxilLog:
+    """Stamps of every AXI4-Lite read (AR to R handshake) and write (AW to B handshake)."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.reads = []
+        self.writes = []
+        self._read_starts = []
+        self._write_starts = []
+
+    def sample(self, cycle):
+        dut = self.dut
+        if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+            self._read_starts.append((cycle, int(dut.s_axil_araddr.value)))
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+            self._write_starts.append((cycle, int(dut.s_axil_awaddr.value), int(dut.s_axil_wdata.value)))
+        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value) and self._read_starts:
+            start, address = self._read_starts.pop(0)
+            self.reads.append(AxilAccess(start, cycle, address, int(dut.s_axil_rdata.value)))
+        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value) and self._write_starts:
+            start, address, data = self._write_starts.pop(0)
+            self.writes.append(AxilAccess(start, cycle, address, data))
+
+    def last_write(self, address):
+        return next(w for w in reversed(self.writes) if w.address == address)
+
+
 class Strategy:
     """Cycle-exact driver of the trigger, late-field and decision ports.
 
@@ -362,6 +403,7 @@ class TopEnv:
         self.order_frames = set()
         self.sent_edge = {}
         self.tick = sm.Tick()
+        self.axil_log = None
 
     # Clock, reset and the cycle loop
 
@@ -679,6 +721,13 @@ class TopEnv:
         if expect is not None and response.resp != expect:
             raise AssertionError(f"write {address:#08x} answered {response.resp}, expected {expect}")
         return response.resp
+
+    def record_axil(self):
+        """Stamp every AXI4-Lite transfer from now on (this stops the idle fast-forward); returns the log."""
+        if self.axil_log is None:
+            self.axil_log = AxilLog(self.dut)
+            self.monitors.append(self.axil_log.sample)
+        return self.axil_log
 
     async def read(self, address, expect=AxiResp.OKAY):
         """Read one register and return its value."""

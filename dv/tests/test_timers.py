@@ -100,6 +100,217 @@ async def tick_rate(dut):
     env.finish("tick_rate", extra=faults, peer=False)
 
 
+async def poll_time_now(env, running):
+    """Read TIME_NOW back to back while running() holds; the AXI4-Lite log keeps every value."""
+    while running():
+        await env.read(sm.REG_TIME_NOW)
+
+
+def time_reads(log):
+    return [r for r in log.reads if r.address == sm.REG_TIME_NOW]
+
+
+def time_at(reads, cycle):
+    """Bounds of TIME_NOW in a cycle from the reads around it.
+
+    A read returns the value of one cycle from 1 cycle after its AR handshake to its R handshake,
+    so a read answered by the cycle gives a lower bound and one started after it an upper bound.
+    """
+    before = [r.data for r in reads if r.end <= cycle]
+    after = [r.data for r in reads if r.start + 1 >= cycle]
+    if not before or not after:
+        raise RuntimeError(f"no TIME_NOW read on both sides of cycle {cycle}")
+    return before[-1], after[0]
+
+
+def rate_faults(reads, start, end, increment, modulus, what):
+    """TIME_NOW between cycles start and end moves by cycles * increment / modulus, within 2."""
+    inside = [r for r in reads if r.start >= start and r.end <= end]
+    if len(inside) < 2:
+        raise RuntimeError(f"{what}: fewer than two TIME_NOW reads between cycles {start} and {end}")
+    first, last = inside[0], inside[-1]
+    cycles = last.end - first.start
+    moved = (last.data - first.data) & 0xFFFFFFFF
+    expected = cycles * increment / modulus
+    faults = []
+    if abs(moved - expected) > 2:
+        faults.append(f"{what}: TIME_NOW moved {moved} us in about {cycles} cycles, expected {expected:.1f}")
+    return faults, (moved, cycles, expected)
+
+
+def spacing_faults(reads, start, end, spacing, wrap_until, what):
+    """Advances of TIME_NOW between cycles start and end are at least spacing cycles apart, apart
+    from one wrap that can fall up to cycle wrap_until.
+
+    Two reads whose sampling cycles are at most span cycles apart can see at most
+    1 + (span - 1) // spacing advances, and one more while the wrap can lie between them.
+    """
+    inside = [r for r in reads if r.start + 1 >= start and r.end <= end]
+    faults = []
+    for i, first in enumerate(inside):
+        for second in inside[i + 1:]:
+            span = second.end - (first.start + 1)
+            if span > 2 * spacing:
+                break
+            moved = (second.data - first.data) & 0xFFFFFFFF
+            allowed = 1 + (span - 1) // spacing + int(first.start + 1 <= wrap_until)
+            if moved > allowed:
+                faults.append(f"{what}: TIME_NOW moved {moved} us between the reads of cycles"
+                              f" {first.start} and {second.end}, at most {allowed} allowed at one advance"
+                              f" every {spacing} cycles")
+                break
+        if len(faults) >= 5:
+            break
+    return faults
+
+
+async def tick_change(dut, seed):
+    """Change the tick twice on a running engine while an RTO runs; return what the checks need.
+
+    The tick starts at 64/20625. The increment is written as 1 about 100 cycles after TIME_NOW
+    advanced, so the phase lies near 6,400, and the modulus is then written as 200, which the phase
+    is above (one wrap, then one advance every 200 cycles). A later modulus of 1000 is larger than
+    the phase (no wrap, one advance every 1000 cycles), and the reset values are restored at the end.
+    Every data frame is lost until then, so the RTO of 50 us expires across both changes.
+    """
+    rng = random.Random(seed)
+    env = await setup(dut, seed, timers={"rto_min": 50, "rto_initial": 50, "rto_max": 50, "retry_limit": 20})
+    await env.write_template(0, 0, message(rng, 100))
+    log = env.record_axil()
+    polling = [True]
+    poller = cocotb.start_soon(poll_time_now(env, lambda: polling[0]))
+    env.peer.to_peer.drop_if = lambda frame: bool(m.parse_frame(frame).payload)
+    order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    run = {"env": env, "log": log, "arm": order.frame.end_cycle, "changes": [], "faults": env.check_orders()}
+    env.log(f"order ended in cycle {run['arm']}, RTO of 50 us running")
+
+    # Find an advance at the reset rate, then write the increment about 100 cycles later
+    await env.sleep(1000)
+    seen = len(time_reads(log))
+    await env.wait_until(lambda: any(a.data != b.data for a, b in zip(time_reads(log)[seen:],
+                                                                        time_reads(log)[seen + 1:])),
+                         1000, "an advance of TIME_NOW", step=4)
+    reads = time_reads(log)[seen:]
+    advance = next(b for a, b in zip(reads, reads[1:]) if a.data != b.data)
+    await env.sleep(100)
+
+    async def change(name, value):
+        await env.configure_timers(**{name: value})
+        await env.cycles(2)
+        write = log.last_write(sm.TIMER_REGISTERS[name])
+        run["changes"].append((name, value, write, env.tick.increment, env.tick.modulus))
+        env.log(f"{name} {value} written: AW cycle {write.start}, B cycle {write.end}")
+        return write
+
+    increment = await change("tick_increment", 1)
+    if not 60 <= increment.end - advance.end <= 250:
+        raise RuntimeError(f"the increment was written {increment.end - advance.end} cycles after the advance,"
+                           f" so the phase is not known to lie above 200")
+    run["phase_low"] = 64 * (increment.end + 2 - advance.end)
+    run["small"] = await change("tick_modulus", 200)
+
+    # The RTO armed before the change expires by TIME_NOW
+    first = await env.wait_segment(0, ("retransmit",), run["arm"] + 1, 60000, "the first expiry", step=16)
+    run["expiries"] = [first.cycle]
+    env.log(f"first resent frame in cycle {first.cycle}")
+
+    # Write the larger modulus about 10 us into the next RTO
+    await env.sleep(2000)
+    run["large"] = await change("tick_modulus", 1000)
+    second = await env.wait_segment(0, ("retransmit",), first.cycle + 1, 80000, "the second expiry", step=16)
+    run["expiries"].append(second.cycle)
+    env.log(f"second resent frame in cycle {second.cycle}")
+    await env.sleep(3000)
+
+    # Restore the reset rate and let the data through
+    run["restore_modulus"] = await change("tick_modulus", 20625)
+    run["restore"] = await change("tick_increment", 64)
+    await env.sleep(4000)
+    polling[0] = False
+    await poller
+    env.peer.to_peer.drop_if = None
+    await env.wait_until(lambda: env.peer.connection(env.sessions[0].remote_port).rcv_off
+                         >= len(env.sessions[0].committed), env.tick.cycles(200), "the data at the peer", step=64)
+    await env.sleep(500)
+    run["reads"] = time_reads(log)
+    env.log(f"{len(run['reads'])} TIME_NOW reads from cycle {run['reads'][0].start} to {run['reads'][-1].end}")
+    return run
+
+
+def build_us(cycles_per_us, length):
+    """Microseconds allowed for building and starting a resent frame of length bytes."""
+    return -(-(200 + 2 * ((length + 3) // 4)) // cycles_per_us) + 1
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def tick_change_while_running(dut):
+    """TICK_INCREMENT and TICK_MODULUS written on a running engine: TIME_NOW keeps the new rate and
+    an RTO armed before each change expires within its bound by TIME_NOW."""
+    run = await tick_change(dut, SEED + 11)
+    env, reads, faults = run["env"], run["reads"], run["faults"]
+
+    # Rate before, between and after the changes
+    small, large, restore = run["small"], run["large"], run["restore"]
+    for start, end, increment, modulus, what in (
+            (reads[0].start, run["changes"][0][2].start, 64, 20625, "reset rate"),
+            (small.end + 500, large.start, 1, 200, "modulus 200"),
+            (large.end + 500, run["restore_modulus"].start, 1, 1000, "modulus 1000"),
+            (restore.end + 500, reads[-1].end, 64, 20625, "reset rate restored")):
+        found, (moved, cycles, expected) = rate_faults(reads, start, end, increment, modulus, what)
+        env.log(f"{what}: TIME_NOW moved {moved} us in {cycles} cycles, expected {expected:.1f}")
+        faults += found
+
+    # The first RTO was armed at the reset rate and expires at modulus 200
+    arm_low, _ = time_at(reads, run["arm"])
+    _, arm_high = time_at(reads, run["arm"] + 3)
+    first_low, first_high = time_at(reads, run["expiries"][0])
+    latest = arm_high + 50 + sm.WHEEL_LATE_US + build_us(200, 100)
+    env.log(f"RTO armed at TIME_NOW {arm_low} to {arm_high}, first resent beat at {first_low} to {first_high},"
+            f" allowed {arm_low + 50} to {latest}")
+    if first_low < arm_low + 50 or first_high > latest:
+        faults.append(f"RTO armed at TIME_NOW {arm_low} to {arm_high} resent at {first_low} to {first_high},"
+                      f" expected {arm_low + 50} to {latest}")
+
+    # The second RTO was armed at the first expiry, at modulus 200, and expires at modulus 1000
+    second_low, second_high = time_at(reads, run["expiries"][1])
+    earliest = first_low - build_us(200, 100) + 50
+    latest = first_high + 50 + sm.WHEEL_LATE_US + build_us(1000, 100)
+    env.log(f"second resent beat at TIME_NOW {second_low} to {second_high}, allowed {earliest} to {latest}")
+    if second_low < earliest or second_high > latest:
+        faults.append(f"RTO restarted at the expiry near TIME_NOW {first_low} resent at {second_low} to"
+                      f" {second_high}, expected {earliest} to {latest}")
+    faults += env.check_stream(0, 1460)
+    env.finish("tick_change_while_running", extra=faults)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def tick_change_no_burst(dut):
+    """A smaller TICK_MODULUS written on a running engine wraps the phase once and never lets
+    TIME_NOW advance in a burst; a larger one keeps the new spacing from its first advance."""
+    run = await tick_change(dut, SEED + 11)
+    env, reads, faults = run["env"], run["reads"], run["faults"]
+    small, large, restore = run["small"], run["large"], run["restore"]
+
+    # One wrap: the phase was above 200, so TIME_NOW moves by exactly one across the write
+    before = [r for r in reads if r.end < small.start][-1]
+    after = next(r for r in reads if r.start >= small.end + 6)
+    moved = (after.data - before.data) & 0xFFFFFFFF
+    env.log(f"modulus 200 written with the phase at {run['phase_low']} or above: TIME_NOW moved {moved} between"
+            f" cycles {before.end} and {after.start}")
+    if after.start - before.end >= 150:
+        raise RuntimeError("the reads around the modulus write are too far apart to count one wrap")
+    if moved != 1:
+        faults.append(f"modulus 200 written in cycles {small.start} to {small.end} with the phase at"
+                      f" {run['phase_low']} or above: TIME_NOW moved {moved} between cycles {before.end} and"
+                      f" {after.start}, expected exactly one wrap")
+
+    # Spacing of the advances after each change, with the wrap only after the smaller modulus
+    faults += spacing_faults(reads, small.start, large.start, 200, small.end + 4, "modulus 200")
+    faults += spacing_faults(reads, large.end + 3, run["restore_modulus"].start, 1000, 0, "modulus 1000")
+    faults += spacing_faults(reads, restore.end + 3, reads[-1].end, 20625 // 64, 0, "reset rate restored")
+    env.finish("tick_change_no_burst", extra=faults)
+
+
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def zero_window_probe(dut):
     """A zero window refuses orders and starts probes that back off; orders flow once it opens."""
