@@ -72,7 +72,12 @@ Top level
        ``test_fast_retransmit_counts_what_is_resent`` (nothing sent or counted
        into a zero window, one count for a lone FIN),
        ``test_counters_consecutive_and_clear`` (refusals and segments of
-       one session in consecutive cycles, and a clear in the middle)
+       one session in consecutive cycles, and a clear in the middle),
+       ``test_counter_read_under_load`` (reads and clears of every
+       session's counters while every RTO expires in one microsecond,
+       refusals and orders run at the trigger rate and a peer segment
+       arrives every 16 cycles, each read checked against its events and
+       its latency measured)
    * - Interrupt
      - ``test_interrupt`` (``irq`` within 3 cycles of every enable, mask
        and clear, ``IRQ_STATUS`` and ``EVENT_SESSIONS_LO`` or ``_HI``)
@@ -103,7 +108,9 @@ Top level
        ``latency_under_retransmission`` (caps 1518 and 128),
        ``go_back_back_to_back`` (a full ring resent at caps 64, 128 and
        1,518 and MSS 64 and 1,460 with no MAC-ready cycle idle between
-       frames)
+       frames), ``go_back_into_shrunk_window`` (the peer shrinks its window
+       as the first resent segment arrives, segments planned later keep to
+       the new window, and tshark's expert messages are logged)
    * - Loss
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
        ``ack_loss_only`` (small build in ``make test``, large build in
@@ -120,7 +127,10 @@ Top level
        ``FAST_RETRANSMITS`` and ``ORDERS_ABORTED`` in a random run with
        go-backs, fast retransmits and order races), ``time_wait_fin_again``
    * - Timers
-     - ``tick_rate``, ``rto_give_up``, ``rto_one_second`` (small build),
+     - ``tick_rate``, ``tick_change_while_running`` (the rate of
+       ``TIME_NOW`` and an RTO armed across a smaller and a larger
+       ``TICK_MODULUS``, measured by ``TIME_NOW``), ``tick_change_no_burst``
+       (one wrap and the advance spacing after each change), ``rto_give_up``, ``rto_one_second`` (small build),
        ``zero_window_probe``, ``zero_window_with_data_outstanding``,
        ``shrinking_window``, ``lost_window_update``,
        ``keepalive``, ``delayed_ack``, ``time_wait_expiry``, ``rtos_on_one_tick``

@@ -10,6 +10,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ctrl_bench import CtrlBench, message  # noqa: E402
 from rx_bench import DAMAGES, BenchError, damage_frame, m  # noqa: E402
+from tb import sender_model as sm  # noqa: E402
+from tb.env import REFUSALS, TopEnv  # noqa: E402
+from tb.pcap import LOSS_WARNINGS  # noqa: E402
 
 ISN = 0x7FFFF000
 PEER_ISN = 0x00300000
@@ -368,3 +371,214 @@ async def test_interrupt(dut):
     await bench.run_unfinished_order(0, 0, "undecided")
     await bench.check_status((0, session), "forced abort")
     bench.finish("interrupt")
+
+
+# The specification promises that a counter read or clear waits "a few hundred cycles" at most
+FEW_HUNDRED = 1000
+LOAD_TIMERS = {"rto_min": 50, "rto_initial": 50, "rto_max": 50, "retry_limit": 255}
+READ_COUNTERS = (m.ORDERS_LAUNCHED, m.ORDERS_REFUSED, m.SEGMENTS_RECEIVED, m.SEGMENTS_RETRANSMITTED,
+                 m.RTO_TIMEOUTS)
+
+
+def counter_address(session, counter):
+    return m.COUNTER_BASE + 64 * session + 4 * counter
+
+
+def rx_session(env, frame):
+    """Session of a frame the peer sent into the engine, or None."""
+    seg = m.parse_frame(frame.data)
+    for index, info in env.sessions.items():
+        if seg is not None and seg.dport == info.local_port and seg.sport == info.remote_port:
+            return index
+    return None
+
+
+def counter_events(env, cleared):
+    """Cycles at which each checked counter takes its events, by (session, counter).
+
+    Results count in their m_result_valid cycle and received segments 11 cycles after their last beat.
+    """
+    events = {}
+    for result in env.results:
+        if result.cycle <= cleared:
+            continue
+        if result.code in REFUSALS:
+            events.setdefault((result.session, m.ORDERS_REFUSED), []).append(result.cycle)
+        elif result.code in (m.COMMITTED, m.ABORTED):
+            events.setdefault((result.session, m.ORDERS_LAUNCHED), []).append(result.cycle)
+    for frame in env.rx.sent:
+        session = rx_session(env, frame)
+        if session is not None and frame.end_cycle + 11 > cleared:
+            events.setdefault((session, m.SEGMENTS_RECEIVED), []).append(frame.end_cycle + 11)
+    return events
+
+
+async def read_counters(env, sessions, running, clears):
+    """Read counters of every session back to back, with a clear of DUP_ACKS after every seventh read."""
+    index = 0
+    while running():
+        session = sessions[index % len(sessions)]
+        counter = READ_COUNTERS[(index // len(sessions)) % len(READ_COUNTERS)]
+        await env.read(counter_address(session, counter))
+        if index % 7 == 6:
+            await env.write(counter_address(session, m.DUP_ACKS), 0)
+            clears.append(counter_address(session, m.DUP_ACKS))
+        index += 1
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_counter_read_under_load(dut):
+    """Counter reads and clears while every session takes an RTO in the same microsecond, orders and
+    refusals run at the trigger rate, the peer sends a segment every 16 cycles and go-backs fill the
+    line; every read must return the count of its events and take at most a few hundred cycles."""
+    rng = random.Random(67)
+    env = TopEnv(dut, seed=67)
+    env.fast_forward = True
+    await env.start()
+    # The smallest cap splits every go-back into 6-byte segments, the most frames per byte
+    await env.configure(bg_cap=64)
+    await env.configure_timers(**LOAD_TIMERS)
+    sessions = list(range(env.build.sessions))
+    for session in sessions:
+        await env.open_session(session)
+        await env.write_template(session, 0, message(16, session))
+    # A descriptor of length 0 never becomes valid, so triggers on it are refused with that length
+    await env.write_descriptor(0, 1, 0, wait=False)
+    # Nothing the peer sends is lost, so it never needs its own retransmission
+    env.peer.rto_cycles = 1 << 30
+    env.log(f"{len(sessions)} sessions open at cycle {env.cycle}, template 1 of session 0 invalid")
+
+    # Clear the checked counters once the line is quiet
+    await env.sleep(3000)
+    for session in sessions:
+        for counter in READ_COUNTERS:
+            await env.write(counter_address(session, counter), 0)
+    await env.sleep(20)
+    cleared = env.cycle
+    env.log(f"counters cleared by cycle {cleared}")
+
+    # Commit one order per session with the tick slowed to 2,578 cycles per us, so that every RTO
+    # falls due within a microsecond or two, then restore the tick
+    env.peer.to_peer.loss = 1.0
+    await env.configure_timers(tick_increment=8)
+    first = [env.order(session, 0, decision_cycle=0) for session in sessions]
+    await env.wait_until(lambda: all(o.final is not None for o in first), 20000, "one order per session", step=16)
+    await env.configure_timers(tick_increment=64)
+    armed = [o.frame.end_cycle for o in first]
+    env.log(f"{len(first)} orders ended between cycles {min(armed)} and {max(armed)}, RTOs of 50 us running")
+
+    # Start the load 2 us before the first expiry and keep it through two rounds of expiries
+    earliest, _ = env.tick.window(50)
+    await env.wait_until(lambda: env.cycle >= min(armed) + earliest - env.tick.cycles(2), 40000, "the load",
+                         step=16)
+    log = env.record_axil()
+    loading = [True]
+    env.rx.gap_min = env.rx.gap_max = 1
+    turn = [0]
+
+    def feed(cycle):
+        """Keep a peer segment waiting, so that one starts every 16 cycles: duplicate ACKs, and every
+        eighth an out-of-order segment, which is dropped; RCV.NXT never moves, so orders keep their ACK."""
+        if not loading[0] or env.rx.queue or env.peer.outbox:
+            return
+        session = sessions[turn[0] % len(sessions)]
+        conn = env.peer.connection(env.sessions[session].remote_port)
+        if turn[0] % 8 == 7:
+            frame = m.build_frame(conn.engine_mac, env.peer.mac, env.peer.ip, conn.engine_ip, conn.port,
+                                  conn.engine_port, m.seq_add(conn.snd_nxt, 1000), conn.rcv_nxt, m.ACK | m.PSH,
+                                  conn.window_field(), payload=message(4, turn[0]))
+            env.peer.outbox.append((cycle, frame))
+        else:
+            env.peer.send_raw(conn, m.ACK, cycle=cycle)
+        turn[0] += 1
+
+    env.monitors.append(feed)
+    clears = []
+    reader = cocotb.start_soon(read_counters(env, sessions, lambda: loading[0], clears))
+    load_orders = []
+    start = env.cycle
+    turns = 0
+    while env.cycle < start + env.tick.cycles(60):
+        # A trigger holds background frames until its check, so every other burst of one committed
+        # order and 39 refusals waits 60 cycles first and lets go-back segments onto the line
+        for index in range(40):
+            if index:
+                load_orders.append(env.order(0, 1))
+            else:
+                load_orders.append(env.order(sessions[turns % len(sessions)], 0, decision_cycle=0,
+                                             delay=60 * (turns % 2)))
+        turns += 1
+        await env.wait_until(lambda: env.strategy.idle(), 20000, "the load", step=16)
+    loading[0] = False
+    await reader
+    env.monitors.remove(feed)
+    env.rx.gap_min = env.rx.gap_max = 5
+    ended = env.cycle
+    resent = sum(len([f for f in env.engine_segments(session, ("retransmit",), start) if f.cycle < ended])
+                 for session in sessions)
+    refused = sum(1 for o in load_orders if o.refused)
+    env.log(f"load from cycle {start} to {ended}: {len(load_orders)} triggers ({refused} refused),"
+            f" {turn[0]} peer segments, {resent} resent segments, {len(log.reads)} counter reads,"
+            f" {len(clears)} clears")
+
+    # Let the data through and wait until the peer holds every committed byte
+    env.peer.to_peer.loss = 0.0
+    faults = env.check_orders()
+
+    def all_delivered():
+        for session in sessions:
+            conn = env.peer.connection(env.sessions[session].remote_port)
+            if conn.rcv_off < len(env.sessions[session].committed):
+                return False
+        return True
+
+    await env.wait_until(all_delivered, env.tick.cycles(400), "every committed byte at the peer", step=256)
+    await env.sleep(env.tick.cycles(300))
+
+    # Every read under load returns the events up to 1 cycle after its AR handshake and none after its R
+    events = counter_events(env, cleared)
+    checked = 0
+    for read in log.reads:
+        session, counter = divmod((read.address - m.COUNTER_BASE) // 4, 16)
+        if (session, counter) not in [(s, c) for s in sessions for c in (m.ORDERS_LAUNCHED, m.ORDERS_REFUSED,
+                                                                        m.SEGMENTS_RECEIVED)]:
+            continue
+        stamps = events.get((session, counter), [])
+        low = sum(1 for c in stamps if c <= read.start + 1)
+        high = sum(1 for c in stamps if c <= read.end)
+        checked += 1
+        if not low <= read.data <= high:
+            faults.append(f"session {session} {m.COUNTER_NAMES[counter]} read {read.data} (AR cycle {read.start},"
+                          f" R cycle {read.end}), expected {low} to {high}")
+
+    # The counts at the end, read on a quiet engine
+    for session in sessions:
+        info = env.sessions[session]
+        for counter in (m.ORDERS_LAUNCHED, m.ORDERS_REFUSED, m.SEGMENTS_RECEIVED):
+            expected = len(events.get((session, counter), []))
+            value = await env.read(counter_address(session, counter))
+            if value != expected:
+                faults.append(f"session {session} {m.COUNTER_NAMES[counter]} {value} at the end, expected {expected}")
+        seen = len(env.engine_segments(session, ("retransmit",)))
+        value = await env.read(counter_address(session, m.SEGMENTS_RETRANSMITTED))
+        if value != seen:
+            faults.append(f"session {session} SEGMENTS_RETRANSMITTED {value} at the end, {seen} resent frames seen")
+        faults += env.check_stream(session, sm.max_payload(info.mss, 1518))
+
+    # Latency of reads and clears from the address handshake to the response
+    reads = [r for r in log.reads if m.COUNTER_BASE <= r.address < m.COUNTER_BASE + 0x1000]
+    writes = [w for w in log.writes if m.COUNTER_BASE <= w.address < m.COUNTER_BASE + 0x1000]
+    worst_read = max(reads, key=lambda r: r.latency)
+    worst_clear = max(writes, key=lambda w: w.latency)
+    mean = sum(r.latency for r in reads) / len(reads)
+    env.log(f"{checked} counter reads checked against their events")
+    env.log(f"counter read latency over {len(reads)} reads: worst {worst_read.latency} cycles (AR cycle"
+            f" {worst_read.start}), mean {mean:.1f}; clear latency over {len(writes)} clears: worst"
+            f" {worst_clear.latency} cycles (AW cycle {worst_clear.start})")
+    for access, what in ((worst_read, "read"), (worst_clear, "clear")):
+        if access.latency >= FEW_HUNDRED:
+            faults.append(f"counter {what} at {access.address:#08x} took {access.latency} cycles from cycle"
+                          f" {access.start}, the specification allows a few hundred")
+    if not checked or not resent:
+        faults.append(f"{checked} reads checked and {resent} resent segments, the load did not run")
+    env.finish("counter_read_under_load", extra=faults, allowed=LOSS_WARNINGS)

@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 from tb.env import COMMIT, TopEnv  # noqa: E402
-from tb.pcap import LOSS_WARNINGS  # noqa: E402
+from tb.pcap import ALLOWED_WARNINGS, LOSS_WARNINGS, tshark_rows  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "31"))
@@ -386,6 +386,109 @@ async def latency_under_retransmission(dut, cap):
         faults.append("no retransmission happened")
     env.finish(f"latency_under_retransmission_{cap}", extra=faults + sum(
         (env.check_stream(s, sm.max_payload(1460, cap)) for s in sessions), []), allowed=LOSS_WARNINGS)
+
+
+def expert_messages(env, name):
+    """Write the capture and return every tshark expert message of it as {message: [frame numbers]}."""
+    path = env.capture.write(Path(os.environ.get("COA_PCAP_DIR", Path.cwd())) / f"{name}_expert.pcap")
+    messages = {}
+    for row in tshark_rows(path):
+        for text in filter(None, row["_ws.expert.message"].split("|")):
+            messages.setdefault(text, []).append(int(row["frame.number"]))
+    return messages
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def go_back_into_shrunk_window(dut):
+    """The peer shrinks its window to 300 bytes as the first go-back segment reaches it.
+
+    Segments planned before the shrink may pass the new right edge, never one the peer advertised
+    before; segments planned after it keep to the new window; once the peer opens its window again,
+    it holds every committed byte exactly once.
+    """
+    rng = random.Random(SEED + 20)
+    env = await setup(dut, SEED + 20, bg_cap=558)
+    await env.write_template(0, 0, message(rng, 250))
+    info = env.sessions[0]
+    conn = env.peer.connection(info.remote_port)
+    size = sm.max_payload(1460, 558)
+
+    # Lose the data of fourteen orders, so that the RTO resends them in 500-byte segments
+    env.peer.to_peer.drop_if = lambda frame: bool(m.parse_frame(frame).payload)
+    orders = queue_orders(env, 0, 0, 14)
+    await wait_orders(env, orders)
+    env.peer.to_peer.drop_if = None
+    faults = env.check_orders()
+    expected = sm.go_back(info.first_seq, info.next_seq, False, size)
+    env.log(f"{len(info.committed)} bytes lost, a go-back of {len(expected)} segments of {size} bytes expected")
+
+    # Shrink the window in the cycle the first resent segment reaches the peer
+    shrink = {}
+
+    def shrink_at_first_segment(cycle):
+        if not shrink and conn.rcv_off > 0:
+            env.peer.set_window(conn, 300, cycle=cycle)
+            shrink.update(cycle=cycle, offset=conn.rcv_off)
+
+    def shrinking_ack():
+        return [f for f in env.rx.sent if f.start_cycle >= shrink["cycle"] and m.parse_frame(f.data).window == 300]
+
+    env.monitors.append(shrink_at_first_segment)
+    await env.wait_until(lambda: shrink, env.tick.cycles(80), "the first resent segment at the peer", step=8)
+    env.monitors.remove(shrink_at_first_segment)
+    await env.wait_until(shrinking_ack, 2000, "the shrinking ACK", step=8)
+    shrunk = shrinking_ack()[0]
+    taken = shrunk.end_cycle + 11
+    env.log(f"window shrunk to 300 at offset {shrink['offset']} by the ACK that ended in cycle {shrunk.end_cycle},"
+            f" taken in cycle {taken}")
+
+    # Keep the small window for two RTOs, then open it again
+    await env.sleep(env.tick.cycles(120))
+    reopen = env.cycle
+    env.peer.set_window(conn, 65535, cycle=reopen)
+    await env.wait_until(lambda: conn.rcv_off >= len(info.committed), env.tick.cycles(600),
+                         "every committed byte at the peer", step=64)
+    await env.sleep(env.tick.cycles(100))
+
+    # A segment is planned after the third resent frame before it has left; from the shrink on, it
+    # ends inside the window of the highest ACK taken before it starts
+    resent = env.engine_segments(0, ("retransmit",))
+    acks = [(f.end_cycle + 11, m.parse_frame(f.data).ack) for f in env.rx.sent if f.end_cycle >= shrunk.end_cycle]
+    past_edge = 0
+    bounded = 0
+    for index, segment in enumerate(resent):
+        end = m.seq_add(segment.seq, len(segment.payload))
+        taken_acks = [ack for cycle, ack in acks if cycle < segment.cycle]
+        if taken < segment.cycle < reopen and taken_acks:
+            edge = m.seq_add(max(taken_acks, key=lambda a: m.seq_diff(a, info.first_seq)), 300)
+            if m.seq_diff(end, edge) > 0:
+                past_edge += 1
+        if index < 3 or resent[index - 3].end_cycle <= taken or segment.cycle >= reopen:
+            continue
+        bounded += 1
+        edge = m.seq_add(max(taken_acks, key=lambda a: m.seq_diff(a, info.first_seq)), 300)
+        if m.seq_diff(end, edge) > 0:
+            faults.append(f"resent segment at offset {m.seq_diff(segment.seq, info.first_seq)} of"
+                          f" {len(segment.payload)} bytes in cycle {segment.cycle}, planned after the shrink,"
+                          f" ends {m.seq_diff(end, edge)} bytes past the window")
+    env.log(f"{len(resent)} resent segments, {past_edge} sent past the shrunk window before it opened again,"
+            f" {bounded} planned after the shrink and checked against it; the peer saw"
+            f" {conn.beyond_current_window} segments reach past its window")
+    if not bounded or not past_edge:
+        faults.append(f"{past_edge} resent segments past the shrunk window and {bounded} planned after it,"
+                      f" the case was not reached")
+
+    # Report every tshark expert message from the shrink on
+    messages = expert_messages(env, "go_back_into_shrunk_window")
+    first_frame = 1 + sum(1 for cycle, _, _ in env.capture.records if cycle < shrunk.start_cycle)
+    for text, frames in sorted(messages.items()):
+        after = [n for n in frames if n >= first_frame]
+        env.log(f"tshark: {text!r} in {len(frames)} frames, {len(after)} from the shrink on (frame"
+                f" {first_frame}), first {after[:6]}")
+    faults += env.check_stream(0, size)
+    # A resend that fills the shrunk window exactly draws the window-full warning, which the window allows
+    env.finish("go_back_into_shrunk_window", extra=faults,
+               allowed=ALLOWED_WARNINGS + ("TCP window specified by the receiver is now completely full",))
 
 
 THROUGHPUT_CASES = [(64, 64), (64, 1460), (128, 64), (128, 1460), (1518, 64), (1518, 1460)]
