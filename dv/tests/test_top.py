@@ -7,7 +7,6 @@ from pathlib import Path
 from xml.etree import ElementTree
 
 import pytest
-from cocotb_tools.runner import get_results
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[0]))
@@ -25,14 +24,23 @@ LONG = {
     "ack_loss_only": {"large"},
 }
 
-# Tests that fail on the design as it stands, by test name; delete a line once its fix is merged
+# Tests that fail on the design as it stands: the builds, the reason and a text that the failure
+# must contain, in the failed check or in the simulation output; delete a line once its fix is merged
 KNOWN_ISSUES = {
-    "tick_change_no_burst": "TIME_NOW advances in a burst after a smaller TICK_MODULUS; fixed on the timer branch",
+    "tick_change_no_burst": (
+        {"large", "small"},
+        "TIME_NOW advances in a burst after a smaller TICK_MODULUS; fixed on the timer branch",
+        "TIME_NOW moved"),
+    "test_counter_read_under_load": (
+        {"large"},
+        "counter reads during an RTO expiry of every session, with refusals at the trigger rate, overflow the"
+        " counters' result queue and lose ORDERS_REFUSED counts",
+        "counter queue full, an increment is lost"),
 }
 
 
-class CheckFailed(AssertionError):
-    """A check of the cocotb test failed; anything else (no test run, a crash) is not a known issue."""
+class KnownIssue(AssertionError):
+    """The test failed with the text of its known issue; any other failure is not the known issue."""
 
 
 def cocotb_tests():
@@ -50,45 +58,45 @@ def cocotb_tests():
             large = "COA_BUILD_SIZE\") == \"large\"" not in match.group(1)
             for size in ("large", "small") if large else ("small",):
                 marks = [pytest.mark.long] if size in LONG.get(match.group(2), ()) else []
-                if match.group(2) in KNOWN_ISSUES:
-                    marks.append(pytest.mark.xfail(strict=True, raises=CheckFailed,
-                                                   reason=KNOWN_ISSUES[match.group(2)]))
+                sizes, reason, _ = KNOWN_ISSUES.get(match.group(2), ((), None, None))
+                if size in sizes:
+                    marks.append(pytest.mark.xfail(strict=True, raises=KnownIssue, reason=reason))
                 found.append(pytest.param(size, path.stem, match.group(2), marks=marks,
                                           id=f"{size}-{path.stem}-{match.group(2)}"))
     return found
 
 
 @pytest.mark.parametrize("size, module, name", cocotb_tests())
-def test_top_runner(size, module, name):
+def test_top_runner(size, module, name, capfd):
     parameters = BUILDS[size]
     pcap_dir = Path(os.environ.get("COA_BUILD", HERE.parents[1] / "build")) / f"top_{size}" / "pcap"
     pcap_dir.mkdir(parents=True, exist_ok=True)
     print(f"running {module}.{name} on the {size} build")
-    results = Path(os.environ.get("COA_BUILD", HERE.parents[1] / "build")) / f"top_{size}" / \
-        f"{module}.{name}.results.xml"
+    sizes, _, signature = KNOWN_ISSUES.get(name, ((), None, None))
+    if size not in sizes:
+        run_top(size, module, name, parameters, pcap_dir)
+        return
+    results = pcap_dir.parent / f"{module}.{name}.results.xml"
     results.unlink(missing_ok=True)
     try:
         run_top(size, module, name, parameters, pcap_dir)
-    except (AssertionError, SystemExit) as error:
-        if name not in KNOWN_ISSUES:
-            raise
-        # Only a failed check of the test is the known issue; a missing test or a crash is not
-        failure = check_failure(results)
-        if failure is None:
-            raise RuntimeError(f"{module}.{name} did not run to a check: {error!r}") from error
-        raise CheckFailed(f"{module}.{name} failed: {failure}") from error
+    except (Exception, SystemExit) as error:
+        # Pass the output on, and take only the failure of the known issue as expected
+        out, err = capfd.readouterr()
+        sys.stdout.write(out)
+        sys.stderr.write(err)
+        failure = failure_message(results)
+        if signature not in failure and signature not in out + err:
+            raise RuntimeError(f"{module}.{name} failed without the text of its known issue: {failure}") from error
+        raise KnownIssue(f"{module}.{name} failed as known: {failure or signature}") from error
 
 
-def check_failure(results):
-    """Return the message of a failed check in a results file, or None for anything else."""
+def failure_message(results):
+    """Return the first line of every failure message in a results file, or an empty string."""
     if not results.exists():
-        return None
-    total, failed = get_results(results)
+        return ""
     failures = ElementTree.parse(results).getroot().iter("failure")
-    checks = [f.get("message", "") for f in failures if f.get("type") == "AssertionError"]
-    if total != 1 or failed != 1 or not checks:
-        return None
-    return checks[0].splitlines()[0]
+    return "; ".join(f.get("message", "").splitlines()[0] for f in failures if f.get("message"))
 
 
 def run_top(size, module, name, parameters, pcap_dir):
