@@ -431,7 +431,6 @@ async def test_counter_read_under_load(dut):
     """Counter reads and clears while every session takes an RTO in the same microsecond, orders and
     refusals run at the trigger rate, the peer sends a segment every 16 cycles and go-backs fill the
     line; every read must return the count of its events and take at most a few hundred cycles."""
-    rng = random.Random(67)
     env = TopEnv(dut, seed=67)
     env.fast_forward = True
     await env.start()
@@ -535,7 +534,8 @@ async def test_counter_read_under_load(dut):
     await env.wait_until(all_delivered, env.tick.cycles(400), "every committed byte at the peer", step=256)
     await env.sleep(env.tick.cycles(300))
 
-    # Every read under load returns the events up to 1 cycle after its AR handshake and none after its R
+    # Check that every read under load returns the events up to 1 cycle after its AR handshake and none
+    # after its R handshake
     events = counter_events(env, cleared)
     checked = 0
     for read in log.reads:
@@ -551,7 +551,7 @@ async def test_counter_read_under_load(dut):
             faults.append(f"session {session} {m.COUNTER_NAMES[counter]} read {read.data} (AR cycle {read.start},"
                           f" R cycle {read.end}), expected {low} to {high}")
 
-    # The counts at the end, read on a quiet engine
+    # Compare the counts at the end on a quiet engine
     for session in sessions:
         info = env.sessions[session]
         for counter in (m.ORDERS_LAUNCHED, m.ORDERS_REFUSED, m.SEGMENTS_RECEIVED):
@@ -565,7 +565,7 @@ async def test_counter_read_under_load(dut):
             faults.append(f"session {session} SEGMENTS_RETRANSMITTED {value} at the end, {seen} resent frames seen")
         faults += env.check_stream(session, sm.max_payload(info.mss, 1518))
 
-    # Latency of reads and clears from the address handshake to the response
+    # Measure reads and clears from the address handshake to the response
     reads = [r for r in log.reads if m.COUNTER_BASE <= r.address < m.COUNTER_BASE + 0x1000]
     writes = [w for w in log.writes if m.COUNTER_BASE <= w.address < m.COUNTER_BASE + 0x1000]
     worst_read = max(reads, key=lambda r: r.latency)

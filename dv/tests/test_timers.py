@@ -209,7 +209,7 @@ async def tick_change(dut, seed):
     run["phase_low"] = 64 * (increment.end + 2 - advance.end)
     run["small"] = await change("tick_modulus", 200)
 
-    # The RTO armed before the change expires by TIME_NOW
+    # Wait for the RTO armed before the change
     first = await env.wait_segment(0, ("retransmit",), run["arm"] + 1, 60000, "the first expiry", step=16)
     run["expiries"] = [first.cycle]
     env.log(f"first resent frame in cycle {first.cycle}")
@@ -249,7 +249,7 @@ async def tick_change_while_running(dut):
     run = await tick_change(dut, SEED + 11)
     env, reads, faults = run["env"], run["reads"], run["faults"]
 
-    # Rate before, between and after the changes
+    # Check the rate before, between and after the changes
     small, large, restore = run["small"], run["large"], run["restore"]
     for start, end, increment, modulus, what in (
             (reads[0].start, run["changes"][0][2].start, 64, 20625, "reset rate"),
@@ -260,7 +260,7 @@ async def tick_change_while_running(dut):
         env.log(f"{what}: TIME_NOW moved {moved} us in {cycles} cycles, expected {expected:.1f}")
         faults += found
 
-    # The first RTO was armed at the reset rate and expires at modulus 200
+    # Check the first RTO, armed at the reset rate, by TIME_NOW at modulus 200
     arm_low, _ = time_at(reads, run["arm"])
     _, arm_high = time_at(reads, run["arm"] + 3)
     first_low, first_high = time_at(reads, run["expiries"][0])
@@ -271,7 +271,7 @@ async def tick_change_while_running(dut):
         faults.append(f"RTO armed at TIME_NOW {arm_low} to {arm_high} resent at {first_low} to {first_high},"
                       f" expected {arm_low + 50} to {latest}")
 
-    # The second RTO was armed at the first expiry, at modulus 200, and expires at modulus 1000
+    # Check the second RTO, armed at the first expiry, by TIME_NOW at modulus 1000
     second_low, second_high = time_at(reads, run["expiries"][1])
     earliest = first_low - build_us(200, 100) + 50
     latest = first_high + 50 + sm.WHEEL_LATE_US + build_us(1000, 100)
@@ -291,7 +291,7 @@ async def tick_change_no_burst(dut):
     env, reads, faults = run["env"], run["reads"], run["faults"]
     small, large, restore = run["small"], run["large"], run["restore"]
 
-    # One wrap: the phase was above 200, so TIME_NOW moves by exactly one across the write
+    # Count one wrap, as the phase was above 200 when the modulus was written
     before = [r for r in reads if r.end < small.start][-1]
     after = next(r for r in reads if r.start >= small.end + 6)
     moved = (after.data - before.data) & 0xFFFFFFFF
@@ -304,7 +304,7 @@ async def tick_change_no_burst(dut):
                       f" {run['phase_low']} or above: TIME_NOW moved {moved} between cycles {before.end} and"
                       f" {after.start}, expected exactly one wrap")
 
-    # Spacing of the advances after each change, with the wrap only after the smaller modulus
+    # Check the advance spacing after each change, with the wrap only after the smaller modulus
     faults += spacing_faults(reads, small.start, large.start, 200, small.end + 4, "modulus 200")
     faults += spacing_faults(reads, large.end + 3, run["restore_modulus"].start, 1000, 0, "modulus 1000")
     faults += spacing_faults(reads, restore.end + 3, reads[-1].end, 20625 // 64, 0, "reset rate restored")
