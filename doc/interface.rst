@@ -779,7 +779,7 @@ timers can expire later, but none is lost. Every deadline is at least one
 microsecond after the time it is set.
 
 ``TICK_INCREMENT`` and ``TICK_MODULUS`` can be written while the engine
-runs, and the new rate applies within 3 cycles. A phase that is at or
+runs, and the new rate applies from 2 cycles after the B response. A phase that is at or
 above a smaller modulus just written counts as one wrap: ``TIME_NOW``
 advances by one and the phase restarts from zero. Apart from that one
 wrap, the advances of ``TIME_NOW`` after a change are at least
@@ -1594,8 +1594,8 @@ counter or port.
        never moves. A session's RTO meets new ``RTO_MIN`` and ``RTO_MAX``
        at its next sample or backoff, and a keepalive that expires with
        ``KEEPALIVE_IDLE`` at zero sends nothing and stops. ``TICK_*`` apply
-       from 2 cycles after the B response without resetting the phase or
-       ``TIME_NOW``. ``BG_CAP`` applies to segments planned from the
+       from 2 cycles after the B response and never reset ``TIME_NOW``.
+       The phase restarts only as section "Timers" gives. ``BG_CAP`` applies to segments planned from the
        cycle after the B response, and a segment already planned keeps
        its length. ``LOCAL_MAC`` and ``LOCAL_IP`` are checked on receive
        from the B response on, but an open session keeps sending the
