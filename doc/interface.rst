@@ -496,7 +496,11 @@ frames (RST, then SYN and FIN, then ACK, probe and keepalive) before
 retransmitted data, round-robin across sessions within each class.
 Requests are per-session pending bits, so repeated requests merge. A
 background frame is started only when it is complete and never while an
-accepted order waits for the line. A SYN on the line is cut with
+accepted order waits for the line. A trigger counts as a waiting order
+from its handshake until its check, so triggers at the full port rate
+keep background frames off the line even when they are all refused. A
+strategy should therefore pace its retries into a closed window, because
+the resends and ACKs that open it wait behind them. A SYN on the line is cut with
 ``tuser`` at the next beat when an order is waiting, and is requested
 again.
 
