@@ -50,7 +50,8 @@ module coa_rx_cam #(
     end
 
     // Compare every key
-    integer i, k;
+    integer i;
+    integer k;
     always @(posedge clk) begin
         for (k = 0; k < SESSIONS; k = k + 1) begin
             match_reg[k] <= enable_reg[k] && key_mem[k] == lookup_key;

@@ -40,11 +40,13 @@ module coa_rx_fifo #(
 
     localparam ADDR_WIDTH = 10;
     localparam PTR_WIDTH = ADDR_WIDTH + 1;
-    localparam [PTR_WIDTH-1:0] CAPACITY = 11'd1024;
+    localparam WORDS = 1 << ADDR_WIDTH;
+    localparam [PTR_WIDTH-1:0] CAPACITY = WORDS;
+    localparam BYTES_WIDTH = 11;
     localparam PACKET_ADDR_WIDTH = 5;
     localparam PACKETS = 1 << PACKET_ADDR_WIDTH;
     localparam [PACKET_ADDR_WIDTH:0] PACKET_LIMIT = PACKETS;
-    localparam PACKET_WIDTH = SESSION_WIDTH + 11;
+    localparam PACKET_WIDTH = SESSION_WIDTH + BYTES_WIDTH;
     localparam OUT_DEPTH = 3;
     localparam [2:0] OUT_LIMIT = OUT_DEPTH;
     localparam [8:0] BEAT_MAX = 9'd511;
@@ -181,7 +183,7 @@ module coa_rx_fifo #(
 
     coa_ram_1r1w #(
         .WIDTH     (32),
-        .DEPTH     (1024),
+        .DEPTH     (WORDS),
         .ADDR_WIDTH(ADDR_WIDTH)
     ) u_ram (
         .clk    (clk),
@@ -233,7 +235,7 @@ module coa_rx_fifo #(
     assign packet_pop = packet_ready && (!read_active_reg || issue_last);
     assign rd_en = issue;
 
-    wire [10:0] head_bytes = packet_head[10:0];
+    wire [10:0] head_bytes = packet_head[BYTES_WIDTH-1:0];
     wire [ 8:0] head_words = head_bytes[10:2] + {8'd0, head_bytes[1:0] != 2'd0};
 
     always @(posedge clk) begin
@@ -252,7 +254,7 @@ module coa_rx_fifo #(
                 read_active_reg <= 1'b1;
                 read_words_reg  <= head_words;
                 read_tail_reg   <= head_bytes[1:0];
-                read_dest_reg   <= packet_head[PACKET_WIDTH-1:11];
+                read_dest_reg   <= packet_head[PACKET_WIDTH-1:BYTES_WIDTH];
             end else if (issue_last) begin
                 read_active_reg <= 1'b0;
             end

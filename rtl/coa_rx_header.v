@@ -41,12 +41,6 @@ module coa_rx_header (
     `include "coa_defs.vh"
 
     localparam [8:0] BEAT_MAX = 9'd511;
-    localparam [8:0] BEAT_LENGTH = BEAT_IP_LENGTH;
-    localparam [8:0] BEAT_IP_SUM = BEAT_IP_CHECKSUM;
-    localparam [8:0] BEAT_SEQ = BEAT_SEQ_HIGH;
-    localparam [8:0] BEAT_SEQ_ACK = BEAT_SEQ_LOW;
-    localparam [8:0] BEAT_ACK = BEAT_ACK_LOW;
-    localparam [8:0] BEAT_WINDOW = BEAT_TCP_CSUM;
     localparam [15:0] ETHERTYPE_IPV4 = 16'h0800;
     localparam [7:0] VERSION_IHL = 8'h45;
     localparam [7:0] PROTOCOL_TCP = 8'h06;
@@ -58,6 +52,28 @@ module coa_rx_header (
     localparam [10:0] OPTIONS_START = 11'd54;
     localparam END_DELAY = 4;
     localparam REASON_DELAY = 3;
+
+    // Header beats
+    localparam [8:0] BEAT_MAC_HIGH = 9'd0;
+    localparam [8:0] BEAT_MAC_LOW = 9'd1;
+    localparam [8:0] BEAT_ETHERTYPE = 9'd3;
+    localparam [8:0] BEAT_LENGTH = BEAT_IP_LENGTH;
+    localparam [8:0] BEAT_FRAGMENT = 9'd5;
+    localparam [8:0] BEAT_IP_SUM = BEAT_IP_CHECKSUM;
+    localparam [8:0] BEAT_SOURCE_IP = 9'd7;
+    localparam [8:0] BEAT_DEST_IP = 9'd8;
+    localparam [8:0] BEAT_SEQ = BEAT_SEQ_HIGH;
+    localparam [8:0] BEAT_SEQ_ACK = BEAT_SEQ_LOW;
+    localparam [8:0] BEAT_ACK = BEAT_ACK_LOW;
+    localparam [8:0] BEAT_WINDOW = BEAT_TCP_CSUM;
+
+    // TCP option kinds and lengths
+    localparam [7:0] OPTION_END = 8'd0;
+    localparam [7:0] OPTION_NOP = 8'd1;
+    localparam [7:0] OPTION_MSS = 8'd2;
+    localparam [7:0] OPTION_SCALE = 8'd3;
+    localparam [7:0] MSS_LENGTH = 8'd4;
+    localparam [7:0] SCALE_LENGTH = 8'd3;
 
     // Option walk modes
     localparam [1:0] OPT_KIND = 2'd0;
@@ -92,14 +108,14 @@ module coa_rx_header (
         end
     end
 
-    wire        at_beat_0 = beat && beat_index_reg == 9'd0;
-    wire        at_beat_1 = beat && beat_index_reg == 9'd1;
-    wire        at_beat_3 = beat && beat_index_reg == 9'd3;
+    wire        at_beat_0 = beat && beat_index_reg == BEAT_MAC_HIGH;
+    wire        at_beat_1 = beat && beat_index_reg == BEAT_MAC_LOW;
+    wire        at_beat_3 = beat && beat_index_reg == BEAT_ETHERTYPE;
     wire        at_beat_4 = beat && beat_index_reg == BEAT_LENGTH;
-    wire        at_beat_5 = beat && beat_index_reg == 9'd5;
+    wire        at_beat_5 = beat && beat_index_reg == BEAT_FRAGMENT;
     wire        at_beat_6 = beat && beat_index_reg == BEAT_IP_SUM;
-    wire        at_beat_7 = beat && beat_index_reg == 9'd7;
-    wire        at_beat_8 = beat && beat_index_reg == 9'd8;
+    wire        at_beat_7 = beat && beat_index_reg == BEAT_SOURCE_IP;
+    wire        at_beat_8 = beat && beat_index_reg == BEAT_DEST_IP;
     wire        at_beat_9 = beat && beat_index_reg == BEAT_SEQ;
     wire        at_beat_10 = beat && beat_index_reg == BEAT_SEQ_ACK;
     wire        at_beat_11 = beat && beat_index_reg == BEAT_ACK;
@@ -193,6 +209,7 @@ module coa_rx_header (
     end
 
     // Mask the checksum words to the IPv4 total length
+    // From beat 5 on, the count holds the IPv4 bytes left, so it starts at the length less 6.
     reg signed [12:0] remain_reg;
 
     always @(posedge clk) begin
@@ -209,12 +226,15 @@ module coa_rx_header (
     wire        lane_3_in = remain_reg > 13'sd3;
     wire [15:0] tcp_low = {lane_0_in ? byte0 : 8'd0, lane_1_in ? byte1 : 8'd0};
     wire [15:0] tcp_high = {lane_2_in ? byte2 : 8'd0, lane_3_in ? byte3 : 8'd0};
+
+    // Sum the IPv4 header from byte 14 and the TCP segment from the source address at byte 26
     wire        ip_low_in = beat_index_reg >= 9'd4 && beat_index_reg <= 9'd8;
     wire        ip_high_in = beat_index_reg >= 9'd3 && beat_index_reg <= 9'd7;
     wire        tcp_low_in = beat_index_reg >= 9'd7;
     wire        tcp_high_in = beat_index_reg >= 9'd6;
 
     // Add the pseudo-header protocol and TCP length at beat 5
+    // The IPv4 length less 14 is the TCP length (less 20) plus the protocol (6) in one word.
     wire [15:0] pseudo_word = total_len_reg - 16'd14;
 
     reg         sum_valid_reg;
@@ -236,7 +256,7 @@ module coa_rx_header (
         sum_last_reg <= s_beat_last;
         beat_ip_reg   <= {1'b0, ip_low_in ? word_low : 16'd0} +
             {1'b0, ip_high_in ? word_high : 16'd0};
-        if (beat_index_reg == 9'd5) begin
+        if (beat_index_reg == BEAT_FRAGMENT) begin
             beat_tcp_reg <= {1'b0, pseudo_word};
         end else begin
             beat_tcp_reg <= {1'b0, tcp_low_in ? tcp_low : 16'd0} +
@@ -316,9 +336,9 @@ module coa_rx_header (
                 beat_position + lane[10:0] < options_end) begin
                 case (walk_mode)
                     OPT_KIND: begin
-                        if (walk_byte == 8'd0) begin
+                        if (walk_byte == OPTION_END) begin
                             walk_mode = OPT_DONE;
-                        end else if (walk_byte != 8'd1) begin
+                        end else if (walk_byte != OPTION_NOP) begin
                             walk_kind = walk_byte;
                             walk_mode = OPT_LENGTH;
                         end
@@ -335,7 +355,7 @@ module coa_rx_header (
                         end
                     end
                     OPT_BODY: begin
-                        if (walk_kind == 8'd2 && walk_length == 8'd4) begin
+                        if (walk_kind == OPTION_MSS && walk_length == MSS_LENGTH) begin
                             if (walk_index == 8'd2) begin
                                 walk_mss[15:8] = walk_byte;
                             end else begin
@@ -343,7 +363,7 @@ module coa_rx_header (
                                 walk_mss_seen = 1'b1;
                             end
                         end
-                        if (walk_kind == 8'd3 && walk_length == 8'd3) begin
+                        if (walk_kind == OPTION_SCALE && walk_length == SCALE_LENGTH) begin
                             walk_ws      = walk_byte;
                             walk_ws_seen = 1'b1;
                         end
@@ -358,10 +378,9 @@ module coa_rx_header (
         end
     end
 
-    // Start every walk from a cleared state
-    // Each lane of the walk muxes in the registers of the previous beat, and a gate netlist keeps an
-    // X there through those muxes, so every walker register is cleared at reset and at the window
-    // beat of each frame.
+    // Clear the walk at reset and at the window beat
+    // Every lane muxes in the previous beat's walker registers, and a gate netlist would carry an X
+    // through those muxes.
     always @(posedge clk) begin
         if (rst || at_beat_12) begin
             opt_mode_reg     <= OPT_KIND;
@@ -372,7 +391,7 @@ module coa_rx_header (
             opt_mss_reg      <= 16'd0;
             opt_ws_seen_reg  <= 1'b0;
             opt_ws_reg       <= 8'd0;
-        end else if (beat && beat_index_reg > 9'd12) begin
+        end else if (beat && beat_index_reg > BEAT_WINDOW) begin
             opt_mode_reg     <= walk_mode;
             opt_kind_reg     <= walk_kind;
             opt_length_reg   <= walk_length;
@@ -384,9 +403,8 @@ module coa_rx_header (
         end
     end
 
-    // Carry the end of each frame to segment processing
-    // Processing starts 5 cycles after the last beat, when both checksum folds are done and the
-    // lookup and payload plan of a 54-byte frame are complete.
+    // Start segment processing 5 cycles after the last beat
+    // By then both checksum folds are done, and so are the lookup and payload plan of a 54-byte frame.
     reg [END_DELAY-1:0] end_valid_reg;
     reg [3:0] end_reason_reg[0:REASON_DELAY-1];
     reg end_dest_ip_bad_reg[0:REASON_DELAY-1];
@@ -438,7 +456,7 @@ module coa_rx_header (
         end
     end
 
-    // Rank the reasons in the order the checks are specified
+    // Report the first failed check
     always @(posedge clk) begin
         if (end_reason_reg[REASON_DELAY-1] != 4'd0) begin
             frame_reason_reg <= end_reason_reg[REASON_DELAY-1];

@@ -109,8 +109,9 @@ module coa_rx_parser #(
 
     localparam SW = SESSION_WIDTH;
     localparam [10:0] TCP_OFFSET = 11'd34;
+    localparam [10:0] IP_HEADER_BYTES = 11'd20;
 
-    // Ready from the second cycle after reset
+    // Accept beats from the second cycle after reset
     reg ready_reg;
 
     always @(posedge clk) begin
@@ -252,7 +253,7 @@ module coa_rx_parser #(
     always @(posedge clk) begin
         if (cam_valid) begin
             payload_start_reg <= TCP_OFFSET + {5'd0, data_offset, 2'b00};
-            payload_len_reg   <= total_len - 11'd20 - {5'd0, data_offset, 2'b00};
+            payload_len_reg   <= total_len - IP_HEADER_BYTES - {5'd0, data_offset, 2'b00};
         end
         if (front_read_reg) begin
             rcv_nxt_reg <= st_rcv_nxt;

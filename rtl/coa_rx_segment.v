@@ -432,7 +432,7 @@ module coa_rx_segment #(
     wire fin_acked = edge_fin_acked_maybe_reg && fin_sent_now && ack_eq_nxt;
     wire any_event = edge_event_reg || fin_acked;
 
-    // Pick the nearer right edge and write everything
+    // Pick the nearer right edge and write the results
     wire window_nearer = $signed(edge_window_reg - edge_ring_reg) < 0;
     wire [31:0] right_edge = window_nearer ? edge_window_reg : edge_ring_reg;
     wire any_write = edge_una_en_reg || edge_wnd_en_reg || edge_rcv_en_reg ||

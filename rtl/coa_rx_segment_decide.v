@@ -103,7 +103,7 @@ module coa_rx_segment_decide #(
     localparam [7:0] SCALE_MAX = 8'd14;
     localparam [3:0] REASON_NONE = 4'd0;
 
-    // Snapshot of the entry and the segment
+    // Take the entry and the segment fields
     reg           snap_valid_reg;
     reg  [   3:0] snap_reason_reg;
     reg           snap_hit_reg;
@@ -139,7 +139,6 @@ module coa_rx_segment_decide #(
 
     wire          session_closed = !lookup_hit || st_state == STATE_CLOSED;
 
-    // Take the entry and the segment fields
     always @(posedge clk) begin
         if (rst) begin
             snap_valid_reg <= 1'b0;
@@ -198,7 +197,7 @@ module coa_rx_segment_decide #(
         end
     end
 
-    // Differences and sums
+    // Form the differences and sums
     reg diff_valid_reg;
     reg [3:0] diff_reason_reg;
     reg diff_hit_reg;
@@ -275,7 +274,7 @@ module coa_rx_segment_decide #(
         diff_fit_reg <= snap_fit_reg;
     end
 
-    // Sequence tests
+    // Test the sequence numbers
     reg           test_valid_reg;
     reg  [   3:0] test_reason_reg;
     reg           test_hit_reg;
@@ -390,7 +389,7 @@ module coa_rx_segment_decide #(
         if (test_reason_reg != REASON_NONE) begin
             decide_drop = test_reason_reg;
         end else if (test_state_reg == STATE_SYN_SENT) begin
-            // SEG.ACK = SND.NXT is checked later, else an RST at SEG.ACK replaces all this
+            // A failed SEG.ACK = SND.NXT check in the last stage turns this into an RST at SEG.ACK
             decide_check_syn = flag_ack;
             if (flag_rst) begin
                 if (flag_ack) begin
@@ -428,7 +427,7 @@ module coa_rx_segment_decide #(
         end else if (!flag_ack) begin
             decide_drop = DROP_STATE;
         end else begin
-            // Acknowledgment and window, valid once SEG.ACK <= SND.NXT holds
+            // Take the acknowledgment and window
             decide_check_ack = 1'b1;
             decide_una_en    = test_ack_gt_una_reg;
             decide_wnd_en    = test_window_reg;
@@ -440,7 +439,7 @@ module coa_rx_segment_decide #(
                 decide_dup_maybe = duplicate;
             end
 
-            // Payload and FIN
+            // Deliver the payload and FIN
             if (has_text) begin
                 if (!deliver_state) begin
                     decide_req  = 1'b1;

@@ -16,7 +16,7 @@ module coa_rx_fifo_checker #(
     input wire [SESSION_WIDTH-1:0] m_axis_host_tdest
 );
 
-    // ---- Formal proof properties (dv/formal/coa_rx_fifo_formal.sv) ----
+    // Formal proof properties
 
     // Keep every committed packet, oldest first, until its last beat leaves
     localparam INDEX_W = 6;
@@ -67,7 +67,7 @@ module coa_rx_fifo_checker #(
     assert property (@(posedge clk) disable iff (rst)
         pop |-> m_axis_host_tkeep == (m_axis_host_tlast ? tail_keep : 4'b1111));
 
-    // ---- End of formal proof properties ----
+    // End of formal proof properties
 
 endmodule
 

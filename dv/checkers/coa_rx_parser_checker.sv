@@ -135,7 +135,7 @@ module coa_rx_parser_checker #(
     assert property (@(posedge clk) disable iff (rst) rx_wr_dup_en |-> rx_wr_valid);
     assert property (@(posedge clk) disable iff (rst) rx_wr_opt_en |-> rx_wr_valid);
 
-    // At most one segment's effects per segment
+    // Allow one write, request and drop per segment, and two events
     integer frames_ended;
     integer segments_started;
     integer writes_seen;
@@ -179,15 +179,15 @@ module coa_rx_parser_checker #(
     assert property (@(posedge clk) disable iff (rst) drops_seen <= segments_started);
     assert property (@(posedge clk) disable iff (rst) events_seen <= 2 * segments_started);
 
-    // Finish every segment 11 cycles after its last beat, a taken FIN event one cycle later
+    // Keep last beats 15 cycles apart, as the MAC receive rule does
+    // The segment rules hold one segment's fields until its write-back, and a closer start would
+    // overwrite them.
     wire rx_last = s_axis_rx_tvalid && s_axis_rx_tready && s_axis_rx_tlast;
 
-    // Keep last beats 15 cycles apart, as the MAC receive rule does
-    // The segment rules hold one segment's fields until its write-back, so closer starts would
-    // overwrite them.
     assert property (@(posedge clk) disable iff (rst) rx_last |=> !rx_last [* 14])
     else $error("coa_rx_parser: last beats of two frames less than 15 cycles apart");
 
+    // Finish every segment 11 cycles after its last beat, a taken FIN event one cycle later
     assert property (@(posedge clk) disable iff (rst) segment_start |-> $past(rx_last, 5));
     assert property (@(posedge clk) disable iff (rst) rx_wr_valid |-> $past(segment_start, 6));
     assert property (@(posedge clk) disable iff (rst) req_valid |-> $past(segment_start, 6));

@@ -76,9 +76,9 @@ module coa_rx_fifo_formal #(
         else if (commit_gap_reg != 2'd3) commit_gap_reg <= commit_gap_reg + 2'd1;
     end
 
-    // Contract of the parser: a commit holds at least one byte, fits the space and the packet
-    // count reported, and comes at least 3 cycles after the previous one (segments are 16
-    // cycles apart)
+    // Restrict commits to the parser's contract
+    // A commit holds 1 to 1460 bytes, fits the words and packets reported free, and comes at least
+    // 3 cycles after the previous one.
     always @(*) begin
         if (!rst && commit_valid) begin
             assume (commit_bytes != 11'd0 && commit_bytes <= 11'd1460);
@@ -145,8 +145,7 @@ module coa_rx_fifo_formal #(
     assert property (@(posedge clk) rst || !watch_beat ||
         m_axis_host_tkeep == (m_axis_host_tlast ? tail_keep : 4'b1111));
 
-    // Tie the watch to the FIFO's own packet queue, read state and output buffer, so induction
-    // closes
+    // Tie the watch to the FIFO's packet queue, read state and output buffer so induction closes
     wire [5:0] queued = dut.packet_count_reg;
     wire [5:0] head_index = committed_reg - queued;
     wire [5:0] relative = watch_index_reg - head_index;
