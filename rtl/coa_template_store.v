@@ -6,43 +6,53 @@ module coa_template_store #(
     parameter SESSION_WIDTH  = 6,
     parameter TEMPLATE_WIDTH = 5
 ) (
-    input  wire                                        clk,
-    input  wire                                        rst,
-    input  wire                                        desc_rd_en,
-    input  wire [    SESSION_WIDTH+TEMPLATE_WIDTH-1:0] desc_rd_addr,
-    output wire [                 `COA_DESC_WIDTH-1:0] desc_rd_data,
-    output wire                                        desc_rd_valid,
-    input  wire                                        hdr_rd_en,
-    input  wire [                   SESSION_WIDTH+3:0] hdr_rd_addr,
-    output wire [                                31:0] hdr_rd_data,
-    input  wire                                        msg_rd_en,
-    input  wire [    SESSION_WIDTH+TEMPLATE_WIDTH+5:0] msg_rd_addr,
-    output wire [                                31:0] msg_rd_data,
+    input wire clk,
+    input wire rst,
+
+    // Launch reads
+    input  wire                                    desc_rd_en,
+    input  wire [SESSION_WIDTH+TEMPLATE_WIDTH-1:0] desc_rd_addr,
+    output wire [             `COA_DESC_WIDTH-1:0] desc_rd_data,
+    output wire                                    desc_rd_valid,
+    input  wire                                    hdr_rd_en,
+    input  wire [               SESSION_WIDTH+3:0] hdr_rd_addr,
+    output wire [                            31:0] hdr_rd_data,
+    input  wire                                    msg_rd_en,
+    input  wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] msg_rd_addr,
+    output wire [                            31:0] msg_rd_data,
+
+    // Orders in flight and the held template
     input  wire [                                 1:0] use_valid,
     input  wire [2*(SESSION_WIDTH+TEMPLATE_WIDTH)-1:0] use_addr,
     output wire                                        hold_valid,
     output wire [    SESSION_WIDTH+TEMPLATE_WIDTH-1:0] hold_addr,
-    input  wire                                        arb_rd_en,
-    input  wire [                   SESSION_WIDTH+3:0] arb_rd_addr,
-    output wire                                        arb_rd_grant,
-    output wire [                                31:0] arb_rd_data,
-    input  wire                                        rtx_hdr_rd_en,
-    input  wire [                   SESSION_WIDTH+3:0] rtx_hdr_rd_addr,
-    output wire                                        rtx_hdr_rd_grant,
-    output wire [                                31:0] rtx_hdr_rd_data,
-    input  wire                                        hdr_wr_valid,
-    output wire                                        hdr_wr_ready,
-    input  wire [                   SESSION_WIDTH+3:0] hdr_wr_addr,
-    input  wire [                                31:0] hdr_wr_data,
-    input  wire                                        host_valid,
-    output wire                                        host_ready,
-    input  wire                                        host_write,
-    input  wire                                        host_desc,
-    input  wire [    SESSION_WIDTH+TEMPLATE_WIDTH+5:0] host_addr,
-    input  wire [                                31:0] host_wdata,
-    output wire                                        host_rsp_valid,
-    output wire [                                31:0] host_rsp_data,
-    output wire                                        host_rsp_error
+
+    // Arbiter and retransmit header reads
+    input  wire                     arb_rd_en,
+    input  wire [SESSION_WIDTH+3:0] arb_rd_addr,
+    output wire                     arb_rd_grant,
+    output wire [             31:0] arb_rd_data,
+    input  wire                     rtx_hdr_rd_en,
+    input  wire [SESSION_WIDTH+3:0] rtx_hdr_rd_addr,
+    output wire                     rtx_hdr_rd_grant,
+    output wire [             31:0] rtx_hdr_rd_data,
+
+    // Control header writes
+    input  wire                     hdr_wr_valid,
+    output wire                     hdr_wr_ready,
+    input  wire [SESSION_WIDTH+3:0] hdr_wr_addr,
+    input  wire [             31:0] hdr_wr_data,
+
+    // Host access
+    input  wire                                    host_valid,
+    output wire                                    host_ready,
+    input  wire                                    host_write,
+    input  wire                                    host_desc,
+    input  wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] host_addr,
+    input  wire [                            31:0] host_wdata,
+    output wire                                    host_rsp_valid,
+    output wire [                            31:0] host_rsp_data,
+    output wire                                    host_rsp_error
 );
 
     `include "coa_defs.vh"
@@ -168,9 +178,8 @@ module coa_template_store #(
     wire use_hit = trigger_match || |use_match;
 
     // Hold the template while a write waits for it
-    // Launch refuses every trigger whose cycle 1 sees the hold, so from then on the write waits
-    // only for the orders in flight when the hold rose and for a handshake in its own cycle.
-    // A DESC_STATUS write changes nothing and never waits.
+    // Launch refuses a trigger that sees the hold in its cycle 1, so the write then waits only for
+    // the orders already in flight and for a handshake in its own cycle.
     reg hold_valid_reg;
     reg [USERS-1:0] wait_mask_reg;
     wire write_changes = !write_desc_reg || !write_status;
@@ -466,7 +475,7 @@ module coa_template_store #(
         {8{sum_fetch_mask_reg[0]}}
     };
 
-    // Sum engine pipeline
+    // Run the sum engine
     always @(posedge clk) begin
         if (sum_start) begin
             sum_slot_reg <= write_slot;
