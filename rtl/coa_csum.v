@@ -23,7 +23,8 @@ module coa_csum (
 
     localparam [15:0] IP_HEADER_BYTES = 16'd20;
     localparam [15:0] TCP_HEADER_BYTES = 16'd20;
-    localparam [15:0] OFFSET_FLAGS = {8'h50, TCP_ACK | TCP_PSH};
+    localparam [3:0] DATA_OFFSET_WORDS = 4'd5;
+    localparam [15:0] OFFSET_FLAGS = {DATA_OFFSET_WORDS, 4'd0, TCP_ACK | TCP_PSH};
 
     reg [16:0] ip_partial_reg;
     reg [17:0] tcp_length_window_reg;
