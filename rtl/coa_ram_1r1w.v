@@ -14,6 +14,7 @@ module coa_ram_1r1w #(
     output wire [     WIDTH-1:0] rd_data
 );
 
+    // Keep a memory of up to 4096 bits in flops, the largest the flow accepts without a macro
     localparam BITS = WIDTH * DEPTH;
     localparam USE_FLOPS = BITS <= 4096;
     localparam MACRO_WIDTH = 64;
@@ -51,7 +52,7 @@ module coa_ram_1r1w #(
 
             assign rd_data = rd_data_reg;
         end else begin : g_macro
-            // Split addresses into half, row and bank; the spare bits are tied off
+            // Split the addresses into half, row and bank
             /* verilator lint_off UNUSEDSIGNAL */
             wire [WIDE-1:0] wr_wide = {{(WIDE - ADDR_WIDTH) {1'b0}}, wr_addr};
             wire [WIDE-1:0] rd_wide = {{(WIDE - ADDR_WIDTH) {1'b0}}, rd_addr};

@@ -13,6 +13,7 @@ module coa_ram_sp #(
     output wire [     WIDTH-1:0] rdata
 );
 
+    // Keep a memory of up to 4096 bits in flops, the largest the flow accepts without a macro
     localparam BITS = WIDTH * DEPTH;
     localparam USE_FLOPS = BITS <= 4096;
     localparam USE_NARROW = (WIDTH <= 32) && (DEPTH <= 1024) && (DEPTH % 256 == 0);
@@ -40,7 +41,7 @@ module coa_ram_sp #(
 
             assign rdata = rdata_reg;
         end else begin : g_macro
-            // Pad address and data to the macro; the spare bits are tied off
+            // Pad address and data to the macro width
             /* verilator lint_off UNUSEDSIGNAL */
             wire [ADDR_WIDTH+MACRO_ADDR_WIDTH-1:0] addr_wide = {{MACRO_ADDR_WIDTH{1'b0}}, addr};
             wire [MACRO_WIDTH+WIDTH-1:0] wdata_wide = {{MACRO_WIDTH{1'b0}}, wdata};
