@@ -39,7 +39,7 @@ module coa_fifo_checker #(
     assert property (@(posedge clk) disable iff (rst)
         m_valid && !m_ready |=> m_valid && $stable(m_data));
 
-    // ---- Formal proof properties (dv/formal/coa_fifo_formal.sv) ----
+    // Formal proof properties
 
     // Keep a reference copy of the held words
     localparam INDEX_W = $clog2(DEPTH + 2) + 1;
@@ -66,7 +66,7 @@ module coa_fifo_checker #(
     valid_when_held :
     assert property (@(posedge clk) disable iff (rst) m_valid == (shadow_in_reg != shadow_out_reg));
 
-    // ---- End of formal proof properties ----
+    // End of formal proof properties
 
 endmodule
 

@@ -131,7 +131,7 @@ module coa_session_table_checker #(
         end
     endgenerate
 
-    // ---- Formal proof properties (dv/formal/coa_session_table_formal.sv) ----
+    // Formal proof properties
 
     // Check the write contract that the proof assumes
     wire [31:0] una_after = rx_wr_una_en ? rx_wr_una : snd_una_table[rx_wr_session];
@@ -164,7 +164,7 @@ module coa_session_table_checker #(
         end
     endgenerate
 
-    // ---- End of formal proof properties ----
+    // End of formal proof properties
 
 endmodule
 
