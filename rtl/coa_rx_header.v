@@ -60,8 +60,8 @@ module coa_rx_header (
     localparam [8:0] BEAT_LENGTH = BEAT_IP_LENGTH;
     localparam [8:0] BEAT_FRAGMENT = 9'd5;
     localparam [8:0] BEAT_IP_SUM = BEAT_IP_CHECKSUM;
-    localparam [8:0] BEAT_SOURCE_IP = 9'd7;
-    localparam [8:0] BEAT_DEST_IP = 9'd8;
+    localparam [8:0] BEAT_SOURCE_IP_LOW = 9'd7;
+    localparam [8:0] BEAT_DEST_IP_LOW = 9'd8;
     localparam [8:0] BEAT_SEQ = BEAT_SEQ_HIGH;
     localparam [8:0] BEAT_SEQ_ACK = BEAT_SEQ_LOW;
     localparam [8:0] BEAT_ACK = BEAT_ACK_LOW;
@@ -114,8 +114,8 @@ module coa_rx_header (
     wire        at_beat_4 = beat && beat_index_reg == BEAT_LENGTH;
     wire        at_beat_5 = beat && beat_index_reg == BEAT_FRAGMENT;
     wire        at_beat_6 = beat && beat_index_reg == BEAT_IP_SUM;
-    wire        at_beat_7 = beat && beat_index_reg == BEAT_SOURCE_IP;
-    wire        at_beat_8 = beat && beat_index_reg == BEAT_DEST_IP;
+    wire        at_beat_7 = beat && beat_index_reg == BEAT_SOURCE_IP_LOW;
+    wire        at_beat_8 = beat && beat_index_reg == BEAT_DEST_IP_LOW;
     wire        at_beat_9 = beat && beat_index_reg == BEAT_SEQ;
     wire        at_beat_10 = beat && beat_index_reg == BEAT_SEQ_ACK;
     wire        at_beat_11 = beat && beat_index_reg == BEAT_ACK;
