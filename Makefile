@@ -9,7 +9,7 @@ BUILDS  := large small
 JOBS    ?= $(shell nproc)
 SYNTH_JOBS ?= 3
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr gate mutants formal formal-open clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr gate mutants formal clean
 
 all: lint elab test coverage mutants
 
@@ -54,8 +54,8 @@ model:
 	$(MAKE) -C dv/murphi
 
 # SymbiYosys proofs at small sizes, one job per proof; an undecided proof or a time-out fails
-FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch coa_ctrl_counters coa_ctrl_counters_bytes coa_rx_fifo coa_timer_wheel
-FORMAL_OPEN   := coa_timer_wheel_send
+FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch coa_ctrl_counters coa_ctrl_counters_bytes coa_rx_fifo coa_timer_wheel \
+                 coa_timer_wheel_send
 FORMAL_JOBS   ?= 8
 
 formal:
@@ -64,11 +64,6 @@ formal:
 	  status=$$?; \
 	  for p in $(FORMAL_PROOFS); do grep -h "DONE" $(BUILD)/formal/$$p.log | sed "s/^/formal: $$p: /"; done; \
 	  exit $$status
-
-# Proofs that fail today, listed as known issues and kept runnable outside CI
-formal-open:
-	@mkdir -p $(BUILD)/formal
-	@$(MAKE) --no-print-directory -k $(FORMAL_OPEN:%=formal-%)
 
 formal-%:
 	@echo "formal: proving $*"

@@ -25,8 +25,8 @@ which starts one SymbiYosys job per unit (``FORMAL_JOBS``, 8 by default),
 prints the status line of every task and fails if any task fails, times
 out (the limit is in each job file) or ends undecided. The work folders
 are ``build/formal/<unit>*``, with the counterexample traces of a failed
-task. ``make formal-open`` runs the proofs that fail today (see Failing
-proofs below), so it fails.
+task. You run one job alone with ``make formal-<job>``, for example
+``make formal-coa_timer_wheel_send``.
 
 Sizes
 -----
@@ -138,12 +138,13 @@ vary with load. Every job has a time limit of 600 seconds.
        after a restart by the entering FIN), also at 16 cycles in a
        microsecond
      - (same run, 96 s at 16 cycles)
-   * - The same when SND.NXT writes reach the session in TIME_WAIT
+   * - The same two bounds when SND.NXT writes reach the session in
+       TIME_WAIT
      - ``coa_timer_wheel``
      - smtbmc yices
-     - bmc, 30
-     - fails (see Failing proofs)
-     - 17 s (``make formal-open``)
+     - induction, 2
+     - proved (job ``coa_timer_wheel_send``)
+     - 47 s (``make formal-coa_timer_wheel_send``)
    * - Every host beat belongs to a committed packet, and a watched packet
        leaves in commit order with exactly its word count, tlast on its last
        word, its session in tdest and tkeep from its byte count
@@ -237,17 +238,26 @@ reaches the session (in TIME_WAIT control writes only TIME_WAIT, which
 arms the timer again, or CLOSED, which stops it), the session is not
 opened, and no FIN arrives for it, because a FIN restarts TIME_WAIT. A
 FIN up to the arm is free, such as the FIN that moves the session to
-TIME_WAIT. It restarts the timer in the cycle its segment is reported, up
-to 1 us later than the arm, and the proof follows the deadline that the
-restart writes. No SND.NXT write reaches the session in TIME_WAIT,
-because launch sends nothing once the peer has acknowledged the FIN.
-Segments without FIN, ACK reports, results, resends and all traffic of
-the other session are free. Segments are 16 cycles apart, state writes
-carry legal states, the configuration is constant, and the first arm
-comes 3 cycles after reset at the earliest (configuration takes 3 cycles
-to reach the deadlines). The state that the wheel reads from the session
-table is the last state written. The deadline of the bounds is the arm's
-TIME_NOW plus ``TIME_WAIT_TIME``.
+TIME_WAIT. It restarts the timer in the cycle its segment is reported,
+up to 1 us later than the arm, and the proof follows the deadline that
+the restart writes. Segments without FIN, ACK reports, results, resends
+and all traffic of the other session are free. Segments are 16 cycles
+apart, state writes carry legal states, the configuration is constant,
+and the first arm comes 3 cycles after reset at the earliest
+(configuration takes 3 cycles to reach the deadlines). The state that
+the wheel reads from the session table is the last state written. The
+deadline of the bounds is the arm's TIME_NOW plus ``TIME_WAIT_TIME``.
+
+The job ``coa_timer_wheel`` also keeps SND.NXT writes away from the
+session in TIME_WAIT, because launch sends nothing once the peer has
+acknowledged the FIN. The job ``coa_timer_wheel_send`` sets
+``SEND_IN_TIME_WAIT`` and lets them reach the session in any cycle, as
+the unit interfaces document allows, and proves both bounds at 160
+cycles per microsecond with the same lemmas. It holds because a segment
+that read TIME_WAIT ignores an SND.NXT write behind its table read. The
+unit test ``send_meets_time_wait`` drives that write 1 to 3 cycles after
+the state write, with the state write 1 to 13 cycles after the segment
+(its action is in the twelfth).
 
 The induction carries 35 lemmas (prefixed ``lemma_``). The watched timer
 keeps TIME_WAIT and a deadline equal to the arm's or 1 us later. Its bit
@@ -284,66 +294,6 @@ the unit-amount proofs, which add 1 to any 32-bit base. The bound
 checker checks the whole conservation in every simulation for every
 counter.
 
-Failing proofs
---------------
-
-``coa_timer_wheel_send`` runs the timer proof's contract without the
-exclusion of SND.NXT writes, as the unit interfaces document allows
-("whatever other writes reach its session"). It fails. It keeps, of
-the lemmas, only the one that the watched timer stays in TIME_WAIT with
-its deadline, which the specification requires ("only arming the timer
-again, restarting it or stopping it moves its deadline"), and finds the
-shortest case at 160 cycles per microsecond, 16 cycles deep. The upper
-bound itself breaks later, when TIME_NOW passes the lost deadline by
-3 us. At 10 cycles per microsecond abc bmc3 reports a failed bound at
-cycle 43 (its trace cannot be converted), and at 16 or 160 cycles the
-case is about 70 or 560 cycles deep, beyond the engines within 20
-minutes. With session 1 watched, the case is:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Input for session 1
-     - Effect
-   * - 0
-     - reset
-     -
-   * - 1
-     - open (``init_valid``)
-     - RTO armed for the SYN
-   * - 2
-     - segment without FIN
-     - the RTT estimator starts on it
-   * - 11
-     - state write to TIME_WAIT
-     - TIME_WAIT armed, deadline TIME_NOW + ``TIME_WAIT_TIME``; the
-       segment's RTT step ends
-   * - 12
-     - SND.NXT write (``nxt_wr_valid``)
-     - the segment's pipeline item reads TIME_WAIT and notes the write
-   * - 13
-     - none
-     - the item decides in stage two to leave the timer alone
-   * - 14
-     - none
-     - stage three takes the write as data outstanding and arms the RTO
-   * - 15
-     - none
-     - the transmit timer holds RTO with deadline TIME_NOW + RTO, and
-       the TIME_WAIT deadline is lost
-
-The trace also writes other states and SND.NXT to session 1 before cycle
-11, which the contract allows and which do not matter to the case. The
-RTO expiry later finds the session in TIME_WAIT and starts TIME_WAIT
-afresh, so the session closes about one RTO late. The cause is the
-segment item's handling of an SND.NXT write behind its table read in
-``coa_timer_expiry``, which arms the RTO without checking for TIME_WAIT
-as the segment's own action does. Either the wheel must keep TIME_WAIT
-there, or the unit contract must state that no SND.NXT write reaches a
-session in TIME_WAIT. The job is kept out of ``make formal`` and runs
-under ``make formal-open``.
-
 Receive FIFO coverage
 ---------------------
 
@@ -370,5 +320,5 @@ of its word, and ``coa_timer_wheel_bound_checker`` follows the TIME_WAIT
 timer of every session. It checks the lower bound always and the upper
 bound while ``TICK_MODULUS`` is at least 160 times ``TICK_INCREMENT``,
 because the sped-up ticks of the tests leave less than a visit in a
-microsecond. It does not exclude SND.NXT writes in TIME_WAIT, so a
-simulation that reaches the failing case above fails.
+microsecond. Like the job ``coa_timer_wheel_send``, it does not exclude
+SND.NXT writes in TIME_WAIT.

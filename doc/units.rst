@@ -711,7 +711,8 @@ wheel), ``coa_timer_expiry`` (the expiry pipeline) and ``coa_timer_rtt``
        timer, CLOSED stops both timers
    * - ``nxt_wr_valid``, ``nxt_wr_session``, ``nxt_wr_value``
      - snoop of launch's SND.NXT writes: arms the RTO if nothing was
-       outstanding, starts an RTT sample if none is running
+       outstanding and the session is not in TIME_WAIT, starts an RTT
+       sample if none is running
    * - ``seg_*``
      - from the parser (see Receive parser), at least 15 cycles apart;
        ``seg_fin`` restarts a running TIME_WAIT timer in its own cycle
@@ -737,7 +738,10 @@ At most one of ``rto_valid``, ``req_valid`` and ``expire_valid`` is high
 in a cycle, and none is ever raised for a session whose last state write
 was CLOSED. Once visits keep up with the tick (see Wheel slots), an
 armed timer is never more than 2 us past its deadline, whatever other
-writes reach its session.
+writes reach its session. An SND.NXT write never arms the RTO of a
+session in TIME_WAIT, whether the transmit timer holds TIME_WAIT or a
+segment in flight read TIME_WAIT from the session table, so the
+TIME_WAIT deadline is kept.
 
 Tick and delays
 ~~~~~~~~~~~~~~~
@@ -893,14 +897,17 @@ the retry count to 0. Then:
 An SND.NXT write of the session between the table read for the segment
 and its action is taken as data outstanding: the RTO is restarted with
 the estimate if SND.UNA advanced, armed with the current RTO if it was
-not running, and kept otherwise. An SND.NXT write in the cycle of the
-action arms with the RTO that the action writes, so an ACK that empties
-the flight while an order ends leaves the RTO running for the order.
+not running, and kept otherwise. A segment that found TIME_WAIT ignores
+the write and leaves its timer alone. An SND.NXT write in the cycle of
+the action arms with the RTO that the action writes, so an ACK that
+empties the flight while an order ends leaves the RTO running for the
+order.
 
 The checker asserts one expiry per cycle with a known code, that an
 expiry was due when it was decided, that an expiry into a zero window
-counts no retry, and that only transmit items re-evaluate and only ACK
-items clear the ACK timer. The wheel checker asserts that every armed
+counts no retry, that only transmit items re-evaluate and only ACK
+items clear the ACK timer, and that a segment that found TIME_WAIT never
+writes the transmit timer. The wheel checker asserts that every armed
 timer has a bit in the wheel or is being visited, that visits keep up at
 the reset tick, that no armed timer is more than 2 us past its deadline
 once they do, and that no TIME_WAIT expiry comes sooner than

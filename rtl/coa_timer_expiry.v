@@ -292,6 +292,7 @@ module coa_timer_expiry #(
     wire two_due = !two_late[31];
     wire two_outstanding = two_una_reg != two_nxt_reg;
     wire two_idle_state = two_state_reg == STATE_ESTABLISHED || two_state_reg == STATE_CLOSE_WAIT;
+    wire two_time_wait = two_mode_reg == MODE_TIME_WAIT || two_state_reg == STATE_TIME_WAIT;
     wire [20:0] rto_doubled = {two_rto_reg, 1'b0};
     wire [20:0] probe_doubled = {two_probe_reg, 1'b0};
     wire [19:0] rto_backoff = rto_doubled > {1'b0, rto_high} ? rto_high : rto_doubled[19:0];
@@ -449,7 +450,7 @@ module coa_timer_expiry #(
                 end
 
                 // Leave TIME_WAIT alone, since a FIN restarted it at seg_valid
-                if (two_mode_reg == MODE_TIME_WAIT || two_state_reg == STATE_TIME_WAIT) begin
+                if (two_time_wait) begin
                     act_tx_write = 1'b0;
                 end else if (two_outstanding && two_state_reg != STATE_CLOSED) begin
                     // Restart the RTO on new ACKed data, or arm it if it is not running
@@ -483,14 +484,16 @@ module coa_timer_expiry #(
         end
     end
 
+    // Drop an SND.NXT write behind a segment that found TIME_WAIT, because TIME_WAIT keeps its timer
     wire two_nxt_now = nxt_wr_valid && nxt_wr_session == two_session_reg;
+    wire two_nxt_late = (two_nxt_seen_reg || two_nxt_now) && !two_time_wait;
 
     always @(posedge clk) begin
         three_kind_reg            <= two_kind_reg;
         three_session_reg         <= two_session_reg;
         three_kill_reg            <= two_kill_reg || two_overtaken;
         three_kill_all_reg        <= two_kill_all_reg || closed_hit[two_session_reg];
-        three_nxt_seen_reg        <= two_nxt_seen_reg || two_nxt_now;
+        three_nxt_seen_reg        <= two_nxt_late;
         three_state_later_reg     <= two_state_later_reg || two_state_later;
         three_refusal_later_reg   <= two_refusal_later_reg || two_refusal_later;
         three_open_reg            <= two_open_reg;

@@ -16,10 +16,12 @@ module coa_timer_expiry_checker #(
     input wire [              1:0] two_kind_reg,
     input wire [             31:0] two_deadline_reg,
     input wire                     two_wnd_zero_reg,
+    input wire                     two_time_wait,
     input wire                     three_valid_reg,
     input wire [              1:0] three_kind_reg,
     input wire                     act_retry_write,
     input wire                     act_rto_out,
+    input wire                     write_tx,
     input wire                     write_recheck,
     input wire                     write_ack_clear
 );
@@ -33,6 +35,7 @@ module coa_timer_expiry_checker #(
     reg [31:0] deadline_three_reg;
     reg [1:0] kind_out_reg;
     reg [31:0] deadline_out_reg;
+    reg segment_time_wait_reg;
 
     // One expiry per cycle, with a known type
     outputs_one_hot :
@@ -85,6 +88,15 @@ module coa_timer_expiry_checker #(
     assert property (@(posedge clk) disable iff (rst)
         write_ack_clear |-> three_valid_reg && three_kind_reg == KIND_ACK);
 
+    // A segment that found TIME_WAIT leaves the transmit timer alone, whatever SND.NXT writes follow
+    always @(posedge clk) begin
+        segment_time_wait_reg <= two_valid_reg && two_kind_reg == KIND_SEGMENT && two_time_wait;
+    end
+
+    segment_keeps_time_wait :
+    assert property (@(posedge clk) disable iff (rst)
+        segment_time_wait_reg |-> !write_tx);
+
 endmodule
 
 bind coa_timer_expiry coa_timer_expiry_checker #(
@@ -103,10 +115,12 @@ bind coa_timer_expiry coa_timer_expiry_checker #(
     .two_kind_reg    (two_kind_reg),
     .two_deadline_reg(two_deadline_reg),
     .two_wnd_zero_reg(two_wnd_zero_reg),
+    .two_time_wait   (two_time_wait),
     .three_valid_reg (three_valid_reg),
     .three_kind_reg  (three_kind_reg),
     .act_retry_write (act_retry_write),
     .act_rto_out     (act_rto_out),
+    .write_tx        (write_tx),
     .write_recheck   (write_recheck),
     .write_ack_clear (write_ack_clear)
 );

@@ -354,8 +354,7 @@ module coa_timer_wheel_formal #(
           (three_expires && !dut.u_expiry.three_keep_reg && current_late == 32'd0))));
     lemma_two_segment_quiet :
     assert property (@(posedge clk) rst || !waiting || fire || !two_segment_watch ||
-        (!dut.u_expiry.two_nxt_seen_reg && dut.u_expiry.two_mode_reg == MODE_TIME_WAIT &&
-         dut.u_expiry.two_state_reg == STATE_TIME_WAIT));
+        (dut.u_expiry.two_mode_reg == MODE_TIME_WAIT && dut.u_expiry.two_state_reg == STATE_TIME_WAIT));
     lemma_three_segment_quiet :
     assert property (@(posedge clk) rst || !waiting || fire || !three_segment_watch ||
         (!dut.u_expiry.three_nxt_seen_reg && dut.u_expiry.three_mode_before_reg == MODE_TIME_WAIT &&

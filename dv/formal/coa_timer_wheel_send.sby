@@ -1,6 +1,6 @@
 [options]
-mode bmc
-depth 30
+mode prove
+depth 2
 timeout 600
 
 [engines]
@@ -11,7 +11,6 @@ read_slang --top coa_timer_wheel_formal -G SEND_IN_TIME_WAIT=1 -I rtl rtl/coa_ra
 hierarchy -top coa_timer_wheel_formal
 proc
 cutpoint coa_timer_tick/w:tick_reg
-chformal -remove -assert c:lemma_* c:lemma_timer %d
 prep -top coa_timer_wheel_formal
 
 [files]

@@ -1125,6 +1125,36 @@ async def refusal_meets_keepalive(dut):
     bench.log("refusal meets keepalive")
 
 
+@cocotb.test(**watchdog(3_000_000))
+async def send_meets_time_wait(dut):
+    """An SND.NXT write just after the session enters TIME_WAIT, with a segment of the session in flight,
+    never arms the RTO, and TIME_WAIT ends at its own deadline."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, time_wait=30)
+    session = 1 % bench.sessions
+    time_wait = {("expire", EXPIRE_TIME_WAIT)}
+    retransmit = {("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}
+
+    # Enter TIME_WAIT in each cycle up to the segment's action, and send 1 to 3 cycles later
+    for entry in range(1, SEG_ACTION_CYCLES + 2):
+        for behind in (1, 2, 3):
+            await bench.establish(session, 17, rtt=2)
+            await bench.segment(session)
+            received = bench.drive_cycle
+            start = await meet(bench, received + entry, lambda: bench.set_state(session, TIME_WAIT))
+            entered = bench.drive_cycle
+            await bench.idle(behind - 1)
+            await bench.send(session, 10)
+            await bench.wait_for(lambda: expiries_in(bench, time_wait, session, entered), 40, chunk=8)
+            closed = expiries_in(bench, time_wait, session, entered)[0][3]
+            assert 30 <= closed - start <= 33, \
+                f"TIME_WAIT {entry} cycles after the segment, send {behind} later: ended after {closed - start} us"
+            assert not expiries_in(bench, retransmit, session, entered)
+            await bench.set_state(session, CLOSED)
+        dut._log.info("TIME_WAIT %d cycles after the segment, sends 1 to 3 cycles later: kept", entry)
+    bench.log("SND.NXT write meets TIME_WAIT")
+
+
 # Tests run in groups of similar length, so that pytest can run them in parallel
 GROUPS = {
     "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
@@ -1133,7 +1163,8 @@ GROUPS = {
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
                  "ack_clears_backoff", "time_wait_restart"],
     "expiry_against_writes": ["expiry_against_writes"],
-    "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry", "refusal_meets_keepalive"],
+    "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry", "refusal_meets_keepalive",
+                     "send_meets_time_wait"],
     "rto_one_second": ["rto_one_second"],
     "random_traffic": ["random_traffic"],
 }

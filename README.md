@@ -224,13 +224,8 @@ test, a probe or by reading the design.
    SDC's port budgets, and only the joined run times paths across units
    whole. The timer wheel is synthesized without resource sharing
    (`-noshare`) to finish in time, so its cell count is high.
-3. `make formal-open` fails: the timer wheel's upper bound fails when an
-   SND.NXT write reaches a session just after it enters TIME_WAIT, because
-   the expiry pipeline then arms the RTO and the TIME_WAIT deadline is lost.
-   In the engine SND.NXT is only written by an order's last beat and by the
-   FIN, both before TIME_WAIT, so the case is not expected at the top
-   level, but this is not proved. The byte counters are proved modulo 16
-   only, and the timer proofs keep the tick configuration constant.
+3. The byte counters are proved modulo 16 only, and the timer proofs keep
+   the tick configuration constant.
 4. Writing a smaller `TICK_MODULUS` while the engine runs lets `TIME_NOW`
    advance every cycle for a burst of about old modulus / new modulus
    microseconds.
