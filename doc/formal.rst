@@ -217,10 +217,9 @@ gives at least ``TICK_GAP`` cycles per microsecond, because with a
 constant setting the accumulator then never ticks sooner
 (``coa_timer_tick_checker`` asserts this spacing in simulation). A
 smaller ``TICK_MODULUS`` written at run time can leave the phase above
-it, and the accumulator then ticks in every cycle until the phase falls
-below the increment, so TIME_NOW runs ahead by about the old modulus
-divided by the new one, in microseconds. The proof keeps the
-configuration constant and does not cover that burst.
+it. That phase counts as one early wrap and restarts from zero, and the
+spacing holds again from there. The proof keeps the configuration
+constant and does not cover that wrap.
 
 The task ``bounds`` uses 160, the figure of the specification. The task
 ``bounds_small`` uses 16. A visit of both sessions' four timers, a held

@@ -749,7 +749,17 @@ Tick and delays
 ``coa_timer_tick`` adds ``TICK_INCREMENT`` to a phase accumulator and
 subtracts ``TICK_MODULUS`` in two parallel adders, so ``TIME_NOW``
 advances by at most 1 per cycle and by exactly increment / modulus on
-average. It registers the configuration as the other units use it: a
+average. The increment, the modulus and their difference are registered
+together, so the accumulator never mixes an old value with a new one.
+
+A 17-bit comparator in the same stage checks the phase against the
+modulus. Only a smaller ``TICK_MODULUS`` written while the engine runs
+can leave the phase at or above it. Such a phase counts as one wrap,
+which advances ``TIME_NOW`` by one and restarts the phase from zero, so
+the next advance comes modulus / increment cycles later, rounded up, as
+after a reset.
+
+The unit also registers the configuration as the other units use it: a
 delay of 0 is taken as 1 us, delays above 2^31 - 1 us are cut to that
 value because deadlines are compared modulo 2^32, ``RTO_MIN`` and
 ``RTO_MAX`` of 0 are taken as 1, ``RTO_MIN`` is limited to ``RTO_MAX``,
@@ -760,7 +770,10 @@ It also prepares the deadlines of the arms that take a configured delay
 (open, TIME_WAIT, delayed ACK and re-evaluation) one cycle ahead, with a
 tick due at the same edge added as a carry, so a deadline counts from
 the time that the arm sees. Its checker asserts that ``TIME_NOW`` moves
-by at most 1 per cycle and that the delays as used stay in range.
+by at most 1 per cycle, that a phase at or above the modulus restarts
+from zero with a tick, that two ticks under one setting are at least
+modulus / increment cycles apart (rounded down), and that the delays as
+used stay in range.
 
 Wheel slots
 ~~~~~~~~~~~

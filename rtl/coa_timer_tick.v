@@ -40,6 +40,8 @@ module coa_timer_tick (
     localparam [30:0] DELAY_LIMIT = {31{1'b1}};
 
     reg [16:0] phase_reg;
+    reg [15:0] increment_reg;
+    reg [16:0] modulus_reg;
     reg [16:0] phase_gap_reg;
     reg tick_reg;
     reg [31:0] time_now_reg;
@@ -59,14 +61,20 @@ module coa_timer_tick (
     reg [31:0] delack_deadline_reg;
     reg [31:0] check_deadline_reg;
 
-    // Add the increment or wrap by the modulus
-    wire [16:0] phase_added = phase_reg + {1'b0, cfg_tick_increment};
-    wire [17:0] phase_wrapped = {1'b0, phase_reg} - {1'b0, phase_gap_reg};
-    wire phase_wrap = !phase_wrapped[17];
-
+    // Register the tick setting together
     always @(posedge clk) begin
+        increment_reg <= cfg_tick_increment;
+        modulus_reg   <= {1'b0, cfg_tick_modulus};
         phase_gap_reg <= {1'b0, cfg_tick_modulus} - {1'b0, cfg_tick_increment};
     end
+
+    // Add the increment or wrap by the modulus
+    // A phase at or above a smaller modulus just written wraps once and restarts from zero. Subtracting
+    // the modulus from it would tick in every cycle until the phase fell below the new modulus.
+    wire [16:0] phase_added = phase_reg + {1'b0, increment_reg};
+    wire [17:0] phase_wrapped = {1'b0, phase_reg} - {1'b0, phase_gap_reg};
+    wire phase_wrap = !phase_wrapped[17];
+    wire phase_over = phase_reg >= modulus_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -74,8 +82,8 @@ module coa_timer_tick (
             tick_reg     <= 1'b0;
             time_now_reg <= 32'd0;
         end else begin
-            phase_reg    <= phase_wrap ? phase_wrapped[16:0] : phase_added;
-            tick_reg     <= phase_wrap;
+            phase_reg    <= phase_over ? 17'd0 : phase_wrap ? phase_wrapped[16:0] : phase_added;
+            tick_reg     <= phase_over || phase_wrap;
             time_now_reg <= time_now_reg + {31'd0, tick_reg};
         end
     end

@@ -3,8 +3,8 @@
 module coa_timer_tick_checker (
     input wire        clk,
     input wire        rst,
-    input wire [15:0] cfg_tick_increment,
-    input wire [15:0] cfg_tick_modulus,
+    input wire [15:0] increment_reg,
+    input wire [16:0] modulus_reg,
     input wire        tick_reg,
     input wire [16:0] phase_reg,
     input wire [31:0] time_now_reg,
@@ -29,38 +29,42 @@ module coa_timer_tick_checker (
     assert property (@(posedge clk) disable iff (rst)
         started_reg |-> time_now_reg == time_before_reg || time_now_reg == time_before_reg + 32'd1);
 
-    // Tick at most once in 160 cycles while a microsecond has at least 160 cycles, as the timer proof
-    // assumes with a constant setting. A smaller modulus can leave the phase above it, and the
-    // accumulator then ticks in a burst until the phase is below the increment again, so a gap is
-    // checked only when it starts from such a phase and the setting has not changed since.
+    // Restart a phase at or above the modulus from zero, with one tick
+    phase_restarts :
+    assert property (@(posedge clk) disable iff (rst)
+        phase_reg >= modulus_reg |=> phase_reg == 17'd0 && tick_reg);
+
+    // Space two ticks under one setting by floor(modulus / increment) cycles or more
+    // A pair is checked only when the setting that made the first tick held until the second, because
+    // the first tick after a change can be the single wrap of a phase above a smaller modulus. The
+    // rule is checked as (gap + 1) x increment > modulus, with gap = tick_gap_reg + 1 cycles.
     reg [15:0] increment_before_reg;
-    reg [15:0] modulus_before_reg;
-    reg [7:0] tick_gap_reg;
+    reg [16:0] modulus_before_reg;
+    reg [16:0] tick_gap_reg;
     reg gap_known_reg;
-    wire setting_changed = cfg_tick_increment != increment_before_reg ||
-        cfg_tick_modulus != modulus_before_reg;
-    wire slow_tick = {16'd0, cfg_tick_modulus} >= 32'd160 * {16'd0, cfg_tick_increment};
+    wire setting_changed = increment_reg != increment_before_reg || modulus_reg != modulus_before_reg;
+    wire [35:0] gap_span = ({19'd0, tick_gap_reg} + 36'd2) * {20'd0, increment_before_reg};
 
     always @(posedge clk) begin
-        increment_before_reg <= cfg_tick_increment;
-        modulus_before_reg   <= cfg_tick_modulus;
+        increment_before_reg <= increment_reg;
+        modulus_before_reg   <= modulus_reg;
         if (rst || tick_reg) begin
-            tick_gap_reg <= 8'd0;
-        end else if (tick_gap_reg != 8'hFF) begin
-            tick_gap_reg <= tick_gap_reg + 8'd1;
+            tick_gap_reg <= 17'd0;
+        end else if (tick_gap_reg != {17{1'b1}}) begin
+            tick_gap_reg <= tick_gap_reg + 17'd1;
         end
         if (rst) begin
             gap_known_reg <= 1'b1;
         end else if (setting_changed) begin
             gap_known_reg <= 1'b0;
         end else if (tick_reg) begin
-            gap_known_reg <= phase_reg < {1'b0, cfg_tick_increment};
+            gap_known_reg <= 1'b1;
         end
     end
 
     tick_spacing :
     assert property (@(posedge clk) disable iff (rst || !started_reg)
-        tick_reg && slow_tick && gap_known_reg && !setting_changed |-> tick_gap_reg >= 8'd159);
+        tick_reg && gap_known_reg |-> gap_span > {19'd0, modulus_before_reg});
 
     // Delays as used stay between 1 us and 2^31 - 1 us
     delays_limited :
@@ -78,8 +82,8 @@ endmodule
 bind coa_timer_tick coa_timer_tick_checker u_checker (
     .clk                         (clk),
     .rst                         (rst),
-    .cfg_tick_increment          (cfg_tick_increment),
-    .cfg_tick_modulus            (cfg_tick_modulus),
+    .increment_reg               (increment_reg),
+    .modulus_reg                 (modulus_reg),
     .tick_reg                    (tick_reg),
     .phase_reg                   (phase_reg),
     .time_now_reg                (time_now_reg),

@@ -326,6 +326,67 @@ async def tick_rate(dut):
     assert not bench.outputs
 
 
+async def advances(dut, cycles):
+    """Return the cycle counts at which TIME_NOW moved over the given number of cycles."""
+    moves = []
+    before = int(dut.time_now.value)
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        now = int(dut.time_now.value)
+        assert now - before in (0, 1), f"TIME_NOW moved from {before} to {now} in one cycle"
+        if now != before:
+            moves.append(int(dut.cycle_count.value))
+        before = now
+    await FallingEdge(dut.clk)
+    return moves
+
+
+@cocotb.test(**watchdog(200_000))
+async def tick_rate_change(dut):
+    """A TICK_MODULUS written below the phase counts as one wrap and the phase restarts from zero. Every
+    later advance comes at least TICK_MODULUS / TICK_INCREMENT cycles, rounded down, after the one before."""
+    bench = Bench(dut)
+    await bench.start()
+    cases = (((64, 20625), (64, 1000), 200), ((64, 20625), (64, 1000), 5), ((64, 20625), (3, 400), 300),
+             ((64, 20625), (128, 20625), 300), ((20, 2000), (1, 24), 90), ((1, 24), (64, 20625), 10),
+             ((3, 7), (2, 3), 1), ((999, 1000), (1, 2), 0))
+    for (increment, modulus), (new_increment, new_modulus), after in cases:
+        bench.configure(tick_increment=increment, tick_modulus=modulus)
+        await bench.reset(4)
+
+        # Write the new setting a number of cycles after an advance
+        start = bench.now()
+        while bench.now() == start:
+            await bench.idle(1)
+        await bench.idle(after)
+        phase = after * increment
+        over = phase >= new_modulus and (after + 3) * increment < modulus
+        bench.configure(tick_increment=new_increment, tick_modulus=new_modulus)
+        changed = int(dut.cycle_count.value)
+        cycles = 40 * new_modulus // new_increment + 10
+        moves = await advances(dut, cycles)
+
+        # The new rate applies within 3 cycles
+        settled = [m for m in moves if m > changed + 3]
+        shortest = new_modulus // new_increment
+        gaps = intervals(settled)
+        what = f"{increment}/{modulus} to {new_increment}/{new_modulus} at phase {phase} or more"
+        assert gaps and min(gaps) >= shortest, f"{what}: advances {moves[:12]}, gaps under {shortest}"
+        expected = (moves[-1] - changed) * new_increment / new_modulus
+        assert abs(len(moves) - expected) <= 2, f"{what}: {len(moves)} advances, expected {expected:.1f}"
+
+        # A phase at or above the new modulus wraps once and restarts from zero
+        if over:
+            wraps = [m for m in moves if m <= changed + 3]
+            restart = -(-new_modulus // new_increment)
+            assert len(wraps) == 1 and moves[1] - moves[0] == restart, \
+                f"{what}: advances {moves[:4]}, expected one wrap and the next {restart} cycles later"
+        dut._log.info("tick %s: %d advances in %d cycles, gaps %d to %d", what, len(moves), cycles, min(gaps),
+                      max(gaps))
+    assert not bench.outputs
+
+
 @cocotb.test(**watchdog(1_400_000))
 async def rto_backoff_and_give_up(dut):
     """RTO of 50 us for the SYN, doubling to RTO_MAX, then a give-up at RETRY_LIMIT."""
@@ -1157,8 +1218,8 @@ async def send_meets_time_wait(dut):
 
 # Tests run in groups of similar length, so that pytest can run them in parallel
 GROUPS = {
-    "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
-               "delayed_ack_holds_deadline", "shortest_delays", "ack_report_meets_arm"],
+    "timing": ["tick_rate", "tick_rate_change", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack",
+               "reset_in_mid_run", "delayed_ack_holds_deadline", "shortest_delays", "ack_report_meets_arm"],
     "transmit": ["rto_backoff_and_give_up", "rtt_estimate_and_karn", "zero_window_probe", "keepalive",
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
                  "ack_clears_backoff", "time_wait_restart"],
