@@ -123,10 +123,18 @@ module coa_timer_wheel_checker #(
     assert property (@(posedge clk) disable iff (rst) expire_valid |-> !closed_reg[expire_session]);
 
     // A visit ends before the next tick once the tick is slow enough for it
+    // Settle again after every change of the setting, because a smaller modulus can cut one
+    // microsecond short.
+    reg [15:0] increment_before_reg;
+    reg [15:0] modulus_before_reg;
     wire slow = {16'd0, cfg_tick_modulus} >= VISIT_CYCLES * {16'd0, cfg_tick_increment};
+    wire setting_changed = cfg_tick_increment != increment_before_reg ||
+        cfg_tick_modulus != modulus_before_reg;
 
     always @(posedge clk) begin
-        if (rst || !slow) begin
+        increment_before_reg <= cfg_tick_increment;
+        modulus_before_reg   <= cfg_tick_modulus;
+        if (rst || !slow || setting_changed) begin
             slow_ticks_reg <= 6'd0;
         end else if (tick_reg && slow_ticks_reg != SETTLE_TICKS) begin
             slow_ticks_reg <= slow_ticks_reg + 6'd1;
