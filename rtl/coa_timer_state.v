@@ -107,7 +107,7 @@ module coa_timer_state #(
     integer cancel;
     integer hit;
 
-    // Per-session state, as read by the decode below
+    // Per-session state
     wire [SESSIONS-1:0] session_open;
     wire [2:0] tx_mode[0:SESSIONS-1];
     wire [31:0] tx_deadline[0:SESSIONS-1];

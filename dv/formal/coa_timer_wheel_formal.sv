@@ -173,10 +173,10 @@ module coa_timer_wheel_formal #(
     end
     wire waiting = armed_reg && !fired_reg;
 
-    // Contract: legal state codes, segments 16 cycles apart, and a watched session whose timer is
-    // not set again until it fires. In TIME_WAIT control writes only TIME_WAIT (set again) or CLOSED
-    // (stop), open stops the timer and a FIN restarts it, so none of these reaches the session. A FIN
-    // up to the arm, such as the one that moves the session to TIME_WAIT, is free.
+    // Keep the inputs to the contract
+    // The watched timer is not set again until it fires. In TIME_WAIT control writes only TIME_WAIT or
+    // CLOSED, open stops the timer and a FIN restarts it, so none of these reaches the session. A FIN up
+    // to the arm, such as the one that moves the session to TIME_WAIT, is free.
     wire seg_watch = seg_valid && seg_session == watch_reg;
     wire fin_recent = seg_gap_reg != 4'd15 && last_fin_reg && last_session_reg == watch_reg;
     wire set_again = (state_wr_valid && state_wr_session == watch_reg) ||
@@ -204,7 +204,7 @@ module coa_timer_wheel_formal #(
     cover_fire :
     cover property (@(posedge clk) !rst && waiting && fire);
 
-    // ---- Lemmas for the induction ----
+    // Lemmas for the induction
 
     // Tick settings as used
     lemma_delay :
