@@ -44,8 +44,11 @@ Results
 Induction means k-induction with the depth given, which is a full proof.
 The times are the wall-clock times of each task in one run of ``make
 formal`` on a shared 8-core machine with a load average of about 37; the
-whole run took 1 minute 58 seconds (7 minutes of processor time). They
-vary with load. Every job has a time limit of 600 seconds.
+whole run took 1 minute 58 seconds (7 minutes of processor time). The
+timer wheel rows come from ``make formal-coa_timer_wheel`` and ``make
+formal-coa_timer_wheel_send``, run one after the other with a load
+average of about 15. The times vary with load. Every job has a time
+limit of 600 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +131,7 @@ vary with load. Every job has a time limit of 600 seconds.
      - smtbmc yices
      - induction, 2
      - proved
-     - 56 s (cover 117 s)
+     - 66 s (cover 43 s)
    * - A TIME_WAIT timer fires at most 2 us after its deadline, with at
        least 160 cycles in a microsecond
      - ``coa_timer_wheel``
@@ -137,14 +140,14 @@ vary with load. Every job has a time limit of 600 seconds.
      - proved (it fires in the microsecond of its deadline, or the next
        after a restart by the entering FIN), also at 16 cycles in a
        microsecond
-     - (same run, 96 s at 16 cycles)
+     - (same run, 58 s at 16 cycles)
    * - The same two bounds when SND.NXT writes reach the session in
        TIME_WAIT
      - ``coa_timer_wheel``
      - smtbmc yices
      - induction, 2
      - proved (job ``coa_timer_wheel_send``)
-     - 47 s (``make formal-coa_timer_wheel_send``)
+     - 85 s
    * - Every host beat belongs to a committed packet, and a watched packet
        leaves in commit order with exactly its word count, tlast on its last
        word, its session in tdest and tkeep from its byte count
