@@ -27,10 +27,6 @@ LONG = {
 # Tests that fail on the design as it stands: the builds, the reason and a text that the failure
 # must contain, in the failed check or in the simulation output; delete a line once its fix is merged
 KNOWN_ISSUES = {
-    "tick_change_no_burst": (
-        {"large", "small"},
-        "TIME_NOW advances in a burst after a smaller TICK_MODULUS; fixed on the timer branch",
-        "TIME_NOW moved"),
     "test_counter_read_under_load": (
         {"large"},
         "counter reads during an RTO expiry of every session, with refusals at the trigger rate, overflow the"

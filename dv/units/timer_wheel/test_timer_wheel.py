@@ -326,6 +326,67 @@ async def tick_rate(dut):
     assert not bench.outputs
 
 
+async def advances(dut, cycles):
+    """Return the cycle counts at which TIME_NOW moved over the given number of cycles."""
+    moves = []
+    before = int(dut.time_now.value)
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        now = int(dut.time_now.value)
+        assert now - before in (0, 1), f"TIME_NOW moved from {before} to {now} in one cycle"
+        if now != before:
+            moves.append(int(dut.cycle_count.value))
+        before = now
+    await FallingEdge(dut.clk)
+    return moves
+
+
+@cocotb.test(**watchdog(200_000))
+async def tick_rate_change(dut):
+    """A TICK_MODULUS written below the phase counts as one wrap and the phase restarts from zero. Every
+    later advance comes at least TICK_MODULUS / TICK_INCREMENT cycles, rounded down, after the one before."""
+    bench = Bench(dut)
+    await bench.start()
+    cases = (((64, 20625), (64, 1000), 200), ((64, 20625), (64, 1000), 5), ((64, 20625), (3, 400), 300),
+             ((64, 20625), (128, 20625), 300), ((20, 2000), (1, 24), 90), ((1, 24), (64, 20625), 10),
+             ((3, 7), (2, 3), 1), ((999, 1000), (1, 2), 0))
+    for (increment, modulus), (new_increment, new_modulus), after in cases:
+        bench.configure(tick_increment=increment, tick_modulus=modulus)
+        await bench.reset(4)
+
+        # Write the new setting a number of cycles after an advance
+        start = bench.now()
+        while bench.now() == start:
+            await bench.idle(1)
+        await bench.idle(after)
+        phase = after * increment
+        over = phase >= new_modulus and (after + 3) * increment < modulus
+        bench.configure(tick_increment=new_increment, tick_modulus=new_modulus)
+        changed = int(dut.cycle_count.value)
+        cycles = 40 * new_modulus // new_increment + 10
+        moves = await advances(dut, cycles)
+
+        # The new rate applies within 3 cycles
+        settled = [m for m in moves if m > changed + 3]
+        shortest = new_modulus // new_increment
+        gaps = intervals(settled)
+        what = f"{increment}/{modulus} to {new_increment}/{new_modulus} at phase {phase} or more"
+        assert gaps and min(gaps) >= shortest, f"{what}: advances {moves[:12]}, gaps under {shortest}"
+        expected = (moves[-1] - changed) * new_increment / new_modulus
+        assert abs(len(moves) - expected) <= 2, f"{what}: {len(moves)} advances, expected {expected:.1f}"
+
+        # A phase at or above the new modulus wraps once and restarts from zero
+        if over:
+            wraps = [m for m in moves if m <= changed + 3]
+            restart = -(-new_modulus // new_increment)
+            assert len(wraps) == 1 and moves[1] - moves[0] == restart, \
+                f"{what}: advances {moves[:4]}, expected one wrap and the next {restart} cycles later"
+        dut._log.info("tick %s: %d advances in %d cycles, gaps %d to %d", what, len(moves), cycles, min(gaps),
+                      max(gaps))
+    assert not bench.outputs
+
+
 @cocotb.test(**watchdog(1_400_000))
 async def rto_backoff_and_give_up(dut):
     """RTO of 50 us for the SYN, doubling to RTO_MAX, then a give-up at RETRY_LIMIT."""
@@ -1125,15 +1186,46 @@ async def refusal_meets_keepalive(dut):
     bench.log("refusal meets keepalive")
 
 
+@cocotb.test(**watchdog(3_000_000))
+async def send_meets_time_wait(dut):
+    """An SND.NXT write just after the session enters TIME_WAIT, with a segment of the session in flight,
+    never arms the RTO, and TIME_WAIT ends at its own deadline."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, time_wait=30)
+    session = 1 % bench.sessions
+    time_wait = {("expire", EXPIRE_TIME_WAIT)}
+    retransmit = {("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}
+
+    # Enter TIME_WAIT in each cycle up to the segment's action, and send 1 to 3 cycles later
+    for entry in range(1, SEG_ACTION_CYCLES + 2):
+        for behind in (1, 2, 3):
+            await bench.establish(session, 17, rtt=2)
+            await bench.segment(session)
+            received = bench.drive_cycle
+            start = await meet(bench, received + entry, lambda: bench.set_state(session, TIME_WAIT))
+            entered = bench.drive_cycle
+            await bench.idle(behind - 1)
+            await bench.send(session, 10)
+            await bench.wait_for(lambda: expiries_in(bench, time_wait, session, entered), 40, chunk=8)
+            closed = expiries_in(bench, time_wait, session, entered)[0][3]
+            assert 30 <= closed - start <= 33, \
+                f"TIME_WAIT {entry} cycles after the segment, send {behind} later: ended after {closed - start} us"
+            assert not expiries_in(bench, retransmit, session, entered)
+            await bench.set_state(session, CLOSED)
+        dut._log.info("TIME_WAIT %d cycles after the segment, sends 1 to 3 cycles later: kept", entry)
+    bench.log("SND.NXT write meets TIME_WAIT")
+
+
 # Tests run in groups of similar length, so that pytest can run them in parallel
 GROUPS = {
-    "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
-               "delayed_ack_holds_deadline", "shortest_delays", "ack_report_meets_arm"],
+    "timing": ["tick_rate", "tick_rate_change", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack",
+               "reset_in_mid_run", "delayed_ack_holds_deadline", "shortest_delays", "ack_report_meets_arm"],
     "transmit": ["rto_backoff_and_give_up", "rtt_estimate_and_karn", "zero_window_probe", "keepalive",
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
                  "ack_clears_backoff", "time_wait_restart"],
     "expiry_against_writes": ["expiry_against_writes"],
-    "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry", "refusal_meets_keepalive"],
+    "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry", "refusal_meets_keepalive",
+                     "send_meets_time_wait"],
     "rto_one_second": ["rto_one_second"],
     "random_traffic": ["random_traffic"],
 }
