@@ -13,10 +13,14 @@ from rx_bench import BenchError, m  # noqa: E402
 ISN = 0x00010000
 PEER_ISN = 0x00700000
 
+# Start 2 KiB below the sequence wrap
+WRAP_ISN = 0xFFFFF800
+WRAP_PEER_ISN = 0x01000000
 
-async def started(dut, seed, **kwargs):
+
+async def started(dut, seed, raw_axil=False, **kwargs):
     bench = CtrlBench(dut, seed=seed, **kwargs)
-    await bench.start()
+    await bench.start(raw_axil=raw_axil)
     await bench.prepare()
     return bench
 
@@ -344,3 +348,187 @@ async def test_peer_fin_while_fin_waits(dut):
     await bench.check_status((0,), "after the close")
     await bench.check_counters(0, "after the close")
     bench.finish("peer_fin_while_fin_waits")
+
+
+@cocotb.test()
+async def test_close_into_zero_window(dut):
+    """Close with the peer's window at 0: the FIN waits for a credit of 1 and the peer is never reset."""
+    bench = await started(dut, 74)
+    for addr, value in ((m.REG_RTO_MIN, 50), (m.REG_RTO_MAX, 50), (m.REG_RETRY_LIMIT, 2)):
+        await bench.write_checked(addr, value)
+    peer, _ = await bench.open_session(0, isn=WRAP_ISN, peer_isn=WRAP_PEER_ISN, peer_window=1000)
+    await bench.load_template(0, 0, message(64, 4))
+    await bench.run_order(0, 0)
+    await bench.peer_send(0, m.ACK, window=0, note="window 0")
+    s = bench.model.sessions[0]
+    peer.window = 0
+
+    # Close: the command completes at once and triggers are refused
+    result = await bench.close(0, expect_fin=False)
+    if result != m.CMD_DONE or bench.model.fin_due(0):
+        raise BenchError(f"close answered {result}")
+    await bench.expect_state(0, m.ESTABLISHED, "FIN waits")
+    await bench.command_checked(m.CMD_CLOSE, 0, expect=m.CMD_DONE)
+    await bench.run_order(0, 0)
+
+    # Wait past the retry limit, answering zero-window probes
+    probe = bench.model.control_frame(0, m.ACK, m.seq_add(s.snd_nxt, -1), s.rcv_nxt)
+    probes = 0
+    deadline = bench.cycle + int(4 * 50 * CYCLES_PER_US)
+    while bench.cycle < deadline:
+        await bench.cycles(500)
+        for frame in bench.new_frames():
+            if frame.data != probe:
+                seg = m.parse_frame(frame.data)
+                raise BenchError(f"cycle {frame.end_cycle}: frame with flags 0x{seg.flags:02x} seq"
+                                 f" 0x{seg.seq:08x} while the window is 0, expected only probes")
+            probes += 1
+            await bench.peer_send(0, m.ACK, note="probe answer")
+    dut._log.info("%d probes while the FIN waited %d cycles", probes, int(4 * 50 * CYCLES_PER_US))
+    await bench.check_session(0)
+    await bench.check_status((0,), "FIN still waiting")
+
+    # Open the window by one byte and take the FIN
+    peer.window = 1
+    await bench.peer_send(0, m.ACK, check=False, note="window 1")
+    await bench.settle()
+    if not bench.model.fin_due(0):
+        raise BenchError("the model holds the FIN at window 1")
+    fin = bench.model.send_fin(0)
+    bench.compare_frames([f for f in bench.new_frames() if f.data != probe], [fin])
+    await bench.expect_state(0, m.FIN_WAIT_1, "window 1")
+    await bench.peer_send(0, m.ACK, note="ACK of the FIN")
+    await bench.expect_state(0, m.FIN_WAIT_2, "FIN acknowledged")
+    await bench.check_status((0,), "after the close")
+    await bench.check_counters(0, "after the close")
+    bench.finish("close_zero_window")
+
+
+@cocotb.test()
+async def test_close_meets_trigger(dut):
+    """A close written around a trigger either refuses it or lets it go first; the FIN follows the order."""
+    bench = await started(dut, 75, raw_axil=True, pacing=False)
+    await bench.load_template(0, 0, message(64, 5))
+    faults = []
+    for index, offset in enumerate(range(-8, 10)):
+        await bench.open_session(0, isn=m.seq_add(WRAP_ISN, 0x10000 * index), peer_isn=WRAP_PEER_ISN,
+                                 peer_window=8000)
+        s = bench.model.sessions[0]
+        start = bench.cycle + 12
+        write = bench.raw_request("write", m.REG_COMMAND, (m.CMD_CLOSE << 28), start=start + offset)
+        await bench.wait_until(lambda: bench.cycle >= start - 1, 50, "the trigger cycle")
+        trigger = bench.trigger(0, 0, decisions={2: "commit"})
+        await write["event"].wait()
+        results = await bench.wait_results(1, timeout=300)
+        await bench.settle()
+        frames = bench.new_frames()
+        code = results[0].code
+        if code == m.REFUSED_CLOSING:
+            expected = [(m.REFUSED_CLOSING, 0, s.snd_nxt, 64)]
+            want = []
+            bench.model.close(0)
+        else:
+            _, order = bench.model.accept_order(0, 0)
+            order.decide(True)
+            expected = order.results()
+            want = [order.frame()]
+            bench.model.order_end(order)
+            bench.model.close(0)
+        bench.model.count_results(expected)
+        want.append(bench.model.send_fin(0))
+        status = (await bench.read(m.REG_COMMAND_STATUS))[1]
+        if status != m.CMD_DONE << 8:
+            faults.append(f"close answered COMMAND_STATUS 0x{status:x}")
+        got = [r.key() for r in results]
+        relative = max(write["aw_cycle"], write["w_cycle"]) - trigger.cycle
+        dut._log.info("close taken %d cycles after the handshake: %s", relative, [r[0] for r in got])
+        if got != expected:
+            faults.append(f"close at {relative}: results {got}, expected {expected}")
+        if [f.data for f in frames] != want:
+            faults.append(f"close at {relative}: {len(frames)} frames differ from the order and FIN")
+        await bench.peer_send(0, m.RST | m.ACK, note="RST to end the round")
+        await bench.expect_state(0, m.CLOSED, "round over")
+    if faults:
+        raise BenchError(f"{len(faults)} faults: {faults}")
+    bench.finish("close_meets_trigger")
+
+
+@cocotb.test()
+async def test_abort_meets_trigger(dut):
+    """An abort written around a trigger refuses it, force-aborts it or follows it; RST at SND.NXT."""
+    bench = await started(dut, 76, raw_axil=True, pacing=False)
+    await bench.load_template(0, 0, message(64, 6))
+    faults = []
+    outcomes = set()
+    for index, offset in enumerate(list(range(-8, 2, 3)) + list(range(20, 32))):
+        await bench.open_session(0, isn=m.seq_add(WRAP_ISN, 0x10000 * index), peer_isn=WRAP_PEER_ISN,
+                                 peer_window=8000)
+        start = bench.cycle + 12
+        write = bench.raw_request("write", m.REG_COMMAND, (m.CMD_ABORT << 28), start=start + offset)
+        await bench.wait_until(lambda: bench.cycle >= start - 1, 50, "the trigger cycle")
+        trigger = bench.trigger(0, 0, decisions={2: "commit"})
+        await write["event"].wait()
+        results = await bench.wait_results(1, timeout=300)
+        await bench.settle()
+        results += bench.new_results()
+        frames = bench.new_frames()
+        codes = [r.code for r in results]
+        code, order = bench.model.accept_order(0, 0)
+        want = []
+        if codes == [m.REFUSED_STATE]:
+            expected = [(m.REFUSED_STATE, 0, order.seq, 64)]
+        else:
+            order.decide(True)
+            if codes[0] == m.FORCED_RESET:
+                order.reset()
+            else:
+                want.append(order.frame())
+            expected = order.results()
+            bench.model.order_end(order)
+        bench.model.count_results(expected)
+        want.append(bench.model.rst_abort_frame(0))
+        bench.model.host_abort(0)
+        outcomes.add(tuple(codes))
+        relative = max(write["aw_cycle"], write["w_cycle"]) - trigger.cycle
+        dut._log.info("abort taken %d cycles after the handshake: %s in cycles %s, frames %s", relative, codes,
+                      [r.cycle - trigger.cycle for r in results],
+                      [(f.status, f.beats, f.end_cycle - trigger.cycle) for f in bench.tx.frames[-2:]])
+        if [r.key() for r in results] != expected:
+            faults.append(f"abort at {relative}: results {[r.key() for r in results]}, expected {expected}")
+        if [f.data for f in frames] != want:
+            seqs = [hex(m.parse_frame(f.data).seq) for f in frames]
+            faults.append(f"abort at {relative}: passed frames at {seqs} differ from the model's"
+                          f" {[hex(m.parse_frame(w).seq) for w in want]} (an ABORTED order must end with tuser)")
+        await bench.expect_state(0, m.CLOSED, "round over")
+    dut._log.info("outcomes seen: %s", sorted(outcomes))
+    if faults:
+        raise BenchError(f"{len(faults)} faults: {faults}")
+    bench.finish("abort_meets_trigger")
+
+
+@cocotb.test()
+async def test_reopen_meets_old_connection(dut):
+    """After an abort, a reopen on the same ports is answered with an old ACK, sends RST and waits."""
+    bench = await started(dut, 77)
+    await bench.open_session(0, isn=WRAP_ISN, peer_isn=WRAP_PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 7))
+    await bench.run_order(0, 0)
+    old_ack = bench.model.sessions[0].snd_nxt
+    await bench.abort(0)
+
+    # The peer answers the new SYN from its old connection
+    new_isn = m.seq_add(WRAP_ISN, 0x40000000)
+    await bench.start_open(0, new_isn)
+    await bench.expect_frame(bench.model.syn_frame(0), "SYN")
+    await bench.peer_send(0, m.ACK, seq=WRAP_PEER_ISN + 1, ack=old_ack, note="ACK of the old connection")
+    await bench.expect_state(0, m.SYN_SENT, "after the old ACK")
+
+    # Then it answers properly
+    await bench.peer_send(0, m.SYN | m.ACK, seq=WRAP_PEER_ISN + 0x1000, ack=m.seq_add(new_isn, 1), window=8000,
+                          options=m.options_syn(1460, None), note="SYN-ACK")
+    bench.peers[0].seq = WRAP_PEER_ISN + 0x1001
+    await bench.expect_state(0, m.ESTABLISHED, "after the SYN-ACK")
+    await bench.run_order(0, 0)
+    await bench.check_status((0,), "after the reopen")
+    await bench.check_counters(0, "after the reopen")
+    bench.finish("reopen_old_connection")

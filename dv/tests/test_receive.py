@@ -7,11 +7,19 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import ctrl_bench  # noqa: E402
+from ctrl_bench import CtrlBench  # noqa: E402
 from rx_bench import DAMAGES, Bench, BenchError, damage_frame, m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 
 ISN = 1000
 PEER_ISN = 5000
+
+# Start 2 KiB below the sequence wrap
+WRAP_ISN = 0xFFFFF800
+WRAP_PEER_ISN = 0x01000000
+
+ACK_BEATS = 14
 
 
 async def established(dut, seed=1, host_ready=1.0, **options):
@@ -21,6 +29,13 @@ async def established(dut, seed=1, host_ready=1.0, **options):
     options = {"isn": ISN, "peer_isn": PEER_ISN, **options}
     peer, _ = await bench.open_session(0, **options)
     return bench, peer
+
+
+async def started(dut, seed, **kwargs):
+    bench = CtrlBench(dut, seed=seed, **kwargs)
+    await bench.start()
+    await bench.prepare()
+    return bench
 
 
 def message(length, salt=0):
@@ -549,3 +564,112 @@ async def test_rst_meets_trigger(dut):
     if outcomes[boundary][0] > 16:
         raise BenchError(f"the RST took effect {outcomes[boundary][0]} cycles after its last beat")
     bench.finish()
+
+
+@cocotb.test()
+async def test_ack_right_after_order_end(dut):
+    """An ACK of an order's last byte that ends 1 to 20 cycles after that byte left advances SND.UNA."""
+    bench = await started(dut, 71, pacing=False)
+    await bench.open_session(0, isn=WRAP_ISN, peer_isn=WRAP_PEER_ISN, peer_window=60000)
+    await bench.load_template(0, 0, ctrl_bench.message(64, 1))
+    s = bench.model.sessions[0]
+    beats = (m.HEADER_BYTES + 64 + 3) // 4
+    faults = []
+    for delay in range(1, 21):
+        code, order = bench.model.accept_order(0, 0)
+        order.decide(True)
+        trigger = bench.trigger(0, 0, decisions={1: "commit"})
+        await bench.wait_until(lambda: trigger.cycle >= 0, 200, "the trigger")
+        last_beat = trigger.cycle + 3 + beats - 1
+        bench.model.order_end(order)
+        frame = bench.peer_ack(0)
+        outcome = bench.model.receive(frame)
+        bench.send_at(last_beat + delay - (ACK_BEATS - 1), frame)
+        results = await bench.wait_results(1, timeout=200)
+        await bench.settle()
+        bench.model.count_results(order.results())
+        frames = bench.new_frames()
+        if [r.key() for r in results] != order.results():
+            faults.append(f"delay {delay}: results {[r.key() for r in results]}")
+        if not frames or frames[0].data != order.frame():
+            faults.append(f"delay {delay}: order frame differs from the model")
+            continue
+        ack_end = bench.rx.sent[-1].end_cycle
+        measured = ack_end - frames[0].end_cycle
+        if measured != delay:
+            raise BenchError(f"the ACK ended {measured} cycles after the last beat, planned {delay}")
+        if len(frames) > 1 or outcome.ack:
+            faults.append(f"delay {delay}: {len(frames) - 1} frame(s) sent in reply to the ACK")
+        una = (await bench.read(m.SESSION_BASE + m.SESSION_SND_UNA))[1]
+        if una != s.snd_una:
+            faults.append(f"delay {delay}: SND.UNA 0x{una:08x}, expected 0x{s.snd_una:08x}")
+        dut._log.info("ACK %d cycle(s) after the last beat: SND.UNA 0x%08x, %d reply frame(s)", delay, una,
+                      len(frames) - 1)
+    await bench.check_session(0)
+    await bench.check_counters(0, "after the ACK sweep")
+    if faults:
+        raise BenchError(f"{len(faults)} faults, first: {faults[0]}; all: {faults}")
+    bench.finish("ack_after_order_end")
+
+
+async def find_packet_limit(bench, peer, acked):
+    """Send more short packets until one is not acknowledged, then fail with the count taken."""
+    taken = m.RX_FIFO_PACKETS + 1
+    seq = m.seq_add(peer.seq, 6)
+    for index in range(8):
+        frame = bench.peer_frame(0, m.ACK | m.PSH, seq=seq, payload=ctrl_bench.message(6, 100 + index))
+        bench.rx.send(frame, gap=20)
+        await bench.settle()
+        frames = [m.parse_frame(f.data) for f in bench.new_frames()]
+        if not frames or frames[-1].ack == acked:
+            break
+        acked = frames[-1].ack
+        taken += 1
+        seq = m.seq_add(seq, 6)
+    raise BenchError(f"the receive FIFO took {taken} packets with the host stalled, the limit is"
+                     f" {m.RX_FIFO_PACKETS}")
+
+
+@cocotb.test()
+async def test_receive_fifo_packet_limit(dut):
+    """With the host stalled, the 33rd short segment is dropped for FIFO space and delivered once resent."""
+    bench = await started(dut, 73)
+    peer, _ = await bench.open_session(0, isn=WRAP_ISN, peer_isn=WRAP_PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, ctrl_bench.message(40, 3))
+    await bench.run_order(0, 0)
+    s = bench.model.sessions[0]
+    una_before = s.snd_una
+    bench.host_stall = True
+    for index in range(m.RX_FIFO_PACKETS):
+        await bench.peer_send(0, m.ACK | m.PSH, ack=una_before, payload=ctrl_bench.message(6, index),
+                              note=f"packet {index}")
+        peer.seq = m.seq_add(peer.seq, 6)
+
+    # The segment that does not fit also acknowledges the order
+    lost = ctrl_bench.message(6, 99)
+    frame = bench.peer_frame(0, m.ACK | m.PSH, payload=lost)
+    outcome = bench.model.receive(frame, fifo_free=0)
+    if not outcome.payload_lost:
+        raise BenchError("the model delivered the 33rd packet")
+    bench.rx.send(frame, gap=20)
+    await bench.settle()
+    frames = [m.parse_frame(f.data) for f in bench.new_frames()]
+    if any(f.ack != s.rcv_nxt for f in frames):
+        await find_packet_limit(bench, peer, frames[-1].ack)
+    dut._log.info("33rd packet dropped, %d frame(s) at RCV.NXT 0x%08x", len(frames), s.rcv_nxt)
+    await bench.check_session(0)
+    await bench.check_drop_counts("after the FIFO drop")
+    await bench.check_status((0,), "after the FIFO drop")
+
+    # Drain, then take the peer's retransmission
+    bench.host_stall = False
+    await bench.settle()
+    packets = [p.data for p in bench.new_host_packets()]
+    if packets != [ctrl_bench.message(6, i) for i in range(m.RX_FIFO_PACKETS)]:
+        raise BenchError(f"host got {len(packets)} packets after the stall")
+    bench.delivered_total = bench.host_bytes_out
+    await bench.peer_send(0, m.ACK | m.PSH, payload=lost, note="retransmission")
+    peer.seq = m.seq_add(peer.seq, 6)
+    await bench.check_session(0)
+    await bench.check_counters(0, "after the retransmission")
+    bench.finish("fifo_packet_limit")

@@ -7,8 +7,13 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import ctrl_bench  # noqa: E402
 from ctrl_bench import CtrlBench  # noqa: E402
 from rx_bench import BenchError, m  # noqa: E402
+
+# Start 2 KiB below the sequence wrap
+WRAP_ISN = 0xFFFFF800
+WRAP_PEER_ISN = 0x01000000
 
 GLOBAL_REGISTERS = (m.REG_ID, m.REG_BUILD, m.REG_LOCAL_MAC_LO, m.REG_LOCAL_MAC_HI, m.REG_LOCAL_IP,
                     m.REG_BG_CAP, m.REG_TICK_INCREMENT, m.REG_TICK_MODULUS, m.REG_RTO_MIN, m.REG_RTO_MAX,
@@ -506,3 +511,57 @@ async def test_counter_and_status_registers(dut):
     await bench.write_checked(m.REG_FIELD_DROPS, 0x1234)
     await bench.expect_read(m.REG_FIELD_DROPS, "cleared")
     bench.finish()
+
+
+@cocotb.test()
+async def test_template_write_not_starved(dut):
+    """A host write waits only for the orders in flight on its template, and later triggers are refused."""
+    bench = await started(dut, 72, raw_axil=True)
+    await bench.prepare()
+    await bench.open_session(0, isn=WRAP_ISN, peer_isn=WRAP_PEER_ISN, peer_window=60000)
+    await bench.load_template(0, 1, ctrl_bench.message(256, 2))
+    triggers = [bench.trigger(0, 1, decisions={1: "commit"}) for _ in range(12)]
+    await bench.wait_until(lambda: triggers[2].cycle >= 0, 2000, "three orders")
+
+    # Write one template word while triggers keep coming
+    write = bench.raw_request("write", m.TEMPLATE_BASE + 256 + 40, 0x5A5A5A5A, start=bench.cycle + 1)
+    await write["event"].wait()
+    await bench.wait_until(lambda: all(t.cycle >= 0 for t in triggers), 20000, "every trigger")
+    await bench.settle()
+    results = bench.new_results()
+    frames = bench.new_frames()
+    handshake = max(write["aw_cycle"], write["w_cycle"])
+    accepted = [t for t in triggers if t.cycle < handshake + 3]
+    refused = [t for t in triggers if t.cycle >= handshake + 3]
+    dut._log.info("write handshake in cycle %d, response in %d; %d orders before it waits, %d triggers after",
+                  handshake, write["b_cycle"], len(accepted), len(refused))
+
+    # Predict the results from the model
+    expected = []
+    for _ in accepted:
+        code, order = bench.model.accept_order(0, 1)
+        order.decide(True)
+        expected += order.results()
+        bench.model.order_end(order)
+    bench.model.write(m.TEMPLATE_BASE + 256 + 40, 0x5A5A5A5A)
+    for _ in refused:
+        code, seq, length = bench.model.launch_check(0, 1)
+        expected.append((code, 0, seq, length))
+    bench.model.count_results(expected)
+    # Refusals are issued in cycle 3 of their trigger, ahead of the final results of older orders
+    got = [r.key() for r in results]
+    faults = []
+    if sorted(got) != sorted(expected):
+        faults.append(f"results {[r[0] for r in got]}, expected {[r[0] for r in expected]} in some order")
+    last_end = max((f.end_cycle for f in frames), default=handshake)
+    if write["b_cycle"] > last_end + 6:
+        faults.append(f"write answered in cycle {write['b_cycle']}, last order frame ended in {last_end}")
+    if len(frames) != len(accepted) or not refused:
+        faults.append(f"{len(frames)} frames for {len(accepted)} accepted orders, {len(refused)} refused")
+    dut._log.info("write answered %d cycles after the last order frame", write["b_cycle"] - last_end)
+    await bench.expect_read(m.TEMPLATE_BASE + 256 + 40, "the written word")
+    await bench.expect_read(m.DESC_BASE + 8 + 4, "valid cleared")
+    await bench.check_counters(0, "after the write")
+    if faults:
+        raise BenchError("; ".join(faults))
+    bench.finish("template_write")
