@@ -11,9 +11,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
-from tb.env import COMMIT, TopEnv  # noqa: E402
+from tb.env import COMMIT, LOCAL_PORT_BASE, PEER_IP, PEER_MAC, PEER_PORT_BASE, TopEnv  # noqa: E402
+from tb.mac import ABORTED as MAC_ABORTED  # noqa: E402
+from tb.mac import OK as MAC_OK  # noqa: E402
 from tb.pcap import LOSS_WARNINGS  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
+from tb.stimulus import Schedule, connection, inject, peer_frame  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "31"))
 WATCHDOG_MS = 20
@@ -24,11 +27,12 @@ def message(rng, length):
     return bytes(rng.randrange(256) for _ in range(length))
 
 
-async def setup(dut, seed, sessions=(0,), timers=FAST_RTO, bg_cap=None, pacing=True, peer=None, **open_args):
+async def setup(dut, seed, sessions=(0,), timers=FAST_RTO, bg_cap=None, pacing=True, fast=True, peer=None,
+                **open_args):
     """Start with fast-forward on, set the timers before any open and open the sessions."""
     env = TopEnv(dut, seed=seed)
     env.mac.pacing = pacing
-    env.fast_forward = os.environ.get("COA_FAST", "1") == "1"
+    env.fast_forward = fast and os.environ.get("COA_FAST", "1") == "1"
     await env.start()
     await env.configure(bg_cap=bg_cap)
     await env.configure_timers(**timers)
@@ -454,3 +458,255 @@ async def go_back_back_to_back(dut, case):
     await env.drain(timeout=400000)
     await env.sleep(env.tick.cycles(400))
     env.finish(f"go_back_back_to_back_{cap}_{mss}", extra=faults + env.check_stream(0, size))
+
+
+def retransmitted_frame(env, session, seq, length, rcv_nxt):
+    """The model's frame of a resent data segment: committed bytes, ACK and PSH, RCV.NXT and the window."""
+    info = env.sessions[session]
+    offset = m.seq_diff(seq, info.first_seq)
+    payload = bytes(info.committed[offset:offset + length])
+    return m.build_frame(PEER_MAC, env.local_mac, env.local_ip, PEER_IP, info.local_port, info.remote_port, seq,
+                         rcv_nxt, m.ACK | m.PSH, info.advertised, payload)
+
+
+# Stale resend after a session reset
+
+async def resend_round(env, schedule, rng, index, offset, kind, latency):
+    """Commit orders with the peer's ACKs lost, draw a fast retransmit and reset the session around it.
+
+    The reset takes effect offset cycles after the predicted first beat of the resend. Returns
+    (resend frame or None, reset cycle, first beat predicted, third duplicate ACK end).
+    """
+    session = 0
+    info = await env.open_session(session, mss=64, isn=rng.getrandbits(32), remote_port=PEER_PORT_BASE + index,
+                                  local_port=LOCAL_PORT_BASE + index,
+                                  peer_options=PeerOptions(isn=rng.getrandbits(32)))
+    conn = connection(env, session)
+    env.peer.to_engine.loss = 1.0
+    orders = [env.order(session, 0, decision=COMMIT, decision_cycle=4) for _ in range(5)]
+    await wait_orders(env, orders)
+    faults = env.check_orders(orders)
+    if faults:
+        raise AssertionError(f"round {index}: orders differ from the model: {faults[0]}")
+    await env.wait_for(lambda: env.mac.current is None and not env.peer.outbox, 2000, "a quiet line")
+    await env.cycles(50)
+    env.peer.to_engine.loss = 0.0
+
+    # Three duplicate ACKs of SND.UNA with the window the engine holds
+    start = env.cycle + 20
+    dups = []
+    for k in range(3):
+        schedule.at(start + 20 * k - 1, lambda c: dups.append(inject(env, peer_frame(env, conn, m.ACK,
+                                                                                      ack=info.first_seq))))
+    third_end = start + 40 + 14
+    predicted = None if latency is None else third_end + latency
+    reset_cycle = None
+    handshakes = []
+    rst_sent = []
+
+    def watch_axil(cycle):
+        dut = env.dut
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+            handshakes.append(cycle)
+        return len(handshakes) > 0
+
+    if predicted is not None and kind == "rst":
+        # The RST takes effect RST_EFFECT cycles after its last beat, and its 15 beats start one cycle after this
+        rst = peer_frame(env, conn, m.RST | m.ACK)
+        schedule.at(predicted + offset - RST_EFFECT - 14 - 1, lambda c: rst_sent.append(inject(env, rst, "RST")))
+    elif predicted is not None:
+        async def abort_at(cycle):
+            await env.wait_for(lambda: env.cycle >= cycle, 5000, "the abort cycle")
+            await env.write(m.REG_COMMAND, (m.CMD_ABORT << 28) | session)
+        schedule.watch(watch_axil)
+        cocotb.start_soon(abort_at(predicted + offset - 2))
+
+    # Wait for the resend and whatever the reset causes
+    await env.wait_for(lambda: env.cycle > third_end + (latency or 0) + 200 and env.mac.current is None, 20000,
+                       "the end of the resend")
+    await env.cycles(100)
+    if kind == "abort" and handshakes:
+        reset_cycle = handshakes[0] + ABORT_EFFECT
+    if rst_sent:
+        reset_cycle = rst_sent[0].end_cycle + RST_EFFECT
+    # The resend is the first frame after the duplicate ACKs that is not the RST of an abort
+    resend = [f for f in env.mac.frames if f.start_cycle > third_end and (len(f.data) < 48 or not f.data[47] & m.RST)]
+    frame = resend[0] if resend else None
+    expected = retransmitted_frame(env, session, info.first_seq, 64, conn.snd_nxt)
+    if kind == "rst" and predicted is not None:
+        env.peer._close(conn)
+    return frame, reset_cycle, predicted, third_end, expected
+
+
+# Cycles from an RST's last beat, and from a host abort's write handshake, to the reset's cycle
+RST_EFFECT = 13
+ABORT_EFFECT = 5
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 6, timeout_unit="ms")
+async def resend_reset_sweep(dut):
+    """An RST or a host abort swept across every beat of a fast retransmit: once the first beat is offered,
+    the resend ends with tuser unless its last beat went before the reset."""
+    rng = random.Random(98)
+    env = await setup(dut, 98, sessions=(), timers={}, pacing=False, fast=False)
+    schedule = Schedule(env)
+    length = 64
+    beats = (m.HEADER_BYTES + length + 3) // 4
+
+    await env.write_template(0, 0, message(rng, length))
+    # Measure the fast retransmit's build time once, with no reset
+    frame, _, _, third_end, expected = await resend_round(env, schedule, rng, 0, 0, "none", None)
+    if frame is None or frame.status != MAC_OK:
+        raise AssertionError("no fast retransmit on the line after three duplicate ACKs")
+    latency = frame.first_valid[0] - third_end
+    faults = [] if frame.data == expected else ["calibration: the fast retransmit differs from the model"]
+    env.log(f"fast retransmit of {frame.beats} beats offered {latency} cycles after the third duplicate ACK")
+    await env.write(m.REG_COMMAND, (m.CMD_ABORT << 28) | 0)
+    await env.cycles(200)
+
+    # One round per offset of the reset from the first beat, for both kinds of reset
+    outcomes = {}
+    index = 1
+    for kind in ("rst", "abort"):
+        for offset in range(-4, beats + 3):
+            frame, reset_cycle, predicted, third_end, expected = await resend_round(env, schedule, rng, index,
+                                                                                     offset, kind, latency)
+            index += 1
+            status = "none" if frame is None else frame.status
+            if frame is not None and frame.first_valid[0] != predicted:
+                env.log(f"{kind} at {offset}: resend offered in cycle {frame.first_valid[0]}, predicted {predicted}")
+            if frame is None or reset_cycle is None:
+                where = None
+            else:
+                where = sum(1 for c in frame.first_valid if c < reset_cycle) - 1
+            outcomes[(kind, offset)] = (status, where)
+            env.log(f"{kind} taken in cycle {reset_cycle}, {offset} from the predicted first beat: resend {status},"
+                    f" {0 if frame is None else frame.beats} beats, reset while beat {where} was offered")
+            if frame is None:
+                continue
+            last_offered = frame.first_valid[-1]
+            # The cut beat is valid the cycle after the reset's cycle; an abort waits a cycle for each event
+            # that control applies first, so its boundary is wider
+            margin = 2 if kind == "rst" else 4
+            if reset_cycle is None:
+                faults.append(f"{kind} at {offset}: the reset was not issued")
+            elif reset_cycle < frame.first_valid[0] - margin:
+                if frame.status == MAC_OK:
+                    faults.append(f"{kind} at {offset}: a resend started {frame.first_valid[0] - reset_cycle}"
+                                  f" cycles after the session was reset and passed the MAC")
+            elif reset_cycle <= last_offered - margin and frame.status != MAC_ABORTED:
+                faults.append(f"{kind} at {offset}: reset while beat {where} of {frame.beats} was offered, the"
+                              f" resend ended {frame.status} (cycle {reset_cycle}, last beat in {frame.end_cycle})")
+            elif reset_cycle > frame.end_cycle + margin and frame.status != MAC_OK:
+                faults.append(f"{kind} at {offset}: reset after the last beat, the resend ended {frame.status}")
+            if frame.status == MAC_OK and frame.data != expected:
+                faults.append(f"{kind} at {offset}: the resend differs from the model")
+            if frame.status == MAC_ABORTED and frame.data[:len(frame.data) - 4] != expected[:len(frame.data) - 4]:
+                faults.append(f"{kind} at {offset}: the cut resend differs from the model before its last beat")
+            later = [f for f in env.mac.passed() if f.start_cycle > frame.start_cycle
+                     and m.parse_frame(f.data).payload]
+            if later:
+                faults.append(f"{kind} at {offset}: {len(later)} data frames after the reset")
+    shown = {f"{k[0]}{k[1]}": v for k, v in outcomes.items()}
+    env.log(f"outcomes (status, beat offered at the reset): {shown}")
+    env.finish("resend_reset_sweep", extra=faults, peer=False, allowed=LOSS_WARNINGS)
+
+
+# Resend throughput
+
+async def resend_back_to_back(dut, cap, mss):
+    """A go-back over a full ring on an idle line leaves its segments with no idle MAC-ready cycle between them."""
+    rng = random.Random(97 + cap + mss)
+    # ISN + 1 on a word boundary lets the whole ring be committed
+    env = await setup(dut, 99, timers=dict(FAST_RTO, rto_max=400), bg_cap=cap, mss=mss, isn=0x3FFFFFFF)
+    info = env.sessions[0]
+    length = min(mss, 256)
+    await env.write_template(0, 0, message(rng, length))
+    ring = env.build.ring_bytes
+    env.peer.to_engine.loss = 1.0
+    orders = [env.order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(ring // length)]
+    await wait_orders(env, orders, timeout=400000)
+    faults = env.check_orders()
+    regs = await env.session_registers(0)
+    if regs["credit"] != 0 or len(info.committed) != ring:
+        faults.append(f"{len(info.committed)} bytes committed and credit {regs['credit']}, expected a full ring")
+    size = sm.max_payload(mss, cap)
+    expected = [(seq, n) for _, seq, n in sm.go_back(info.first_seq, info.next_seq, False, size)]
+    env.log(f"cap {cap}, MSS {mss}: ring of {ring} bytes full, go-back of {len(expected)} segments of at most"
+            f" {size} bytes expected")
+
+    # Record every cycle in which the MAC is ready and nothing is offered
+    idle = []
+
+    def watch(cycle):
+        if env.mac.tready and not int(dut.m_axis_tx_tvalid.value):
+            idle.append(cycle)
+        return False
+
+    env.monitors.append(watch)
+    first = await env.wait_segment(0, ("retransmit",), orders[-1].frame.end_cycle + 1, env.tick.cycles(80),
+                                   "the go-back")
+    await env.wait_until(lambda: len(env.engine_segments(0, ("retransmit",), first.cycle)) >= len(expected),
+                         200000, "every segment of the go-back", step=16)
+    env.monitors.remove(watch)
+    env.peer.to_engine.loss = 0.0
+    resent = env.engine_segments(0, ("retransmit",), first.cycle)[:len(expected)]
+    got = [(s.seq, len(s.payload)) for s in resent]
+    if got != expected:
+        faults.append(f"go-back segments {[(hex(q), n) for q, n in got[:6]]}..., expected"
+                      f" {[(hex(q), n) for q, n in expected[:6]]}...")
+    others = [s for s in env.engine_segments(0, None, first.cycle) if s.kind != "retransmit"
+              and s.cycle < resent[-1].cycle]
+    if others:
+        faults.append(f"{len(others)} other frames on the line during the go-back")
+
+    # Idle MAC-ready cycles between consecutive resent frames
+    gaps = []
+    for before, after in zip(resent, resent[1:]):
+        gaps.append(sum(1 for c in idle if before.end_cycle < c < after.cycle))
+    total = sum(gaps)
+    worst = max(gaps, default=0)
+    span = resent[-1].end_cycle - resent[0].cycle + 1
+    env.log(f"cap {cap}, MSS {mss}: {len(resent)} resent frames in {span} cycles, {total} idle MAC-ready cycles"
+            f" between them, at most {worst} between two frames, {sum(1 for g in gaps if g)} gaps with idle cycles")
+    print(f"resend_back_to_back cap {cap} MSS {mss}: {total} idle MAC-ready cycles between {len(resent)} frames")
+    if total:
+        faults.append(f"cap {cap}, MSS {mss}: {total} idle MAC-ready cycles between resent frames (worst {worst})")
+    await env.sleep(env.tick.cycles(150))
+    env.finish(f"resend_back_to_back_{cap}_{mss}", extra=faults + env.check_stream(0, size), allowed=LOSS_WARNINGS)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_64_64(dut):
+    """Go-back over a full ring at a cap of 64 bytes and an MSS of 64: no idle MAC-ready cycle."""
+    await resend_back_to_back(dut, 64, 64)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_64_1460(dut):
+    """Go-back over a full ring at a cap of 64 bytes and an MSS of 1460: no idle MAC-ready cycle."""
+    await resend_back_to_back(dut, 64, 1460)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_128_64(dut):
+    """Go-back over a full ring at a cap of 128 bytes and an MSS of 64: no idle MAC-ready cycle."""
+    await resend_back_to_back(dut, 128, 64)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_128_1460(dut):
+    """Go-back over a full ring at a cap of 128 bytes and an MSS of 1460: no idle MAC-ready cycle."""
+    await resend_back_to_back(dut, 128, 1460)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_1518_64(dut):
+    """Go-back over a full ring at a cap of 1518 bytes and an MSS of 64: no idle MAC-ready cycle."""
+    await resend_back_to_back(dut, 1518, 64)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_1518_1460(dut):
+    """Go-back over a full ring at a cap of 1518 bytes and an MSS of 1460: no idle MAC-ready cycle."""
+    await resend_back_to_back(dut, 1518, 1460)

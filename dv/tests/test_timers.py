@@ -12,8 +12,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 from tb.env import COMMIT, TopEnv  # noqa: E402
-from tb.pcap import WINDOW_WARNINGS  # noqa: E402
+from tb.pcap import LOSS_WARNINGS, WINDOW_WARNINGS  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
+from tb.stimulus import Schedule, connection, inject, peer_frame  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "41"))
 WATCHDOG_MS = 30
@@ -24,10 +25,11 @@ def message(rng, length):
     return bytes(rng.randrange(256) for _ in range(length))
 
 
-async def setup(dut, seed, sessions=(0,), timers=None, peer=None, **open_args):
+async def setup(dut, seed, sessions=(0,), timers=None, pacing=True, fast=True, peer=None, **open_args):
     """Start with fast-forward on, set the timers before any open and open the sessions."""
     env = TopEnv(dut, seed=seed)
-    env.fast_forward = True
+    env.mac.pacing = pacing
+    env.fast_forward = fast
     await env.start()
     await env.configure()
     await env.configure_timers(**(timers or {}))
@@ -36,10 +38,6 @@ async def setup(dut, seed, sessions=(0,), timers=None, peer=None, **open_args):
         await env.open_session(session, peer_options=options, **open_args)
     env.log(f"setup done at cycle {env.cycle}, timers {timers}")
     return env
-
-
-def connection(env, session=0):
-    return env.peer.connection(env.sessions[session].remote_port)
 
 
 def rx_after(env, cycle, predicate=lambda seg: True):
@@ -547,3 +545,361 @@ async def time_wait_expiry(dut):
         faults += env.timing("TIME_WAIT", entered, closed, wait, late=300)
     faults += env.check_orders()
     env.finish("time_wait_expiry", extra=faults)
+
+
+# Transmit timer under refusals for credit
+
+class Refusals:
+    """Triggers on one session once a microsecond, and back to back inside dense windows.
+
+    Each trigger is expected to be refused for credit; the watcher runs in the cycle loop.
+    """
+
+    def __init__(self, env, session, template):
+        self.env = env
+        self.session = session
+        self.template = template
+        self.period = env.tick.cycles(1)
+        self.dense = []
+        self.orders = []
+        self.running = True
+        self.next = env.cycle + 1
+        self.phase = None
+        self.paused = False
+
+    def watch(self, cycle):
+        if not self.running:
+            return True
+        env = self.env
+        if self.paused:
+            return False
+        if self.phase is not None:
+            # Locked to a tick of a whole number of cycles, at one phase of it
+            due = cycle % self.period == self.phase
+        else:
+            due = cycle >= self.next or any(start <= cycle <= end for start, end in self.dense)
+        if env.strategy.idle() and due:
+            self.orders.append(env.order(self.session, self.template, decision=COMMIT, decision_cycle=4))
+            self.next = cycle + self.period
+        return False
+
+    def faults(self):
+        wrong = [o for o in self.orders if o.final is not None and o.final.code != m.REFUSED_CREDIT]
+        return [f"trigger at cycle {o.t0}: {o.final}, expected REFUSED_CREDIT" for o in wrong[:4]]
+
+
+async def expiry_under_refusals(env, refusals, what, session, kinds, start, us, faults):
+    """Refuse densely from 3 us before a deadline until the expiry shows; check it keeps the bound."""
+    deadline = start + env.tick.cycles(us)
+    refusals.dense.append((deadline - env.tick.cycles(3), deadline + env.tick.cycles(10)))
+    before = len(refusals.orders)
+    try:
+        item = await env.wait_segment(session, kinds, start + 1, env.tick.cycles(us + 30), what, step=8)
+    except AssertionError:
+        faults.append(f"{what}: nothing {us + 30} us after cycle {start} with {len(refusals.orders) - before}"
+                      f" refusals meanwhile, due {us} us after it")
+        return None
+    refused = sum(1 for o in refusals.orders[before:] if o.t0 is not None and o.t0 < item.cycle)
+    env.log(f"{what}: {refused} refusals for credit between the arm and the expiry")
+    # A use chosen again after a refusal may start up to 1 us late, on top of the wheel's bound
+    faults += env.timing(what, start, item.cycle, us, late=env.tick.cycles(1) + 300)
+    return item
+
+
+async def refusals_at_every_phase(env, conn, schedule, per_us, faults):
+    """With a microsecond of per_us cycles, lock one refusal a microsecond to each phase of the tick in turn
+    while the RTO and then the probe are due. Returns the cycles past each deadline."""
+    refusals = Refusals(env, 0, 0)
+    refusals.period = per_us
+    schedule.watch(refusals.watch)
+    late = {}
+    for phase in range(per_us):
+        refusals.paused = True
+        env.peer.to_engine.loss = 1.0
+        order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+        faults += env.check_orders()
+        if order.final.code != m.COMMITTED:
+            regs = await env.session_registers(0)
+            faults.append(f"phase {phase}: the order that fills the window ended {order.final}, session"
+                          f" registers {regs}, peer window {conn.window}")
+            env.log(faults[-1])
+            break
+        refusals.phase = phase
+        refusals.paused = False
+        resend = await expiry_under_refusals(env, refusals, f"RTO at phase {phase}", 0, ("retransmit",),
+                                             order.frame.end_cycle, 50, faults)
+        env.peer.to_engine.loss = 0.0
+        if resend is None:
+            break
+        late[("RTO", phase)] = resend.cycle - order.frame.end_cycle - env.tick.cycles(50)
+        await env.wait_until(lambda: conn.rcv_nxt == env.sessions[0].next_seq, 2000, "the peer's data", step=4)
+
+        # An ACK of everything with a zero window starts the probe at the RTO
+        env.peer.set_window(conn, 0, cycle=env.cycle)
+        await env.wait_until(lambda: env.rx.idle() and not env.peer.outbox, 2000, "the zero-window ACK", step=4)
+        acked = env.rx.sent[-1].end_cycle + 11
+        probe = await expiry_under_refusals(env, refusals, f"probe at phase {phase}", 0, ("probe",), acked, 50,
+                                            faults)
+        if probe is None:
+            break
+        late[("probe", phase)] = probe.cycle - acked - env.tick.cycles(50)
+        refusals.paused = True
+        await env.wait_for(lambda: env.strategy.idle(), 200, "the last refusal")
+        env.peer.set_window(conn, 64, cycle=env.cycle)
+        await env.wait_until(lambda: env.rx.idle() and not env.peer.outbox, 2000, "the window update", step=4)
+        await env.cycles(20)
+    refusals.running = False
+    await env.cycles(50)
+    faults += refusals.faults()
+    env.log(f"cycles past the deadline with a {per_us}-cycle microsecond, by use and phase: {late}")
+    env.log(f"{len(refusals.orders)} refusals in all with the sped-up tick")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def timer_under_refusals(dut):
+    """Refusals for credit every microsecond while the RTO and then the zero-window probe of the session are
+    due: with a sped-up tick one refusal a microsecond at each phase of it in turn, and with the 1 us tick one
+    a microsecond and back to back around each deadline. Every expiry keeps the specification's bound."""
+    rng = random.Random(100)
+    per_us = 20
+    # Set the fast tick before any timer runs: lowering the modulus below the phase ticks in every cycle
+    timers = dict(PROBE_RTO, retry_limit=8, tick_increment=64, tick_modulus=64 * per_us)
+    env = await setup(dut, 100, timers=timers, fast=False,
+                      peer=lambda s: PeerOptions(isn=rng.getrandbits(32), window=64))
+    await env.write_template(0, 0, message(rng, 64))
+    conn = connection(env)
+    info = env.sessions[0]
+    schedule = Schedule(env)
+    faults = []
+    await refusals_at_every_phase(env, conn, schedule, per_us, faults)
+
+    # Let an expiry that the refusals held back go, and take the ACK of everything with the window open
+    env.peer.to_engine.loss = 0.0
+    env.peer.set_window(conn, 64, cycle=env.cycle)
+    await env.wait_until(lambda: conn.rcv_nxt == info.next_seq, env.tick.cycles(1000), "the peer's data", step=16)
+    await env.sleep(400)
+    env.peer.ack_now(conn, cycle=env.cycle)
+    await env.sleep(400)
+
+    # Back to the 1 us tick; the RTO runs from the order's last beat and triggers are refused all along
+    await env.configure_timers(tick_increment=64, tick_modulus=20625)
+    env.peer.to_engine.loss = 1.0
+    order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    faults += env.check_orders()
+    regs = await env.session_registers(0)
+    if regs["credit"] != 0:
+        faults.append(f"credit {regs['credit']} after filling the peer's window, expected 0")
+    if order.final.code != m.COMMITTED:
+        env.finish("timer_under_refusals", extra=faults + [f"the order that fills the window ended {order.final}"],
+                   peer=False, allowed=WINDOW_WARNINGS + LOSS_WARNINGS)
+    refusals = Refusals(env, 0, 0)
+    schedule.watch(refusals.watch)
+    resend = await expiry_under_refusals(env, refusals, "RTO", 0, ("retransmit",), order.frame.end_cycle, 50, faults)
+
+    # An ACK of everything with a zero window leaves nothing outstanding and starts the probe at the RTO
+    env.peer.to_engine.loss = 0.0
+    if resend is not None:
+        await env.wait_until(lambda: conn.rcv_nxt == info.next_seq, 5000, "the peer's data", step=4)
+    env.peer.set_window(conn, 0, cycle=env.cycle)
+    await env.wait_until(lambda: env.rx.idle() and not env.peer.outbox, 5000, "the zero-window ACK", step=4)
+    acked = env.rx.sent[-1].end_cycle + 11
+    regs = await env.session_registers(0)
+    if regs["snd_una"] != info.next_seq:
+        faults.append(f"SND.UNA {regs['snd_una']:08x} after the ACK, expected {info.next_seq:08x}")
+    probe = await expiry_under_refusals(env, refusals, "zero-window probe", 0, ("probe",), acked, 50, faults)
+
+    # The probe interval doubles while the window stays closed
+    if probe is not None:
+        await expiry_under_refusals(env, refusals, "second probe", 0, ("probe",), probe.cycle, 100, faults)
+    refusals.running = False
+    await env.cycles(50)
+    faults += refusals.faults()
+    env.log(f"{len(refusals.orders)} refusals in all with the 1 us tick")
+    env.finish("timer_under_refusals", extra=faults, peer=False, allowed=WINDOW_WARNINGS + LOSS_WARNINGS)
+
+
+# Delayed ACK against an ACK report
+
+def peer_data(env, conn, data, cycle):
+    """Make the peer's next data segment and account for it as the peer model does."""
+    frame = peer_frame(env, conn, m.ACK | m.PSH, payload=data)
+    conn.send_buffer += bytes(data)
+    conn.snd_nxt = m.seq_add(conn.snd_nxt, len(data))
+    conn.last_send_cycle = cycle
+    return frame
+
+
+async def delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead):
+    """Send new in-order data so that it takes effect offset cycles from the start of a frame carrying RCV.NXT.
+
+    The frame is an order triggered in cycle zero ("order"), the immediate ACK of an old segment that takes
+    effect in cycle zero ("ack"), or the delayed ACK of an earlier small segment that takes effect in cycle
+    zero ("delack"). lead is the cycles from zero to that frame's first beat, measured once. Returns the
+    faults of the round and (data effect - frame start, frame carries the data, frames acknowledging it).
+    """
+    conn = connection(env)
+    # Cycle zero sits at one phase of the whole-cycle microsecond, so timer frames keep their lead
+    zero = env.cycle + 200
+    zero += -zero % per_us
+    sent = []
+    if variant == "order":
+        schedule.at(zero - 1, lambda c: env.order(0, 0, decision=COMMIT, decision_cycle=4))
+    elif variant == "ack":
+        stale = peer_frame(env, conn, m.ACK | m.PSH, seq=m.seq_add(conn.snd_nxt, -6), payload=bytes(6))
+        schedule.at(zero - 26, lambda c: sent.append(inject(env, stale, "old data")))
+    else:
+        first = peer_data(env, conn, message(rng, 8), env.cycle)
+        schedule.at(zero - 27, lambda c: sent.append(inject(env, first, "first data")))
+    data = message(rng, 8)
+    frame = peer_data(env, conn, data, env.cycle)
+    received = conn.snd_nxt
+    beats = (len(frame) + 3) // 4
+    start = zero + lead + offset - 11 - (beats - 1)
+    # Receive frames start at least 16 cycles apart
+    if variant != "order" and start < zero - 26 + 16:
+        start = zero - 26 + 16
+    schedule.at(start - 1, lambda c: sent.append(inject(env, frame, "new data")))
+    await env.wait_for(lambda: len(sent) == (1 if variant == "order" else 2) and env.rx.idle(), 2000, "the data")
+    effect = sent[-1].end_cycle + 11
+    await env.sleep(env.tick.cycles(30))
+    await env.wait_for(lambda: env.mac.current is None, 2000, "a quiet line")
+
+    # The frame that meets the data, and every frame that acknowledges the data
+    frames = env.engine_segments(0, None, zero - 60)
+    kind = "order" if variant == "order" else "ack"
+    carrier = [s for s in frames if s.kind == kind]
+    if not carrier:
+        return [f"{variant} at {offset}: no {kind} frame to meet the data"], None
+    first_frame = carrier[0]
+    carrying = [s for s in frames if s.ack == received]
+
+    # The model: the data arms the delayed ACK, and a frame carrying its acknowledgment cancels it
+    model = sm.DelayedAck(env.timers["delack_time"], env.sessions[0].mss)
+    if model.arrive(len(data), True) != "delay":
+        raise AssertionError("the model does not delay the ACK of a small in-order segment")
+    if first_frame.ack == received:
+        model.sent()
+    expected = (1 if model.pending else 0) + int(first_frame.ack == received)
+    faults = []
+    if len(carrying) != expected:
+        shown = [(s.kind, s.cycle - effect) for s in carrying]
+        faults.append(f"{variant} at {offset}: data took effect in cycle {effect}, the {kind} frame from cycle"
+                      f" {first_frame.cycle} {'carries' if first_frame.ack == received else 'does not carry'} its"
+                      f" acknowledgment, and {len(carrying)} frames acknowledge it (kind, cycles after the data:"
+                      f" {shown}); the model expects {expected}")
+    return faults, (effect - first_frame.cycle, first_frame.ack == received, len(carrying))
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def delayed_ack_meets_report(dut):
+    """New in-order data swept across the cycles in which an order, an immediate ACK or a delayed ACK carrying
+    RCV.NXT is sent: exactly one frame acknowledges the data, either that frame or the delayed ACK."""
+    rng = random.Random(101)
+    per_us = 40
+    # A microsecond of a whole number of cycles keeps timer frames at one phase; set it before any timer runs
+    timers = {"delack_time": 5, "tick_increment": 64, "tick_modulus": 64 * per_us}
+    env = await setup(dut, 101, timers=timers, pacing=False)
+    env.peer.rto_cycles = env.tick.cycles(400)
+    await env.write_template(0, 0, message(rng, 64))
+    schedule = Schedule(env)
+    faults = []
+    rounds = 0
+    for variant, offsets in (("order", range(-45, 8)), ("ack", range(-20, 40)), ("delack", range(-40, 10))):
+        # Measure the frame's lead over cycle zero once, with the data well behind the frame
+        _, outcome = await delayed_ack_round(env, schedule, rng, variant, 400, per_us, 0)
+        lead = 400 - outcome[0]
+        env.log(f"{variant}: the frame starts {lead} cycles after cycle zero")
+        seen = set()
+        for offset in offsets:
+            round_faults, outcome = await delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead)
+            if outcome is None:
+                faults += round_faults
+                continue
+            # Offsets that the receive spacing moves to the same cycle are counted once
+            if outcome[0] in seen:
+                continue
+            seen.add(outcome[0])
+            rounds += 1
+            faults += round_faults
+            env.log(f"{variant} at {offset}: (data effect - frame start, frame carries the data, frames"
+                    f" acknowledging it) = {outcome}{' FAULT' if round_faults else ''}")
+    # The orders' acknowledgments depend on where the data fell, so only their results are checked here
+    faults += [f"order at t0 {o.t0}: {o.final}" for o in env.orders if o.final is None or o.final.code != m.COMMITTED]
+    env.log(f"{rounds} rounds, {len(faults)} faults")
+    env.finish("delayed_ack_meets_report", extra=faults, peer=False, allowed=LOSS_WARNINGS)
+
+
+# TIME_WAIT
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def time_wait_fin_again(dut):
+    """A FIN that the peer sends again in TIME_WAIT is acknowledged and starts the TIME_WAIT time again."""
+    rng = random.Random(103)
+    wait = 100
+    env = await setup(dut, 103, timers={"time_wait_time": wait})
+    await env.write_template(0, 0, message(rng, 64))
+    conn = connection(env)
+    info = env.sessions[0]
+    model = sm.TimeWait(wait)
+    await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
+    await env.sleep(1000)
+    faults = env.check_orders()
+    if await env.command(m.CMD_CLOSE, 0) != m.CMD_DONE:
+        faults.append("close refused")
+    fin = await env.wait_segment(0, ("fin",), 0, 5000, "our FIN")
+    await env.sleep(1000)
+
+    # The peer closes; the engine acknowledges its FIN and enters TIME_WAIT
+    env.peer.send_fin(conn, cycle=env.cycle)
+    ack = await env.wait_segment(0, ("ack",), fin.cycle + 1, 5000, "the ACK of the peer FIN")
+    entered = env.rx.sent[-1].end_cycle + 11
+    model.fin(entered)
+    state = await env.session_state(0)
+    if state != m.TIME_WAIT:
+        faults.append(f"state {state} after the peer FIN, expected TIME_WAIT")
+    env.log(f"TIME_WAIT entered in cycle {entered}, ACK {ack.ack:08x} in cycle {ack.cycle}")
+
+    # The peer's connection is gone, so it sees no more frames; the FIN is sent again 60 us in
+    env.peer.to_peer.drop_if = lambda frame: True
+    await env.wait_until(lambda: env.cycle >= entered + env.tick.cycles(60), env.tick.cycles(80), "60 us", step=32)
+    again = peer_frame(env, conn, m.FIN | m.ACK, seq=m.seq_add(conn.snd_nxt, -1))
+    sent = inject(env, again, "FIN again")
+    await env.wait_until(lambda: sent.end_cycle >= 0, 2000, "the second FIN", step=4)
+    restarted = sent.end_cycle + 11
+    if model.fin(restarted) != "ack":
+        raise AssertionError("the model does not acknowledge a FIN in TIME_WAIT")
+    reply = await env.wait_segment(0, ("ack",), sent.start_cycle, 2000, "the ACK of the second FIN")
+    # Our FIN took the sequence number after the committed bytes
+    snd_nxt = m.seq_add(info.next_seq, 1)
+    if reply.ack != conn.snd_nxt or reply.seq != snd_nxt or reply.flags != m.ACK:
+        faults.append(f"second FIN answered with flags {reply.flags:02x} seq {reply.seq:08x} ack {reply.ack:08x},"
+                      f" expected an ACK at {snd_nxt:08x} of {conn.snd_nxt:08x}")
+    env.log(f"second FIN took effect in cycle {restarted}, acknowledged in cycle {reply.cycle}")
+
+    # Poll the state until it leaves TIME_WAIT
+    earliest, latest = model.expiry_window(env.tick, 300)
+    closed = None
+    while env.cycle < latest + env.tick.cycles(20):
+        await env.sleep(100)
+        state = await env.session_state(0)
+        if state == m.CLOSED:
+            closed = env.cycle
+            break
+        if state != m.TIME_WAIT:
+            faults.append(f"state {state} in TIME_WAIT")
+            break
+    first_end = entered + env.tick.window(wait)[1]
+    if closed is None:
+        faults.append(f"still not CLOSED {wait + 20} us after the second FIN")
+    else:
+        env.log(f"CLOSED seen in cycle {closed}: {closed - entered} cycles after TIME_WAIT began,"
+                f" {closed - restarted} after the second FIN")
+        if closed < earliest:
+            faults.append(f"CLOSED in cycle {closed}, {closed - restarted} cycles after the second FIN; the"
+                          f" restarted TIME_WAIT ends no earlier than cycle {earliest}"
+                          f"{' (the first TIME_WAIT time ran out)' if closed <= first_end + 400 else ''}")
+        faults += env.timing("TIME_WAIT after the second FIN", restarted, closed, wait, late=300)
+    later = [s for s in env.engine_segments(0, None, reply.cycle + 1)]
+    if later:
+        faults.append(f"{len(later)} frames after the ACK of the second FIN")
+    env.finish("time_wait_fin_again", extra=faults, peer=False)
