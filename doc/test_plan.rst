@@ -72,7 +72,10 @@ Top level
        ``test_fast_retransmit_counts_what_is_resent`` (nothing sent or counted
        into a zero window, one count for a lone FIN),
        ``test_counters_consecutive_and_clear`` (refusals and segments of
-       one session in consecutive cycles, and a clear in the middle)
+       one session in consecutive cycles, and a clear in the middle),
+       ``counters_against_model`` (every read of ``FAST_RETRANSMITS`` and
+       ``ORDERS_ABORTED`` in a random run with go-backs, fast retransmits
+       and order races)
    * - Interrupt
      - ``test_interrupt`` (``irq`` within 3 cycles of every enable, mask
        and clear, ``IRQ_STATUS`` and ``EVENT_SESSIONS_LO`` or ``_HI``)
@@ -103,28 +106,25 @@ Top level
        ``latency_under_retransmission`` (caps 1518 and 128),
        ``go_back_back_to_back`` (a full ring resent at caps 64, 128 and
        1,518 and MSS 64 and 1,460 with no MAC-ready cycle idle between
-       frames)
+       frames), ``resend_back_to_back_<cap>_<mss>`` (the same check with
+       the ring filled to its last byte),
+       ``resend_reset_sweep`` (an RST and a host abort swept across every
+       beat of a fast retransmit)
    * - Loss
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
        ``ack_loss_only`` (small build in ``make test``, large build in
        ``make test-long``)
-   * - Release fixes (small build)
-     - ``resend_reset_sweep`` (an RST and a host abort swept across every
-       beat of a fast retransmit), ``resend_back_to_back_<cap>_<mss>``
-       (idle MAC-ready cycles between go-back frames over a full ring, caps
-       64, 128 and 1518, MSS 64 and 1460), ``timer_under_refusals``
-       (refusals for credit every microsecond at each phase of the tick
-       while the RTO and the probe are due), ``delayed_ack_meets_report``
-       (new data swept across orders, immediate ACKs and delayed ACKs
-       carrying RCV.NXT), ``counters_against_model`` (every read of
-       ``FAST_RETRANSMITS`` and ``ORDERS_ABORTED`` in a random run with
-       go-backs, fast retransmits and order races), ``time_wait_fin_again``
    * - Timers
      - ``tick_rate``, ``rto_give_up``, ``rto_one_second`` (small build),
        ``zero_window_probe``, ``zero_window_with_data_outstanding``,
        ``shrinking_window``, ``lost_window_update``,
        ``keepalive``, ``delayed_ack``, ``time_wait_expiry``, ``rtos_on_one_tick``
-       (fourteen sessions on the large build)
+       (fourteen sessions on the large build), ``timer_under_refusals``
+       (refusals for credit every microsecond at each phase of the tick
+       while the RTO and the probe are due), ``delayed_ack_meets_report``
+       (new data swept across orders, immediate ACKs and delayed ACKs
+       carrying RCV.NXT), ``time_wait_fin_again`` (a FIN again in
+       TIME_WAIT restarts its time)
 
 Coverage
 --------
