@@ -241,7 +241,7 @@ class Strategy:
             env.awaiting_frame.append(candidate)
             env.orders.append(candidate)
 
-        # Fields and decision for the open order; a refused order takes none
+        # Drive fields and decision of the open order. A refused order takes none.
         order = self.open
         if order is not None and order.refused:
             self.open = None
@@ -936,7 +936,7 @@ class TopEnv:
         info = self.sessions[order.session]
         length, pad_mode, pad_offset = self.descriptors[(order.session, order.template)]
         conn = self.peer.connection(info.remote_port)
-        # Peer data counts once the engine has taken it; order tests send none
+        # Count peer data once the engine has taken it
         ack = m.seq_add(info.peer.isn, 1)
         if conn is not None:
             ack = m.seq_add(conn.iss, 1 + len(conn.send_buffer) + int(conn.fin_sent))

@@ -479,7 +479,7 @@ class Peer:
             conn.errors.append(f"cycle {cycle}: {differ} retransmitted bytes differ from the first copy,"
                                f" seq {seg.seq:08x} length {length}")
 
-        # Store new bytes inside the current window; trim the rest
+        # Store new bytes inside the window and trim the rest
         end = offset + length
         stored_end = min(end, window_end)
         if stored_end > len(conn.first):

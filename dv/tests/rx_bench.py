@@ -196,7 +196,7 @@ class Bench:
                 self._reset_ended()
         in_reset = self.driving_reset
 
-        # Drive the receive stream, with idle cycles inside frames if asked
+        # Drive the receive stream
         if in_reset and self.rx.current is None:
             beat = (0, 0, 0, 0, 0)
         else:
@@ -255,7 +255,7 @@ class Bench:
         write = self.raw_active.get("write")
         read = self.raw_active.get("read")
 
-        # Present address and data, one of them late if asked
+        # Present address and data
         lag = write["lag"] if write else 0
         aw_on = bool(write) and not write["aw_done"] and self.cycle >= write["active"] + max(lag, 0)
         w_on = bool(write) and not write["w_done"] and self.cycle >= write["active"] + max(-lag, 0)
@@ -269,7 +269,7 @@ class Bench:
         if read:
             dut.s_axil_araddr.value = read["addr"]
 
-        # Hold responses back for resp_wait cycles of valid
+        # Hold responses back
         dut.s_axil_bready.value = int(not write or write["b_seen"] >= write["resp_wait"])
         dut.s_axil_rready.value = int(not read or read["r_seen"] >= read["resp_wait"])
 
@@ -501,7 +501,7 @@ class Bench:
         await self.write_checked(m.REG_LOCAL_MAC_HI, local_mac >> 32)
         await self.write_checked(m.REG_LOCAL_IP, local_ip)
 
-        # Acknowledge at once unless a test is about the delayed ACK
+        # Acknowledge at once by default
         if await self.write(sm.REG_DELACK_TIME, delack_time) != m.OKAY:
             raise BenchError("DELACK_TIME write not accepted")
         self.model.delack_time = delack_time
@@ -572,8 +572,8 @@ class Bench:
         """Send one frame, apply it to the model and check what it causes once the block is quiet."""
         if frame is None:
             frame = self.peer_frame(session, flags, seq, ack, window, payload, options)
-        # Frames queued without waiting are modelled before the host drains, so tests that keep
-        # the FIFO far from full say so instead of letting the model predict a false overflow.
+        # The model sees queued frames before the host drains them, so a test that keeps the FIFO
+        # far from full says so to avoid a false overflow
         free = m.RX_FIFO_BYTES - (self.delivered_total - self.host_bytes_out)
         if self.fifo_room:
             free = m.RX_FIFO_BYTES
@@ -709,8 +709,8 @@ class Bench:
         for frame in self.tx.passed():
             capture.add(frame.start_cycle, "tx", frame.data)
         if len(capture):
-            # Only the engine's frames are captured, so sequence analysis warnings are not meaningful
-            # here; the checksum verdicts of tshark are what this check is for.
+            # Ignore the sequence analysis warnings, because only the engine's frames are captured.
+            # This check is for the checksum verdicts.
             build = Path(os.environ.get("COA_BUILD", Path(__file__).resolve().parents[2] / "build"))
             folder = Path(os.environ.get("COA_PCAP_DIR", build / "pcap"))
             path = folder / f"receive_{name or self.seed}.pcap"

@@ -13,7 +13,7 @@ from rx_bench import BenchError, m  # noqa: E402
 ISN = 0x00010000
 PEER_ISN = 0x00700000
 
-# Start 2 KiB below the sequence wrap
+# ISNs 2 KiB below the wrap
 WRAP_ISN = 0xFFFFF800
 WRAP_PEER_ISN = 0x01000000
 
@@ -58,7 +58,7 @@ async def test_active_close(dut):
     await bench.peer_send(0, m.ACK, note="ACK of the order")
     await bench.check_session(0)
 
-    # Close and check the FIN and the refused trigger
+    # Close and check the FIN
     await bench.close(0)
     await bench.expect_state(0, m.FIN_WAIT_1, "after close")
     await bench.check_session(0)
@@ -66,7 +66,7 @@ async def test_active_close(dut):
     await bench.peer_send(0, m.ACK, note="ACK of the FIN")
     await bench.expect_state(0, m.FIN_WAIT_2, "FIN acknowledged")
 
-    # Receive data and the FIN in FIN_WAIT_2
+    # Receive data and FIN
     await bench.peer_send(0, m.ACK | m.PSH, payload=message(300, 2), note="data in FIN_WAIT_2")
     peer.seq = m.seq_add(peer.seq, 300)
     await bench.peer_fin(0)
@@ -74,7 +74,7 @@ async def test_active_close(dut):
     await bench.expect_state(0, m.TIME_WAIT, "peer FIN")
     await bench.check_session(0)
 
-    # Time TIME_WAIT from the FIN's last beat
+    # Time TIME_WAIT from the FIN
     closed = await bench.wait_state(0, m.CLOSED, timeout=int((wait_us + 10) * CYCLES_PER_US))
     elapsed = closed - fin_end
     low, high = (wait_us - 1) * CYCLES_PER_US, (wait_us + 2) * CYCLES_PER_US + 120
@@ -89,7 +89,7 @@ async def test_active_close(dut):
     await bench.check_status((0,), "after TIME_WAIT")
     await bench.check_counters(0, "after the close")
 
-    # A segment for the closed session finds no session, and the session opens again
+    # Send to the closed session and reopen
     await bench.peer_send(0, m.ACK, note="after CLOSED")
     await bench.check_drop_counts("after CLOSED")
     await bench.open_session(0, isn=ISN + 0x5000, peer_isn=PEER_ISN + 0x5000, peer_window=8000)
@@ -106,7 +106,7 @@ async def test_passive_close(dut):
     await bench.peer_fin(0)
     await bench.expect_state(0, m.CLOSE_WAIT, "peer FIN")
 
-    # Orders and peer data in CLOSE_WAIT
+    # Trade in CLOSE_WAIT
     code, _ = await bench.run_order(0, 1)
     if code is not None:
         raise BenchError(f"order in CLOSE_WAIT refused with {code}")
@@ -149,7 +149,7 @@ async def test_simultaneous_close(dut):
     entered = bench.rx.sent[-1].end_cycle + 11
     bench.model.time_wait_started(0, entered)
 
-    # Send the FIN again 5 us in, so the restarted time ends well after the first one would have
+    # Send the FIN again 5 us in
     await bench.cycles(max(int(5 * CYCLES_PER_US) - (bench.cycle - entered), 1))
     outcome = await bench.peer_send(0, m.ACK | m.FIN, seq=m.seq_add(peer.seq, -1), note="FIN again in TIME_WAIT")
     if not outcome.time_wait_started:
@@ -167,7 +167,7 @@ async def test_simultaneous_close(dut):
     await bench.check_status((0,), "after CLOSING")
     await bench.check_counters(0, "after CLOSING")
 
-    # A FIN that also acknowledges ours goes straight to TIME_WAIT, and an abort there sends RST
+    # Abort in TIME_WAIT
     await drive_to(bench, 1, m.TIME_WAIT, ISN + 0x100)
     await bench.check_session(1)
     await bench.write_checked(m.REG_TIME_WAIT_TIME, 1000000)
@@ -269,7 +269,7 @@ async def test_keepalive_give_up(dut):
     keepalive = bench.model.control_frame(0, m.ACK, m.seq_add(s.snd_nxt, -1), s.rcv_nxt)
     rst = bench.model.give_up(0, keepalive=True)
 
-    # Collect every frame until the session closes
+    # Collect frames until CLOSED
     await bench.wait_state(0, m.CLOSED, timeout=int((idle + count * interval + 20) * CYCLES_PER_US))
     await bench.settle()
     frames = bench.new_frames()
@@ -307,7 +307,7 @@ async def test_retransmission_give_up(dut):
         bench.model.count(0, m.SEGMENTS_RETRANSMITTED)
     bench.model.count(0, m.RTO_TIMEOUTS)
 
-    # Collect the resent segments and the RST
+    # Collect resends and the RST
     await bench.wait_state(0, m.CLOSED, timeout=int(((limit + 1) * rto + 20) * CYCLES_PER_US))
     await bench.settle()
     frames = bench.new_frames()
@@ -335,7 +335,7 @@ async def test_peer_fin_while_fin_waits(dut):
     await bench.expect_state(0, m.CLOSE_WAIT, "peer FIN while the FIN waits")
     await bench.check_session(0)
 
-    # Open the window and take the FIN
+    # Open the window
     peer.window = 100
     await bench.peer_send(0, m.ACK, check=False, note="window 100")
     await bench.settle()
@@ -363,7 +363,7 @@ async def test_close_into_zero_window(dut):
     s = bench.model.sessions[0]
     peer.window = 0
 
-    # Close: the command completes at once and triggers are refused
+    # Close with the window shut
     result = await bench.close(0, expect_fin=False)
     if result != m.CMD_DONE or bench.model.fin_due(0):
         raise BenchError(f"close answered {result}")
@@ -371,7 +371,7 @@ async def test_close_into_zero_window(dut):
     await bench.command_checked(m.CMD_CLOSE, 0, expect=m.CMD_DONE)
     await bench.run_order(0, 0)
 
-    # Wait past the retry limit, answering zero-window probes
+    # Answer probes past the retry limit
     probe = bench.model.control_frame(0, m.ACK, m.seq_add(s.snd_nxt, -1), s.rcv_nxt)
     probes = 0
     deadline = bench.cycle + int(4 * 50 * CYCLES_PER_US)
@@ -388,7 +388,7 @@ async def test_close_into_zero_window(dut):
     await bench.check_session(0)
     await bench.check_status((0,), "FIN still waiting")
 
-    # Open the window by one byte and take the FIN
+    # Open the window by one byte
     peer.window = 1
     await bench.peer_send(0, m.ACK, check=False, note="window 1")
     await bench.settle()
@@ -516,14 +516,14 @@ async def test_reopen_meets_old_connection(dut):
     old_ack = bench.model.sessions[0].snd_nxt
     await bench.abort(0)
 
-    # The peer answers the new SYN from its old connection
+    # Answer from the old connection
     new_isn = m.seq_add(WRAP_ISN, 0x40000000)
     await bench.start_open(0, new_isn)
     await bench.expect_frame(bench.model.syn_frame(0), "SYN")
     await bench.peer_send(0, m.ACK, seq=WRAP_PEER_ISN + 1, ack=old_ack, note="ACK of the old connection")
     await bench.expect_state(0, m.SYN_SENT, "after the old ACK")
 
-    # Then it answers properly
+    # Answer with a SYN-ACK
     await bench.peer_send(0, m.SYN | m.ACK, seq=WRAP_PEER_ISN + 0x1000, ack=m.seq_add(new_isn, 1), window=8000,
                           options=m.options_syn(1460, None), note="SYN-ACK")
     bench.peers[0].seq = WRAP_PEER_ISN + 0x1001

@@ -83,13 +83,13 @@ async def random_traffic(dut, seed, steps):
         await bench.write_checked(m.DESC_BASE + 256 * session + 8 * 2, m.descriptor_word(0))
     dut._log.info("two sessions open, session 1 with MSS 200")
 
-    # Send one frame broken in each way first, so every early drop reason is reached
+    # Reach every early drop reason
     for index, kind in enumerate(DAMAGES):
         frame, tuser = damage_frame(bench, kind, message(40 + index, index))
         await bench.peer_send(0, m.ACK, frame=frame, tuser=tuser, note=f"damaged {kind}")
     await bench.check_drop_counts("after one frame of each damage")
 
-    # Run random steps and compare everything the model counts
+    # Run the random steps
     for step in range(steps):
         session = rng.choice(sessions)
         action = rng.choice(("order", "order", "unfinished", "refusal", "strategy", "receive", "receive",
@@ -117,7 +117,7 @@ async def random_traffic(dut, seed, steps):
             await bench.check_drop_counts(f"after step {step}")
             await bench.check_status(sessions, f"after step {step}")
 
-    # Drop for FIFO space with the host stalled, then for the session's state
+    # Drop for FIFO space and state
     bench.host_stall = True
     for index in range(3):
         outcome = await bench.peer_send(0, m.ACK | m.PSH, payload=message(1460, index), note=f"full {index}")
@@ -203,7 +203,7 @@ async def test_fast_retransmit_counts_what_is_resent(dut):
     s = bench.model.sessions[0]
     una = s.snd_una
 
-    # The peer closes its window without acknowledging, then repeats that ACK three times
+    # Close the window and repeat the ACK
     bench.peers[0].window = 0
     await bench.peer_send(0, m.ACK, ack=una, check=False, note="window 0")
     await bench.settle()
@@ -217,7 +217,7 @@ async def test_fast_retransmit_counts_what_is_resent(dut):
         raise BenchError(f"a fast retransmit into a zero window sent {len(frames)} frame(s)")
     await bench.check_counters(0, "after three duplicate ACKs into a zero window")
 
-    # Acknowledge everything with the window open, close and leave only the FIN outstanding
+    # Leave only the FIN outstanding
     bench.peers[0].window = 8000
     await bench.peer_send(0, m.ACK, note="ACK of everything")
     await bench.close(0)
@@ -261,7 +261,7 @@ async def test_counters_consecutive_and_clear(dut):
             clear["second"] = second
         await bench.wait_until(lambda: all(t.cycle >= 0 for t in refusals), 2000, "every trigger")
         await bench.settle()
-        # ACK requests of one session merge, so only the last acknowledgment is fixed
+        # ACK requests of one session merge, so only the last acknowledgment is known.
         frames = [m.parse_frame(f.data) for f in bench.new_frames()]
         if segments and (not frames or frames[-1].ack != s.rcv_nxt or any(f.flags != m.ACK for f in frames)):
             raise BenchError(f"{segments} segments drew {[(f.flags, f.ack) for f in frames]},"
@@ -282,7 +282,7 @@ async def test_counters_consecutive_and_clear(dut):
                   handshakes[-1], ends)
     await bench.check_counters(0, "after the first burst")
 
-    # Clear two counters in the middle of a burst
+    # Clear two counters mid-burst
     handshakes, ends, clear = await burst(30, 6, clear_at=50)
     second = clear["second"]
     dut._log.info("clear of ORDERS_REFUSED: AW %d, B %d; of SEGMENTS_RECEIVED: AW %d, B %d",
@@ -298,7 +298,7 @@ async def test_counters_consecutive_and_clear(dut):
             faults.append(f"{m.COUNTER_NAMES[counter]} {value} after a clear, expected {low} to {high}")
         bench.model.counters[(0, counter)] = value
 
-    # Count exactly again from the value the clear left
+    # Count again after the clear
     await burst(12, 4)
     await bench.check_counters(0, "after a burst that follows the clear")
     if faults:
@@ -329,7 +329,7 @@ async def test_interrupt(dut):
     await bench.check_status(what="after clearing")
     session = 33 if bench.build.sessions == 64 else 3
 
-    # Error bit 5 from a dropped field, then enable, mask and clear
+    # Raise error bit 5
     bench.strobes[bench.cycle + 3] = {"field": (60, 1)}
     bench.model.drop_field()
     await bench.cycles(10)
@@ -344,7 +344,7 @@ async def test_interrupt(dut):
     await expect_irq_after(bench, op, 0, "clearing bit 5")
     await bench.check_status(what="error cleared")
 
-    # Session event from the handshake, on a session with its bit in EVENT_SESSIONS
+    # Raise a handshake event
     peer, _ = await bench.open_session(session, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
     await bench.check_status((session,), "ESTABLISHED, not enabled")
     op = await write_timed(bench, m.REG_EVENT_ENABLE, m.EVENT_ESTABLISHED)
@@ -355,7 +355,7 @@ async def test_interrupt(dut):
     op = await write_timed(bench, m.SESSION_BASE + 64 * session + m.SESSION_EVENTS, m.EVENT_ESTABLISHED)
     await expect_irq_after(bench, op, 0, "clearing the event")
 
-    # RST from the peer raises an error and two events
+    # Reset from the peer
     await bench.write_checked(m.REG_EVENT_ENABLE, m.EVENT_MASK)
     await bench.peer_send(session, m.RST | m.ACK, note="RST")
     await bench.check_status((session,), "RST enabled everywhere")
@@ -366,7 +366,7 @@ async def test_interrupt(dut):
     await expect_irq_after(bench, op, 0, "masking the events")
     await bench.check_status((session,), "events masked")
 
-    # A forced abort raises bit 4
+    # Force an abort for bit 4
     await bench.write_checked(m.REG_ERROR_ENABLE, m.ERROR_FORCED_ABORT)
     await bench.open_session(0, isn=ISN + 0x100, peer_isn=PEER_ISN, peer_window=8000)
     await bench.load_template(0, 0, message(64, 9))
@@ -375,7 +375,7 @@ async def test_interrupt(dut):
     bench.finish("interrupt")
 
 
-# Top-level environment for the counter reads
+# Top-level environment
 
 def random_message(rng, length):
     return bytes(rng.randrange(256) for _ in range(length))
@@ -401,10 +401,10 @@ async def wait_orders(env, orders, timeout=200000):
 COUNTER_ABORTED = 4 * m.ORDERS_ABORTED
 COUNTER_FAST = 4 * m.FAST_RETRANSMITS
 
-# Cycles allowed between a fast retransmit's third duplicate ACK and its count, for the segment's build
+# Cycles from a third duplicate ACK to its count, with the resend's build
 FAST_COUNT_CYCLES = 2000
 
-# Cycles allowed between a result on the port and its count
+# Cycles from a result on the port to its count
 RESULT_COUNT_CYCLES = 4
 
 
@@ -424,7 +424,7 @@ class CounterRun:
         env.peer.to_engine.drop_if = self._to_engine_lost
         env.peer.to_peer.drop_if = self._to_peer_lost
 
-    # Link faults of the episodes
+    # Link faults
 
     def _to_engine_lost(self, frame):
         """Frames to a deaf session are lost until its go-back starts on the line."""
@@ -446,7 +446,7 @@ class CounterRun:
             return True
         return False
 
-    # The model of the two counters
+    # Counter model
 
     def fast_events(self, session):
         """Fast retransmits of a session so far as (earliest, latest, certain) count events."""
@@ -536,7 +536,7 @@ class CounterRun:
         span.end = last.cycle
         env.log(f"session {session}: go-back from cycle {span.start} to {span.end}")
 
-        # The next expiry resends the hole, and the ACK of everything ends that go-back early
+        # Wait for the second go-back
         second = await env.wait_segment(session, ("retransmit",), span.end + 1, env.tick.cycles(250),
                                         "the second go-back")
         await self.quiet(session)
@@ -545,8 +545,7 @@ class CounterRun:
         env.log(f"session {session}: go-back episode at {hole:08x} over")
 
     async def race(self, session, template, stall=400, open_cycles=900):
-        """An order aborted at its trigger waits for the line while the next one is force-aborted; read
-        ORDERS_ABORTED between the first one's result and the second one's decision."""
+        """Read ORDERS_ABORTED between an aborted order's result and a force-aborted order's decision."""
         env = self.env
         first = env.order(session, template, decision=ABORT, decision_cycle=0)
         second = env.order(session, template, fields=[Field(50, self.rng.getrandbits(32), cycle=0)],
@@ -560,7 +559,7 @@ class CounterRun:
 
         self.schedule.watch(hold_the_line)
         await env.wait_for(lambda: first.final is not None, 20000, "the first order of the race")
-        # Read once the first result has surely been counted and while the second order is still open
+        # Read while the second order is open
         await env.cycles(30)
         await self.read(session, COUNTER_ABORTED, "race")
         if second.forced is not None and first.final.cycle > second.forced.cycle and second.final is None:
@@ -594,9 +593,7 @@ class CounterRun:
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def counters_against_model(dut):
-    """Random orders with commits, strategy and forced aborts on several sessions, losses that cause go-backs
-    and fast retransmits, and reads at random times: every read of FAST_RETRANSMITS and ORDERS_ABORTED
-    matches the model."""
+    """Every read of FAST_RETRANSMITS and ORDERS_ABORTED in a random run with losses and races matches the model."""
     rng = random.Random(102)
     timers = {"rto_min": 50, "rto_initial": 50, "rto_max": 200, "retry_limit": 30}
     env = await top_setup(dut, 102, timers)
@@ -634,7 +631,7 @@ async def counters_against_model(dut):
     await reader
     await env.drain(timeout=200000)
 
-    # Read every counter once more at the end, then check every order and stream against the model
+    # Read every counter and check
     for session in range(4):
         for offset in (COUNTER_ABORTED, COUNTER_FAST):
             await run.read(session, offset, "end")

@@ -49,7 +49,7 @@ async def run_loss(dut, seed, orders_total, loss, duplicate, reorder):
             await env.write_template(session, template, message(rng, length))
     env.log(f"seed {seed}: {count} sessions open, faults {loss} loss, {duplicate} duplicate, {reorder} reorder")
 
-    # Turn the link faults on for both directions
+    # Turn the link faults on
     for link in (env.peer.to_peer, env.peer.to_engine):
         link.loss = loss
         link.duplicate = duplicate
@@ -64,7 +64,7 @@ async def run_loss(dut, seed, orders_total, loss, duplicate, reorder):
             env.log(f"{index + 1} orders done at cycle {env.cycle}")
     await env.wait_until(lambda: all(o.final is not None for o in orders), 300000, "orders", step=32)
 
-    # Stop the faults and wait until every committed byte is acknowledged
+    # Stop faults and drain
     for link in (env.peer.to_peer, env.peer.to_engine):
         link.loss = link.duplicate = link.reorder = 0.0
     faults = env.check_orders()

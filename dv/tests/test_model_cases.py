@@ -51,9 +51,7 @@ def hold_data(env):
 async def zero_window_duplicate_acks(dut):
     """Three duplicate ACKs with a zero window resend no data past SND.UNA + SND.WND.
 
-    The peer first closes its window with an ACK at SND.UNA, then repeats that ACK three times. The
-    repeats are duplicate ACKs (same acknowledgment and window, data outstanding), so the third one
-    starts a fast retransmit, which the window cuts to nothing.
+    The repeats of the ACK that closes the window count as duplicates, and the window cuts the resend to nothing.
     """
     env = await setup(dut, SEED)
     rng = random.Random(SEED)

@@ -263,7 +263,7 @@ async def refusal_reasons(dut):
     if [r.code for r in order.results] != [m.REFUSED_TEMPLATE]:
         faults.append(f"invalid template gave {[str(r) for r in order.results]}")
 
-    # Template word written after the descriptor
+    # Write a template word late
     await env.write(m.TEMPLATE_BASE + 8192 * 0 + 256 * 1, 0x11223344)
     order = await env.send_order(0, 1)
     faults += env.check_order(order)
@@ -278,7 +278,7 @@ async def refusal_reasons(dut):
     if [r.code for r in order.results] != [m.REFUSED_MSS]:
         faults.append(f"length above MSS gave {[str(r) for r in order.results]}")
 
-    # Credit with an order still in flight, then credit alone
+    # Refuse for credit
     first = env.order(2, 1, decision=COMMIT, decision_cycle=0)
     second = env.order(2, 0, decision=COMMIT)
     await env.wait_order(first)
@@ -450,13 +450,13 @@ async def drops_without_open_order(dut):
     env.strategy.raw(at + 5, field=(64, 1), decision=ABORT)
     await env.cycles(30)
 
-    # Strobes in cycles 0 to 2 of a refused order
+    # Strobe a refused order
     env.templates[(3, 0)] = bytes(256)
     env.descriptors[(3, 0)] = (0, 0, 0)
     refused = await env.send_order(3, 0, fields=[Field(60, 7, cycle=1)], decision=COMMIT, decision_cycle=2)
     env.log(f"refused order with early strobes: {[str(r) for r in refused.results]}")
 
-    # A field after a forced abort is ignored without a count
+    # Field after a forced abort
     order = await env.send_order(0, 0, fields=[Field(40, 1, cycle=3), Field(60, 2, cycle=5)],
                                  decision=COMMIT, decision_cycle=8)
     faults += env.check_order(order)

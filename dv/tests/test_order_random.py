@@ -53,7 +53,7 @@ def make_order(rng, env, session, template, shape):
         if rng.random() < 0.6:
             deadline = slot // 4 - 2 if pad_mode else min(slot // 4 - 2, 10)
             fields.append(Field(slot, rng.getrandbits(32), cycle=max(0, deadline + rng.randint(-8, 2))))
-    # Put a stray field only outside the message, because a field over nonzero template bytes is undefined
+    # Keep stray fields off the message, because a field over nonzero template bytes is undefined
     if rng.random() < 0.05:
         offset = rng.choice([rng.randint(40, 53), rng.randint(m.HEADER_BYTES + length - 3, 330)])
         fields.append(Field(offset, rng.getrandbits(32), cycle=rng.randint(0, 12)))

@@ -15,7 +15,7 @@ from tb import sender_model as sm  # noqa: E402
 ISN = 1000
 PEER_ISN = 5000
 
-# Start 2 KiB below the sequence wrap
+# ISNs 2 KiB below the wrap
 WRAP_ISN = 0xFFFFF800
 WRAP_PEER_ISN = 0x01000000
 
@@ -58,7 +58,7 @@ async def test_receive_in_order(dut):
         dut._log.info("delivered %d bytes in order, ACK delayed", length)
     await bench.check_session(0)
 
-    # Wait for the one delayed ACK, armed by the first segment and at the latest by the last
+    # Wait for the delayed ACK
     tick = sm.Tick()
     await bench.wait_until(lambda: len(bench.tx.passed()) > bench.frame_cursor,
                            tick.cycles(m.DELACK_TIME_RESET + 10), "the delayed ACK")
@@ -109,7 +109,7 @@ async def test_receive_corrupted(dut):
         await bench.check_session(0, (m.SESSION_RCV_NXT,))
         dut._log.info("%s: dropped with no delivery and no ACK", kind)
 
-    # Check that the good segment still goes through
+    # Send a good segment
     await bench.peer_send(0, m.ACK | m.PSH, payload=b"good", note="good")
     peer.seq = m.seq_add(peer.seq, 4)
     await bench.check_session(0)
@@ -123,12 +123,12 @@ async def test_receive_padding_and_tdest(dut):
     last = bench.build.sessions - 1
     other, _ = await bench.open_session(last, isn=0x7FFFFFF0, peer_isn=0xFFFFFFF0)
 
-    # Send a short segment with Ethernet padding
+    # Send a padded segment
     frame = bench.peer_frame(0, m.ACK, payload=b"xy") + bytes(6)
     await bench.peer_send(0, 0, frame=frame, note="padded")
     peer.seq = m.seq_add(peer.seq, 2)
 
-    # Interleave both sessions without waiting, then compare arrival order
+    # Interleave both sessions
     expected = []
     for i in range(6):
         for session, p in ((0, peer), (last, other)):
@@ -169,7 +169,7 @@ async def test_receive_fifo_full(dut):
         peer.seq = m.seq_add(peer.seq, 1200)
     await bench.check_session(0)
 
-    # Send a segment that cannot fit, with a new window and an ACK of the order
+    # Overflow with an ACK
     lost = message(1200, 9)
     outcome = await bench.peer_send(0, m.ACK, payload=lost, window=3000, check=False, note="overflow")
     if bench.model.sessions[0].snd_una != bench.model.sessions[0].snd_nxt:
@@ -189,7 +189,7 @@ async def test_receive_fifo_full(dut):
                                   m.SESSION_CREDIT))
     dut._log.info("overflow: RCV.NXT held, the order acknowledged and window 3000 taken")
 
-    # Release the host and check that the three packets arrive
+    # Release the host
     bench.host_stall = False
     await bench.settle()
     packets = bench.new_host_packets()
@@ -220,7 +220,7 @@ async def test_window_shrink_refuses_trigger(dut):
         raise BenchError(f"results {[r.key() for r in results]}, expected {(code, 0, seq, length)}")
     dut._log.info("trigger refused for credit at SND.NXT 0x%08x", seq)
 
-    # Open the window and send an order that ends while a zero window arrives
+    # Race an order with window 0
     await bench.peer_send(0, m.ACK, window=1000, note="window 1000")
     code, order = bench.model.accept_order(0, 0)
     if code is not None:
@@ -294,7 +294,7 @@ async def test_syn_sent_old_connection(dut):
                           note="ack without syn")
     await bench.check_session(0, (m.SESSION_STATE,))
 
-    # Finish the handshake with the right SYN-ACK
+    # Finish the handshake
     await bench.peer_send(0, m.SYN | m.ACK, seq=0x33333333, ack=0x10000001, window=4000,
                           options=m.options_syn(900, 3), note="good syn-ack")
     peer.seq = 0x33333334
@@ -323,7 +323,7 @@ async def test_fin_receipt(dut):
     await bench.peer_send(0, m.ACK | m.FIN, payload=b"last words", note="data and fin")
     await bench.check_session(0)
 
-    # Check that orders still go out in CLOSE_WAIT
+    # Send orders in CLOSE_WAIT
     code, _ = await bench.run_order(0, 4)
     if code is not None:
         raise BenchError(f"order in CLOSE_WAIT refused with code {code}")
@@ -373,12 +373,12 @@ async def test_receive_padded_short_frames(dut):
     await bench.load_template(0, 0, message(32, 1))
     await bench.run_order(0, 0)
 
-    # Send a pure ACK padded to 60 bytes with a new window
+    # Send a padded pure ACK
     frame = bench.peer_frame(0, m.ACK, window=1234)
     await bench.peer_send(0, 0, frame=frame + bytes(60 - len(frame)), note="padded pure ACK")
     await bench.check_session(0)
 
-    # Send a FIN and one payload byte, both padded
+    # Send padded FIN and byte
     frame = bench.peer_frame(0, m.ACK, payload=b"z")
     await bench.peer_send(0, 0, frame=frame + bytes(60 - len(frame)), note="padded 1 byte")
     peer.seq = m.seq_add(peer.seq, 1)
@@ -399,7 +399,7 @@ async def test_receive_fifo_exact_fill(dut):
     await bench.check_session(0, (m.SESSION_RCV_NXT,))
     dut._log.info("four 1024-byte segments accepted with the host stalled")
 
-    # Send a segment that cannot fit in 4 KiB
+    # Overflow the 4 KiB FIFO
     outcome = await bench.peer_send(0, m.ACK, payload=b"!" * 64, check=False, note="64 bytes over")
     if not outcome.payload_lost:
         raise BenchError("model expected the extra segment to fit")
@@ -430,7 +430,7 @@ async def test_receive_fifo_capacity(dut):
     dut._log.info("cycle %d: RCV.NXT 0x%08x after the extra word ended in cycle %d, model 0x%08x",
                   bench.cycle, rcv, bench.rx.sent[-1].end_cycle, bench.model.sessions[0].rcv_nxt)
 
-    # Release the host and check that every acknowledged byte arrives
+    # Release the host
     bench.host_stall = False
     await bench.settle()
     delivered = b"".join(p.data for p in bench.new_host_packets())
@@ -502,7 +502,7 @@ async def test_ring_limits_credit(dut):
         dut._log.info("round %d: refused for credit at SND.NXT 0x%08x, credit %d", round_index, s.snd_nxt,
                       s.credit(bench.build.ring_bytes))
 
-        # Acknowledge an odd number of bytes so SND.UNA is not word aligned
+        # Leave SND.UNA unaligned
         await bench.peer_send(0, m.ACK, ack=m.seq_add(s.snd_una, 1001), note="partial ack")
         await bench.check_session(0)
     bench.finish()
@@ -555,7 +555,7 @@ async def test_rst_meets_trigger(dut):
             raise BenchError(f"trigger {trigger.cycle - frame.end_cycle:+d} cycles from the RST gave {codes}")
         await bench.expect_read(m.SESSION_BASE, "CLOSED after the RST")
 
-    # Check for one boundary: forced before it, refused after it
+    # Find the one boundary
     kinds = [kind for _, kind in outcomes]
     boundary = kinds.index("refused") if "refused" in kinds else len(kinds)
     dut._log.info("outcomes by offset: %s", outcomes)
@@ -645,7 +645,7 @@ async def test_receive_fifo_packet_limit(dut):
                               note=f"packet {index}")
         peer.seq = m.seq_add(peer.seq, 6)
 
-    # The segment that does not fit also acknowledges the order
+    # Overflow with an ACK
     lost = ctrl_bench.message(6, 99)
     frame = bench.peer_frame(0, m.ACK | m.PSH, payload=lost)
     outcome = bench.model.receive(frame, fifo_free=0)
@@ -661,7 +661,7 @@ async def test_receive_fifo_packet_limit(dut):
     await bench.check_drop_counts("after the FIFO drop")
     await bench.check_status((0,), "after the FIFO drop")
 
-    # Drain, then take the peer's retransmission
+    # Drain and take the resend
     bench.host_stall = False
     await bench.settle()
     packets = [p.data for p in bench.new_host_packets()]

@@ -217,7 +217,7 @@ async def run_with_orders(dut, seed, steps=80):
     pending = None
 
     for step in range(steps):
-        # Start an order when the previous one has its result
+        # Start the next order
         if pending is None and rng.random() < 0.7:
             session = rng.choice(sessions)
             code, order = model.accept_order(session, 0)
@@ -228,7 +228,7 @@ async def run_with_orders(dut, seed, steps=80):
             else:
                 dut._log.info("step %d: model refuses an order on session %d with %d", step, session, code)
 
-        # Send a few segments without waiting
+        # Send a few segments
         for _ in range(rng.randrange(0, 3)):
             session = rng.choice(sessions)
             s = model.sessions[session]
@@ -288,7 +288,7 @@ async def run_with_orders(dut, seed, steps=80):
             last_ack[session] = seg.ack
     expected_orders = [(o.session, o.seq, o.payload()) for o in orders]
 
-    # Duplicate ACKs among the random segments can draw a fast retransmit; its bytes must be committed ones
+    # Duplicate ACKs here can draw a fast retransmit, which must resend committed bytes
     committed = {}
     for session, seq, payload in expected_orders:
         for i, byte in enumerate(payload):

@@ -11,7 +11,7 @@ import ctrl_bench  # noqa: E402
 from ctrl_bench import CtrlBench  # noqa: E402
 from rx_bench import BenchError, m  # noqa: E402
 
-# Start 2 KiB below the sequence wrap
+# ISNs 2 KiB below the wrap
 WRAP_ISN = 0xFFFFF800
 WRAP_PEER_ISN = 0x01000000
 
@@ -32,7 +32,7 @@ RESERVED = (0x008, 0x00C, 0x01C, 0x054, 0x07C, 0x098, 0x0A0, 0x0BC, 0x0F8, 0x0FC
             m.SESSION_BASE + 64 + 0x28, m.COUNTER_BASE + 0x34, m.COUNTER_BASE + 0x38,
             m.COUNTER_BASE + 0x3C, 0x30000, m.DESC_BASE + 64 * 256, 0x80000, 0xFFFFC)
 
-# Written with legal values only, because the tick must stay below its modulus
+# Write only legal values, because the tick must stay below its modulus
 TICK_REGISTERS = (m.REG_TICK_INCREMENT, m.REG_TICK_MODULUS)
 
 
@@ -89,7 +89,7 @@ async def test_register_read_write(dut):
         read = await bench.expect_read(m.REG_BG_CAP, f"after writing {value}")
         dut._log.info("BG_CAP written %d reads %d", value, read)
 
-    # Write the RO registers and check that nothing changes
+    # Write the RO registers
     read_only = (m.REG_ID, m.REG_BUILD, m.REG_COMMAND_STATUS, m.REG_IRQ_STATUS, m.REG_EVENT_SESSIONS_LO,
                  m.REG_EVENT_SESSIONS_HI, m.SESSION_BASE, m.SESSION_BASE + m.SESSION_SND_NXT,
                  m.SESSION_BASE + m.SESSION_LAST_ERROR, m.DESC_BASE + 4, m.RING_BASE)
@@ -136,7 +136,7 @@ async def test_register_slverr(dut):
                  m.REG_ERROR_ENABLE, m.REG_DROP_COUNT):
         await bench.expect_read(addr, "after partial writes")
 
-    # Write addresses of sessions and templates the build lacks
+    # Write beyond the build
     build = bench.build
     absent = []
     if build.templates < 32:
@@ -199,7 +199,7 @@ async def test_template_write_during_sum(dut):
         raise BenchError(f"results {[r.key() for r in results]}, expected {(code, 0, seq, length)}")
     dut._log.info("trigger on the invalid template refused with code %d", code)
 
-    # Write the descriptor again and check the new sum
+    # Rewrite the descriptor
     await bench.write_checked(desc, m.descriptor_word(256))
     await bench.cycles(600)
     await bench.expect_read(desc + 4, "after rewriting the descriptor")
@@ -221,7 +221,7 @@ async def test_template_write_held_by_order(dut):
     await bench.wait_until(lambda: trigger.cycle >= 0, 100, "trigger handshake")
     order.decide(True)
 
-    # Read and write the template while the order is in flight
+    # Access the template in flight
     read_value = (await bench.read(m.TEMPLATE_BASE + 256 * 3 + 8))[1]
     read_cycle = bench.cycle
     resp = await bench.write(m.TEMPLATE_BASE + 256 * 3 + 8, 0x01020304)
@@ -261,7 +261,7 @@ async def test_open_refusals(dut):
     dut._log.info("second open in SYN_SENT refused")
     await bench.check_session(0, (m.SESSION_STATE, m.SESSION_SND_UNA, m.SESSION_SND_NXT))
 
-    # Complete the handshake and try again
+    # Complete the handshake and retry
     await bench.peer_send(0, m.SYN | m.ACK, seq=777, ack=0x101, window=2000)
     bench.peers[0].seq = 778
     await bench.start_open(0, isn=0x300, expect=m.CMD_NOT_CLOSED)
@@ -312,7 +312,7 @@ async def test_write_in_trigger_cycle_held(dut):
     code, order = bench.model.accept_order(0, 5)
     order.decide(True)
 
-    # Present the trigger and a template write in the same cycle
+    # Trigger and write together
     start = bench.cycle + 2
     bench.strobes.clear()
     write = bench.raw_request("write", m.TEMPLATE_BASE + 256 * 5 + 12, 0xA1B2C3D4, start=start)
@@ -337,7 +337,7 @@ async def test_write_in_trigger_cycle_held(dut):
     bench.model.order_end(order)
     bench.model.write(m.TEMPLATE_BASE + 256 * 5 + 12, 0xA1B2C3D4)
 
-    # Hold a descriptor write behind a second order on the same template
+    # Hold a descriptor write
     await bench.write_checked(m.DESC_BASE + 8 * 5, m.descriptor_word(64))
     await bench.cycles(200)
     await bench.expect_read(m.DESC_BASE + 8 * 5 + 4, "descriptor valid again")
@@ -431,7 +431,7 @@ async def test_register_port_handshakes(dut):
         if read["data"] != value or read["resp"] != m.OKAY:
             raise BenchError(f"read back 0x{read['data']:08x} ({read['resp']}), expected 0x{value:08x}")
 
-    # Read and write one register in the same cycle; either order is accepted
+    # Read and write together
     start = bench.cycle + 2
     write = bench.raw_request("write", m.REG_LOCAL_IP, 0x5A5A0001, start=start)
     read = bench.raw_request("read", m.REG_LOCAL_IP, start=start)
@@ -488,7 +488,7 @@ async def test_counter_and_status_registers(dut):
         await bench.expect_read(m.SESSION_BASE + 64 * session + m.SESSION_EVENTS, "events cleared")
     dut._log.info("counters of sessions 0 and %d clear on a write", last)
 
-    # Count refusals on a CLOSED session, then clear with a write of zero
+    # Count refusals and clear
     for _ in range(3):
         bench.trigger(last, 0)
     await bench.wait_results(3)
@@ -500,7 +500,7 @@ async def test_counter_and_status_registers(dut):
     await bench.write_checked(m.COUNTER_BASE + 64 * last + 4 * m.ORDERS_REFUSED, 0)
     await bench.expect_read(m.COUNTER_BASE + 64 * last + 4 * m.ORDERS_REFUSED, "cleared with 0")
 
-    # Error bits: a write of 0 keeps them, a write of 1 clears only that bit
+    # Clear error bits
     bench.strobes[bench.cycle + 3] = {"field": (60, 1)}
     bench.model.drop_field()
     await bench.cycles(10)
@@ -523,7 +523,7 @@ async def test_template_write_not_starved(dut):
     triggers = [bench.trigger(0, 1, decisions={1: "commit"}) for _ in range(12)]
     await bench.wait_until(lambda: triggers[2].cycle >= 0, 2000, "three orders")
 
-    # Write one template word while triggers keep coming
+    # Write while triggers come
     write = bench.raw_request("write", m.TEMPLATE_BASE + 256 + 40, 0x5A5A5A5A, start=bench.cycle + 1)
     await write["event"].wait()
     await bench.wait_until(lambda: all(t.cycle >= 0 for t in triggers), 20000, "every trigger")
@@ -536,7 +536,7 @@ async def test_template_write_not_starved(dut):
     dut._log.info("write handshake in cycle %d, response in %d; %d orders before it waits, %d triggers after",
                   handshake, write["b_cycle"], len(accepted), len(refused))
 
-    # Predict the results from the model
+    # Predict the results
     expected = []
     for _ in accepted:
         code, order = bench.model.accept_order(0, 1)
@@ -548,7 +548,7 @@ async def test_template_write_not_starved(dut):
         code, seq, length = bench.model.launch_check(0, 1)
         expected.append((code, 0, seq, length))
     bench.model.count_results(expected)
-    # Refusals are issued in cycle 3 of their trigger, ahead of the final results of older orders
+    # Refusals come in cycle 3 of their trigger, ahead of the final results of older orders
     got = [r.key() for r in results]
     faults = []
     if sorted(got) != sorted(expected):

@@ -49,7 +49,7 @@ async def test_reset_alone(dut):
         raise BenchError("s_trig_ready low in the second cycle after reset with no order open")
     dut._log.info("readies low in reset and in cycle %d, high from cycle %d", first, first + 1)
 
-    # Reset once more from an idle block and read the registers
+    # Reset again from idle
     await bench.configure()
     bench.ready_log.clear()
     await bench.reset(1)
@@ -77,7 +77,7 @@ async def test_reset_in_traffic(dut):
     await bench.load_template(0, 2, message(200, 1))
     template_word = bench.model.read(m.TEMPLATE_BASE + 256 * 2 + 4)[1]
 
-    # Leave a host packet stalled in the middle
+    # Stall a host packet
     bench.host_stall = True
     await bench.peer_send(0, m.ACK, payload=message(400, 3), check=False, note="stalled")
     await bench.settle()
@@ -85,7 +85,7 @@ async def test_reset_in_traffic(dut):
     await bench.wait_until(lambda: bench.host_current is not None, 200, "a host packet to start")
     bench.host_stall = True
 
-    # Start an order and a receive frame, then reset in the middle of both
+    # Reset mid-order and mid-frame
     bench.trigger(0, 2, decisions={40: "commit"})
     await bench.wait_until(lambda: bench.tx.current is not None and bench.tx.current.beats > 8, 200,
                            "the order to stream")
@@ -98,7 +98,7 @@ async def test_reset_in_traffic(dut):
     bench.host_stall = False
     await bench.settle(quiet=150)
 
-    # Check the cut frame and the state after reset
+    # Check the cut frame
     cut = [f for f in bench.tx.frames if f.during_reset]
     if len(cut) != 1 or cut[0].status != "underrun":
         raise BenchError(f"order frame was not cut by reset: {[(f.status, f.beats) for f in bench.tx.frames]}")
@@ -120,7 +120,7 @@ async def test_reset_in_traffic(dut):
     await bench.expect_read(m.REG_LOCAL_IP, "LOCAL_IP back to zero")
     dut._log.info("sessions CLOSED, valid bits cleared, memories kept")
 
-    # Open again and check that receive works from a clean frame start
+    # Reopen and receive
     await bench.configure()
     await bench.write_checked(m.REG_DELACK_TIME, 0)
     bench.frame_cursor = len(bench.tx.passed())
@@ -140,7 +140,7 @@ async def test_access_first_cycle_after_reset(dut):
     await bench.write_checked(m.DESC_BASE, m.descriptor_word(77))
     await bench.write_checked(m.REG_BG_CAP, 100)
 
-    # Queue requests during reset so they start in the first cycle after it
+    # Queue requests during reset
     bench.begin_reset(5)
     await RisingEdge(dut.clk)
     bench.trigger(0, 0)
@@ -156,7 +156,7 @@ async def test_access_first_cycle_after_reset(dut):
     await bench.cycles(4)
     check_ready_log(bench, first)
 
-    # Check handshakes against the first cycle after reset
+    # Check the first handshakes
     dut._log.info("reset ends at cycle %d: aw %s w %s b %s ar %s r %s, rx frame %s to %s", first,
                   write.get("aw_cycle"), write.get("w_cycle"), write.get("b_cycle"),
                   read.get("ar_cycle"), read.get("r_cycle"), sent and sent.start_cycle,
@@ -170,7 +170,7 @@ async def test_access_first_cycle_after_reset(dut):
     bench.model.write(m.REG_LOCAL_IP, 0x0A0A0A0A)
     await bench.expect_read(m.REG_LOCAL_IP, "written right after reset")
 
-    # The trigger is taken from the second cycle and refused on the CLOSED session
+    # The trigger is taken from the second cycle after reset.
     result = results[0]
     dut._log.info("trigger result %s at cycle %d", result.key(), result.cycle)
     if result.code != m.REFUSED_STATE or result.session != 0 or result.length != 77:
@@ -181,7 +181,7 @@ async def test_access_first_cycle_after_reset(dut):
     if sent.start_cycle != first:
         raise BenchError("receive frame was not presented from the first cycle after reset")
 
-    # Fields and decisions during reset are not counted, ones after it are
+    # Count strobes after reset only
     bench.begin_reset(4)
     for offset in range(1, 5):
         bench.strobes[bench.cycle + offset] = {"field": (60, 1), "decision": "commit"}
@@ -214,7 +214,7 @@ async def test_reset_keeps_counters_and_clears_status(dut):
     await bench.check_status((0,), "before reset")
     await bench.check_counters(0, "before reset")
 
-    # Reset while an order streams and a frame arrives
+    # Reset mid-order and mid-frame
     bench.trigger(0, 2, decisions={40: "commit"})
     await bench.wait_until(lambda: bench.tx.current is not None and bench.tx.current.beats > 8, 200,
                            "the order to stream")
@@ -230,7 +230,7 @@ async def test_reset_keeps_counters_and_clears_status(dut):
         raise BenchError(f"irq high in cycles {high[:5]} of reset or just after it")
     dut._log.info("irq low from cycle %d, reset ended at %d", start + 1, first)
 
-    # Status and enables are reset, counters kept
+    # Check status and counters
     for addr in (m.REG_ERROR_STATUS, m.REG_ERROR_ENABLE, m.REG_EVENT_ENABLE, m.REG_IRQ_STATUS,
                  m.REG_FIELD_DROPS, m.REG_DECISION_DROPS, m.REG_DROP_COUNT + 4 * (m.DROP_TCP_CHECKSUM - 1)):
         await bench.expect_read(addr, "after reset")
@@ -253,7 +253,7 @@ async def test_control_access_first_cycle_after_reset(dut):
     bench.model.count_results([(m.REFUSED_STATE, 0, 0, 0)])
     await bench.cycles(20)
 
-    # Queue a close and a counter read during reset
+    # Queue a close and a read
     bench.begin_reset(5)
     await RisingEdge(dut.clk)
     write = bench.raw_request("write", m.REG_COMMAND, (m.CMD_CLOSE << 28) | 0)

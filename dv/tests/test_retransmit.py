@@ -67,10 +67,9 @@ def build_cycles(length):
 
 async def rounds_of_go_back(env, session, arm, intervals, expected, faults, kinds=("retransmit",), exact=True,
                             search_from=0):
-    """Wait for a go-back per interval; check its timing and its frames.
+    """Wait for a go-back per interval and check its timing and frames.
 
-    With every ACK lost the go-back is exact. Without exact, ACKs may discard segments still being read,
-    so only the first frame is compared. The first go-back is looked for after search_from as well.
+    Without exact, only the first frame is compared, because ACKs may discard segments being read.
     """
     start = arm
     expected = expected if exact else expected[:1]
@@ -107,7 +106,7 @@ async def go_back_after_lost_acks(dut):
                 sm.go_back(info.first_seq, info.next_seq, False, size)]
     env.log(f"{len(info.committed)} bytes outstanding, go-back of {len(expected)} segments expected")
 
-    # Let two go-backs pass with the ACKs lost, then let the ACKs through
+    # Lose two go-backs' ACKs
     last, done = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50, 100), expected, faults)
     env.peer.to_engine.loss = 0.0
     third, _ = await rounds_of_go_back(env, 0, last, (200,), expected, faults, exact=False, search_from=done)
@@ -128,11 +127,7 @@ async def go_back_after_lost_acks(dut):
 
 
 async def ack_into_go_back(env, session, template_length, rng, stepped, cap):
-    """Fill the ring with ACKs lost, then ACK part of it as the go-back starts and trigger new orders.
-
-    With stepped, a train of partial ACKs spans the expiry so that some arrive while a segment is read
-    from the ring; otherwise one ACK arrives as the first resent segment starts.
-    """
+    """Fill the ring with ACKs lost, then ACK part of it as the go-back starts (with stepped, across the expiry)."""
     info = env.sessions[session]
     ring = env.build.ring_bytes
     count = ring // template_length
@@ -145,9 +140,8 @@ async def ack_into_go_back(env, session, template_length, rng, stepped, cap):
     una = info.first_seq
 
     if stepped:
-        # Start partial ACKs 2 us before the earliest expiry and keep them coming well past the latest.
-        # Each ACK is followed by enough 64-byte orders to refill what it freed, so the orders reach the
-        # words that the go-back is reading.
+        # Start partial ACKs 2 us before the earliest expiry and keep them coming past the latest.
+        # Orders refill what each ACK frees, so they reach the words that the go-back reads.
         earliest, latest = env.tick.window(50)
         await env.wait_until(lambda: env.cycle >= arm + earliest - env.tick.cycles(2), 200000, "ACK train", step=8)
         offset = 0
@@ -177,8 +171,7 @@ async def ack_into_go_back(env, session, template_length, rng, stepped, cap):
 async def ack_during_go_back(dut, cap):
     """An ACK covers a segment while it is read from the ring and new orders reuse the freed words.
 
-    With a cap of 128 the segments are 70 bytes, so the words being read sit right behind the ones
-    that new orders overwrite.
+    At a cap of 128 the 70-byte segments sit right behind the words that new orders overwrite.
     """
     rng = random.Random(SEED + cap)
     sessions = (0, 1)
@@ -197,7 +190,7 @@ async def ack_during_go_back(dut, cap):
         resent = env.engine_segments(session, ("retransmit",))
         env.log(f"session {session}: {len(resent)} resent segments, {len(env.sessions[session].committed)} bytes"
                 f" committed")
-    # The partial ACKs lie far below what the peer holds, which tshark takes for reordering
+    # Partial ACKs far below the peer's edge look like reordering to tshark
     env.finish(f"ack_during_go_back_{cap}", extra=faults, allowed=LOSS_WARNINGS)
 
 
@@ -224,7 +217,7 @@ async def fast_retransmit_once(dut):
     orders = queue_orders(env, 0, 0, 8)
     await wait_orders(env, orders)
 
-    # Wait for the partial ACK that the fast retransmit draws, then send three more orders
+    # Wait for the partial ACK
     partial = m.seq_add(start, 512)
     await env.wait_until(lambda: any(m.parse_frame(f.data).ack == partial for f in env.rx.sent), 100000,
                          "the partial ACK", step=16)
@@ -238,7 +231,7 @@ async def fast_retransmit_once(dut):
     await env.sleep(env.tick.cycles(100))
     faults += env.check_orders()
 
-    # Exactly one fast retransmit: the first lost order, before the RTO
+    # Expect one fast retransmit
     early = env.engine_segments(0, ("retransmit",))
     early = [s for s in early if s.cycle < go_back.cycle]
     shown = [(f"{s.seq:08x}", len(s.payload)) for s in early]
@@ -277,7 +270,7 @@ async def fin_then_rto(dut):
     last, done = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults,
                                          kinds=("retransmit", "fin"), search_from=fin.cycle)
 
-    # Let the ACKs through: the peer closes its side and the engine passes TIME_WAIT
+    # Let the ACKs through
     env.peer.to_engine.loss = 0.0
     await rounds_of_go_back(env, 0, last, (100,), expected, faults, kinds=("retransmit", "fin"), exact=False,
                             search_from=done)
@@ -328,10 +321,7 @@ async def caps_mss_scale(dut, case):
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @cocotb.parametrize(cap=[1518, 128])
 async def latency_under_retransmission(dut, cap):
-    """Every order's first beat follows the frame before it on the line by one cycle, or comes in cycle 3.
-
-    Behind a retransmitted frame that makes at most the rest of one capped frame plus 3 cycles.
-    """
+    """An order starts in cycle 3 or one cycle after the frame ahead of it, which is at most a capped frame."""
     rng = random.Random(SEED + cap)
     sessions = tuple(range(min(4, 1 << len(dut.s_trig_session))))
     env = await setup(dut, SEED + 5, sessions=sessions, bg_cap=cap, pacing=False,
@@ -351,7 +341,7 @@ async def latency_under_retransmission(dut, cap):
     await env.sleep(env.tick.cycles(400))
     faults = env.check_orders()
 
-    # Bound every order by the frame before it on the line: an order waits only for that frame
+    # Bound each order by the frame before it
     frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
     position = {id(f): i for i, f in enumerate(frames)}
     background_ids = {id(f) for f in env.background}
@@ -430,7 +420,7 @@ async def go_back_back_to_back(dut, case):
     env.log(f"cap {cap}, MSS {mss}: {outstanding} bytes outstanding in a ring of {ring}, go-back of {count}"
             f" segments of at most {size} bytes expected")
 
-    # Watch every cycle of the go-back, without fast-forward
+    # Watch the go-back without fast-forward
     env.fast_forward = False
     samples = record_line(env)
     arm = max(o.frame.end_cycle for o in orders if o.frame is not None and not isinstance(o.frame, str))
@@ -472,10 +462,9 @@ def retransmitted_frame(env, session, seq, length, rcv_nxt):
 # Stale resend after a session reset
 
 async def resend_round(env, schedule, rng, index, offset, kind, latency):
-    """Commit orders with the peer's ACKs lost, draw a fast retransmit and reset the session around it.
+    """Draw a fast retransmit and reset the session offset cycles from its predicted first beat.
 
-    The reset takes effect offset cycles after the predicted first beat of the resend. Returns
-    (resend frame or None, reset cycle, first beat predicted, third duplicate ACK end).
+    Returns the resend frame or None, the reset cycle, the predicted first beat and the third duplicate ACK's end.
     """
     session = 0
     info = await env.open_session(session, mss=64, isn=rng.getrandbits(32), remote_port=PEER_PORT_BASE + index,
@@ -492,7 +481,7 @@ async def resend_round(env, schedule, rng, index, offset, kind, latency):
     await env.cycles(50)
     env.peer.to_engine.loss = 0.0
 
-    # Three duplicate ACKs of SND.UNA with the window the engine holds
+    # Send three duplicate ACKs
     start = env.cycle + 20
     dups = []
     for k in range(3):
@@ -511,7 +500,7 @@ async def resend_round(env, schedule, rng, index, offset, kind, latency):
         return len(handshakes) > 0
 
     if predicted is not None and kind == "rst":
-        # The RST takes effect RST_EFFECT cycles after its last beat, and its 15 beats start one cycle after this
+        # Start the RST's 15 beats so that it takes effect at the offset
         rst = peer_frame(env, conn, m.RST | m.ACK)
         schedule.at(predicted + offset - RST_EFFECT - 14 - 1, lambda c: rst_sent.append(inject(env, rst, "RST")))
     elif predicted is not None:
@@ -521,7 +510,7 @@ async def resend_round(env, schedule, rng, index, offset, kind, latency):
         schedule.watch(watch_axil)
         cocotb.start_soon(abort_at(predicted + offset - 2))
 
-    # Wait for the resend and whatever the reset causes
+    # Wait for the resend
     await env.wait_for(lambda: env.cycle > third_end + (latency or 0) + 200 and env.mac.current is None, 20000,
                        "the end of the resend")
     await env.cycles(100)
@@ -529,7 +518,7 @@ async def resend_round(env, schedule, rng, index, offset, kind, latency):
         reset_cycle = handshakes[0] + ABORT_EFFECT
     if rst_sent:
         reset_cycle = rst_sent[0].end_cycle + RST_EFFECT
-    # The resend is the first frame after the duplicate ACKs that is not the RST of an abort
+    # Skip the RST of an abort
     resend = [f for f in env.mac.frames if f.start_cycle > third_end and (len(f.data) < 48 or not f.data[47] & m.RST)]
     frame = resend[0] if resend else None
     expected = retransmitted_frame(env, session, info.first_seq, 64, conn.snd_nxt)
@@ -538,15 +527,14 @@ async def resend_round(env, schedule, rng, index, offset, kind, latency):
     return frame, reset_cycle, predicted, third_end, expected
 
 
-# Cycles from an RST's last beat, and from a host abort's write handshake, to the reset's cycle
+# Cycles from an RST's last beat, and from a host abort's write handshake, to the reset
 RST_EFFECT = 13
 ABORT_EFFECT = 5
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 6, timeout_unit="ms")
 async def resend_reset_sweep(dut):
-    """An RST or a host abort swept across every beat of a fast retransmit: once the first beat is offered,
-    the resend ends with tuser unless its last beat went before the reset."""
+    """An RST or host abort swept across a fast retransmit cuts it with tuser unless its last beat went first."""
     rng = random.Random(98)
     env = await setup(dut, 98, sessions=(), timers={}, pacing=False, fast=False)
     schedule = Schedule(env)
@@ -554,7 +542,7 @@ async def resend_reset_sweep(dut):
     beats = (m.HEADER_BYTES + length + 3) // 4
 
     await env.write_template(0, 0, message(rng, length))
-    # Measure the fast retransmit's build time once, with no reset
+    # Measure the resend latency
     frame, _, _, third_end, expected = await resend_round(env, schedule, rng, 0, 0, "none", None)
     if frame is None or frame.status != MAC_OK:
         raise AssertionError("no fast retransmit on the line after three duplicate ACKs")
@@ -564,7 +552,7 @@ async def resend_reset_sweep(dut):
     await env.write(m.REG_COMMAND, (m.CMD_ABORT << 28) | 0)
     await env.cycles(200)
 
-    # One round per offset of the reset from the first beat, for both kinds of reset
+    # Sweep the reset offset
     outcomes = {}
     index = 1
     for kind in ("rst", "abort"):
@@ -585,8 +573,8 @@ async def resend_reset_sweep(dut):
             if frame is None:
                 continue
             last_offered = frame.first_valid[-1]
-            # The cut beat is valid the cycle after the reset's cycle; an abort waits a cycle for each event
-            # that control applies first, so its boundary is wider
+            # The cut beat is valid the cycle after the reset. An abort waits a cycle for each event
+            # that control applies first, so its margin is wider.
             margin = 2 if kind == "rst" else 4
             if reset_cycle is None:
                 faults.append(f"{kind} at {offset}: the reset was not issued")
@@ -617,7 +605,7 @@ async def resend_reset_sweep(dut):
 async def resend_back_to_back(dut, cap, mss):
     """A go-back over a full ring on an idle line leaves its segments with no idle MAC-ready cycle between them."""
     rng = random.Random(97 + cap + mss)
-    # ISN + 1 on a word boundary lets the whole ring be committed
+    # Commit the whole ring from ISN + 1 on a word boundary
     env = await setup(dut, 99, timers=dict(FAST_RTO, rto_max=400), bg_cap=cap, mss=mss, isn=0x3FFFFFFF)
     info = env.sessions[0]
     length = min(mss, 256)
@@ -635,7 +623,7 @@ async def resend_back_to_back(dut, cap, mss):
     env.log(f"cap {cap}, MSS {mss}: ring of {ring} bytes full, go-back of {len(expected)} segments of at most"
             f" {size} bytes expected")
 
-    # Record every cycle in which the MAC is ready and nothing is offered
+    # Record idle MAC-ready cycles
     idle = []
 
     def watch(cycle):
@@ -660,7 +648,7 @@ async def resend_back_to_back(dut, cap, mss):
     if others:
         faults.append(f"{len(others)} other frames on the line during the go-back")
 
-    # Idle MAC-ready cycles between consecutive resent frames
+    # Count idle cycles between frames
     gaps = []
     for before, after in zip(resent, resent[1:]):
         gaps.append(sum(1 for c in idle if before.end_cycle < c < after.cycle))

@@ -82,7 +82,7 @@ async def tick_rate(dut):
     faults = []
     for increment, modulus, cycles in ((64, 20625, 400000), (7, 10, 20000), (20624, 20625, 20000)):
         if (increment, modulus) != (64, 20625):
-            # Let a phase left above the new modulus drain before measuring
+            # Let a phase above the new modulus drain
             await env.configure_timers(tick_increment=increment, tick_modulus=modulus)
             await env.sleep(10000)
         first_cycle, first = await env.time_now()
@@ -109,7 +109,7 @@ async def zero_window_probe(dut):
     faults = env.check_orders()
     await env.sleep(2000)
 
-    # Close the window with an ACK; the probe timer starts as it is taken
+    # Close the window
     env.peer.set_window(conn, 0, cycle=env.cycle)
     closed = env.cycle
     await env.sleep(400)
@@ -121,7 +121,7 @@ async def zero_window_probe(dut):
     if conn.probes_answered < 5:
         faults.append(f"the peer answered {conn.probes_answered} probes, expected 5")
 
-    # Open the window: orders are accepted again and the probes stop
+    # Open the window
     env.peer.set_window(conn, 65535, cycle=env.cycle)
     opened = env.cycle
     await env.sleep(400)
@@ -148,7 +148,7 @@ async def zero_window_with_data_outstanding(dut):
     order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
     env.peer.to_peer.drop_if = None
 
-    # The peer lost the data and closes its window
+    # Lose the data, close the window
     env.peer.set_window(connection(env), 0, cycle=env.cycle)
     faults = env.check_orders()
     previous = order.frame.end_cycle
@@ -169,7 +169,7 @@ async def zero_window_with_data_outstanding(dut):
     if state != m.ESTABLISHED:
         faults.append(f"state {state} after {len(intervals)} expiries into a zero window, expected ESTABLISHED")
 
-    # Open the window: the data goes out at the next expiry and is acknowledged
+    # Open the window
     env.peer.set_window(connection(env), 65535, cycle=env.cycle)
     try:
         resent = await env.wait_segment(0, ("retransmit",), previous + 1, env.tick.cycles(250), "the data")
@@ -184,8 +184,7 @@ async def zero_window_with_data_outstanding(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def shrinking_window(dut):
-    """A window that shrinks below the MSS with data in flight: nothing goes past the new edge, the
-    probe runs once nothing is outstanding, and orders that fit are accepted."""
+    """A window shrunk below the MSS is never passed, and the probe starts once all is acknowledged."""
     rng = random.Random(SEED + 2)
     env = await setup(dut, SEED + 2, timers=PROBE_RTO)
     await env.write_template(0, 0, message(rng, 200))
@@ -195,7 +194,7 @@ async def shrinking_window(dut):
     orders = [env.order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(4)]
     await env.wait_until(lambda: all(o.final is not None for o in orders), 50000, "orders", step=16)
 
-    # Acknowledge half and shrink the window to 300 bytes past the new SND.UNA
+    # Shrink the window past SND.UNA
     env.peer.to_engine.loss = 0.0
     half = m.seq_add(info.first_seq, 400)
     env.peer_ack(0, ack=half, window=300)
@@ -209,7 +208,7 @@ async def shrinking_window(dut):
     if refused.final.code != m.REFUSED_CREDIT:
         faults.append(f"order past the shrunk window: {refused.final}, expected REFUSED_CREDIT")
 
-    # Acknowledge everything with the window still at 300: credit 300, below the MSS, so probes run
+    # Leave credit below the MSS
     env.peer.set_window(conn, 300, cycle=env.cycle)
     acked = env.cycle
     await env.sleep(300)
@@ -242,7 +241,7 @@ async def lost_window_update(dut):
         faults.append(f"peer window {conn.window} and credit {regs['credit']}, expected 40 and 40")
     last_ack = max(f.end_cycle for f in env.rx.sent)
 
-    # The application reads everything; the window update is lost
+    # Lose the window update
     env.peer.to_engine.drop_if = lambda frame: True
     env.peer.read(conn, cycle=env.cycle)
     await env.sleep(50)
@@ -252,7 +251,7 @@ async def lost_window_update(dut):
     if refused.final.code != m.REFUSED_CREDIT:
         faults.append(f"order before the probe: {refused.final}, expected REFUSED_CREDIT")
 
-    # The probe draws the window and orders are accepted again
+    # Probe for the window
     probe = await env.wait_segment(0, ("probe",), last_ack, env.tick.cycles(450), "the probe")
     faults += env.timing("probe after the last ACK", last_ack, probe.cycle, 50, late=200)
     faults += check_probe(env, 0, probe)
@@ -279,7 +278,7 @@ async def keepalive(dut):
     await env.sleep(1000)
     faults = env.check_orders()
 
-    # Answered keepalives come once per idle time after the last answer
+    # Answer the keepalives
     start = max(f.end_cycle for f in env.rx.sent)
     for index in range(3):
         item = await env.wait_segment(0, ("probe",), start + 1, env.tick.cycles(idle + 30), f"keepalive {index}")
@@ -288,7 +287,7 @@ async def keepalive(dut):
         await env.wait_until(lambda: any(f.end_cycle > item.cycle for f in env.rx.sent), 2000, "the answer", step=8)
         start = min(f.end_cycle for f in env.rx.sent if f.end_cycle > item.cycle)
 
-    # A segment from the peer in the middle of the idle time restarts it
+    # Restart the idle time
     await env.sleep(env.tick.cycles(idle // 2))
     env.peer.ack_now(conn, cycle=env.cycle)
     await env.wait_until(lambda: env.rx.sent[-1].end_cycle > start, 2000, "the window ACK", step=8)
@@ -297,7 +296,7 @@ async def keepalive(dut):
     item = await env.wait_segment(0, ("probe",), start + 1, env.tick.cycles(idle + 30), "keepalive after restart")
     faults += env.timing("keepalive after a received segment", restart, item.cycle, idle, late=200)
 
-    # The peer went silent after the restart: count keepalives, then the give-up with an RST
+    # Go silent until the give-up
     previous = item.cycle
     for index in range(count - 1):
         nxt = await env.wait_segment(0, ("probe",), previous + 1, env.tick.cycles(interval + 30),
@@ -381,7 +380,7 @@ async def rtos_on_one_tick(dut):
     env.log(f"{count} orders ended within {max(ends) - min(ends)} cycles")
     faults = env.check_orders()
 
-    # Every session resends after 50 us and again 100 us later; the line takes them one by one
+    # Expect resends at 50 and 150 us
     queue = 30 * count
     for session, order in zip(sessions, orders):
         first = await env.wait_segment(session, ("retransmit",), order.frame.end_cycle + 1, env.tick.cycles(80),
@@ -451,7 +450,7 @@ async def delayed_ack(dut):
     def acks_after(cycle):
         return env.engine_segments(0, ("ack",), cycle)
 
-    # One small segment: the ACK waits DELACK_TIME
+    # Delay the ACK of one segment
     arrived = await peer_sends(50, "a small segment")
     if model.arrive(50, True) != "delay":
         raise AssertionError("the model does not delay the ACK of a small segment")
@@ -461,7 +460,7 @@ async def delayed_ack(dut):
         faults.append(f"delayed ACK acknowledges {item.ack:08x}, expected {conn.snd_nxt:08x}")
     model.sent()
 
-    # Two full-size segments: the second is acknowledged at once
+    # Send two full-size segments
     first = await peer_sends(mss, "the first full segment")
     second = await peer_sends(mss, "the second full segment")
     expected = [model.arrive(mss, True), model.arrive(mss, True)]
@@ -474,7 +473,7 @@ async def delayed_ack(dut):
         faults.append(f"ACK of two full segments acknowledges {item.ack:08x}, expected {conn.snd_nxt:08x}")
     model.sent()
 
-    # A small segment and then an order: the order carries RCV.NXT and no separate ACK follows
+    # Let an order carry the ACK
     arrived = await peer_sends(30, "a segment before an order")
     await env.sleep(env.tick.cycles(20))
     order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
@@ -487,7 +486,7 @@ async def delayed_ack(dut):
     if late:
         faults.append(f"{len(late)} pure ACKs after an order carried RCV.NXT, first in cycle {late[0].cycle}")
 
-    # An out-of-order segment is answered at once
+    # Send out of order
     saved = conn.snd_nxt
     conn.snd_nxt = m.seq_add(conn.snd_nxt, 100)
     conn.send_buffer += bytes(100)
@@ -526,7 +525,7 @@ async def time_wait_expiry(dut):
     if state != m.FIN_WAIT_2:
         faults.append(f"state {state} after our FIN was acknowledged, expected FIN_WAIT_2")
 
-    # The peer closes; the engine acknowledges and waits in TIME_WAIT
+    # Close from the peer
     env.peer.send_fin(conn, cycle=env.cycle)
     ack = await env.wait_segment(0, ("ack",), fin.cycle + 1, 5000, "the ACK of the peer FIN")
     entered = ack.cycle
@@ -550,10 +549,7 @@ async def time_wait_expiry(dut):
 # Transmit timer under refusals for credit
 
 class Refusals:
-    """Triggers on one session once a microsecond, and back to back inside dense windows.
-
-    Each trigger is expected to be refused for credit; the watcher runs in the cycle loop.
-    """
+    """Triggers refused for credit once a microsecond, and back to back inside dense windows."""
 
     def __init__(self, env, session, template):
         self.env = env
@@ -574,7 +570,7 @@ class Refusals:
         if self.paused:
             return False
         if self.phase is not None:
-            # Locked to a tick of a whole number of cycles, at one phase of it
+            # Lock to one phase of the tick
             due = cycle % self.period == self.phase
         else:
             due = cycle >= self.next or any(start <= cycle <= end for start, end in self.dense)
@@ -607,8 +603,7 @@ async def expiry_under_refusals(env, refusals, what, session, kinds, start, us, 
 
 
 async def refusals_at_every_phase(env, conn, schedule, per_us, faults):
-    """With a microsecond of per_us cycles, lock one refusal a microsecond to each phase of the tick in turn
-    while the RTO and then the probe are due. Returns the cycles past each deadline."""
+    """Lock one refusal a microsecond to each phase of a sped-up tick while the RTO and then the probe are due."""
     refusals = Refusals(env, 0, 0)
     refusals.period = per_us
     schedule.watch(refusals.watch)
@@ -634,7 +629,7 @@ async def refusals_at_every_phase(env, conn, schedule, per_us, faults):
         late[("RTO", phase)] = resend.cycle - order.frame.end_cycle - env.tick.cycles(50)
         await env.wait_until(lambda: conn.rcv_nxt == env.sessions[0].next_seq, 2000, "the peer's data", step=4)
 
-        # An ACK of everything with a zero window starts the probe at the RTO
+        # Close the window for the probe
         env.peer.set_window(conn, 0, cycle=env.cycle)
         await env.wait_until(lambda: env.rx.idle() and not env.peer.outbox, 2000, "the zero-window ACK", step=4)
         acked = env.rx.sent[-1].end_cycle + 11
@@ -657,12 +652,10 @@ async def refusals_at_every_phase(env, conn, schedule, per_us, faults):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def timer_under_refusals(dut):
-    """Refusals for credit every microsecond while the RTO and then the zero-window probe of the session are
-    due: with a sped-up tick one refusal a microsecond at each phase of it in turn, and with the 1 us tick one
-    a microsecond and back to back around each deadline. Every expiry keeps the specification's bound."""
+    """RTO and probe expiries keep their bound under refusals for credit every microsecond and around each deadline."""
     rng = random.Random(100)
     per_us = 20
-    # Set the fast tick before any timer runs: lowering the modulus below the phase ticks in every cycle
+    # Set the fast tick before any timer runs, because a modulus below the phase ticks every cycle
     timers = dict(PROBE_RTO, retry_limit=8, tick_increment=64, tick_modulus=64 * per_us)
     env = await setup(dut, 100, timers=timers, fast=False,
                       peer=lambda s: PeerOptions(isn=rng.getrandbits(32), window=64))
@@ -673,7 +666,7 @@ async def timer_under_refusals(dut):
     faults = []
     await refusals_at_every_phase(env, conn, schedule, per_us, faults)
 
-    # Let an expiry that the refusals held back go, and take the ACK of everything with the window open
+    # Release held expiries
     env.peer.to_engine.loss = 0.0
     env.peer.set_window(conn, 64, cycle=env.cycle)
     await env.wait_until(lambda: conn.rcv_nxt == info.next_seq, env.tick.cycles(1000), "the peer's data", step=16)
@@ -681,7 +674,7 @@ async def timer_under_refusals(dut):
     env.peer.ack_now(conn, cycle=env.cycle)
     await env.sleep(400)
 
-    # Back to the 1 us tick; the RTO runs from the order's last beat and triggers are refused all along
+    # Refuse under the 1 us tick
     await env.configure_timers(tick_increment=64, tick_modulus=20625)
     env.peer.to_engine.loss = 1.0
     order = await env.send_order(0, 0, decision=COMMIT, decision_cycle=4)
@@ -696,7 +689,7 @@ async def timer_under_refusals(dut):
     schedule.watch(refusals.watch)
     resend = await expiry_under_refusals(env, refusals, "RTO", 0, ("retransmit",), order.frame.end_cycle, 50, faults)
 
-    # An ACK of everything with a zero window leaves nothing outstanding and starts the probe at the RTO
+    # Close the window for the probe
     env.peer.to_engine.loss = 0.0
     if resend is not None:
         await env.wait_until(lambda: conn.rcv_nxt == info.next_seq, 5000, "the peer's data", step=4)
@@ -708,7 +701,7 @@ async def timer_under_refusals(dut):
         faults.append(f"SND.UNA {regs['snd_una']:08x} after the ACK, expected {info.next_seq:08x}")
     probe = await expiry_under_refusals(env, refusals, "zero-window probe", 0, ("probe",), acked, 50, faults)
 
-    # The probe interval doubles while the window stays closed
+    # Expect a doubled probe interval
     if probe is not None:
         await expiry_under_refusals(env, refusals, "second probe", 0, ("probe",), probe.cycle, 100, faults)
     refusals.running = False
@@ -730,15 +723,14 @@ def peer_data(env, conn, data, cycle):
 
 
 async def delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead):
-    """Send new in-order data so that it takes effect offset cycles from the start of a frame carrying RCV.NXT.
+    """Send in-order data that takes effect offset cycles from the start of a frame carrying RCV.NXT.
 
-    The frame is an order triggered in cycle zero ("order"), the immediate ACK of an old segment that takes
-    effect in cycle zero ("ack"), or the delayed ACK of an earlier small segment that takes effect in cycle
-    zero ("delack"). lead is the cycles from zero to that frame's first beat, measured once. Returns the
-    faults of the round and (data effect - frame start, frame carries the data, frames acknowledging it).
+    The frame is an order, the ACK of an old segment or a delayed ACK, timed from cycle zero, and lead is its
+    measured start after cycle zero. Returns the faults and (data effect - frame start, frame carries the data,
+    frames acknowledging it).
     """
     conn = connection(env)
-    # Cycle zero sits at one phase of the whole-cycle microsecond, so timer frames keep their lead
+    # Keep cycle zero at one phase of the microsecond, so timer frames keep their lead
     zero = env.cycle + 200
     zero += -zero % per_us
     sent = []
@@ -755,7 +747,7 @@ async def delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead):
     received = conn.snd_nxt
     beats = (len(frame) + 3) // 4
     start = zero + lead + offset - 11 - (beats - 1)
-    # Receive frames start at least 16 cycles apart
+    # Space receive frames 16 cycles apart
     if variant != "order" and start < zero - 26 + 16:
         start = zero - 26 + 16
     schedule.at(start - 1, lambda c: sent.append(inject(env, frame, "new data")))
@@ -764,7 +756,7 @@ async def delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead):
     await env.sleep(env.tick.cycles(30))
     await env.wait_for(lambda: env.mac.current is None, 2000, "a quiet line")
 
-    # The frame that meets the data, and every frame that acknowledges the data
+    # Find the carrying frames
     frames = env.engine_segments(0, None, zero - 60)
     kind = "order" if variant == "order" else "ack"
     carrier = [s for s in frames if s.kind == kind]
@@ -773,7 +765,7 @@ async def delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead):
     first_frame = carrier[0]
     carrying = [s for s in frames if s.ack == received]
 
-    # The model: the data arms the delayed ACK, and a frame carrying its acknowledgment cancels it
+    # Predict from the model
     model = sm.DelayedAck(env.timers["delack_time"], env.sessions[0].mss)
     if model.arrive(len(data), True) != "delay":
         raise AssertionError("the model does not delay the ACK of a small in-order segment")
@@ -792,11 +784,10 @@ async def delayed_ack_round(env, schedule, rng, variant, offset, per_us, lead):
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def delayed_ack_meets_report(dut):
-    """New in-order data swept across the cycles in which an order, an immediate ACK or a delayed ACK carrying
-    RCV.NXT is sent: exactly one frame acknowledges the data, either that frame or the delayed ACK."""
+    """New data swept across an order, an immediate ACK and a delayed ACK is acknowledged by exactly one frame."""
     rng = random.Random(101)
     per_us = 40
-    # A microsecond of a whole number of cycles keeps timer frames at one phase; set it before any timer runs
+    # Use a microsecond of whole cycles to keep timer frames at one phase, set before any timer runs
     timers = {"delack_time": 5, "tick_increment": 64, "tick_modulus": 64 * per_us}
     env = await setup(dut, 101, timers=timers, pacing=False)
     env.peer.rto_cycles = env.tick.cycles(400)
@@ -805,7 +796,7 @@ async def delayed_ack_meets_report(dut):
     faults = []
     rounds = 0
     for variant, offsets in (("order", range(-45, 8)), ("ack", range(-20, 40)), ("delack", range(-40, 10))):
-        # Measure the frame's lead over cycle zero once, with the data well behind the frame
+        # Measure the frame's lead
         _, outcome = await delayed_ack_round(env, schedule, rng, variant, 400, per_us, 0)
         lead = 400 - outcome[0]
         env.log(f"{variant}: the frame starts {lead} cycles after cycle zero")
@@ -815,7 +806,7 @@ async def delayed_ack_meets_report(dut):
             if outcome is None:
                 faults += round_faults
                 continue
-            # Offsets that the receive spacing moves to the same cycle are counted once
+            # Count each cycle once
             if outcome[0] in seen:
                 continue
             seen.add(outcome[0])
@@ -823,7 +814,7 @@ async def delayed_ack_meets_report(dut):
             faults += round_faults
             env.log(f"{variant} at {offset}: (data effect - frame start, frame carries the data, frames"
                     f" acknowledging it) = {outcome}{' FAULT' if round_faults else ''}")
-    # The orders' acknowledgments depend on where the data fell, so only their results are checked here
+    # Where the data fell decides the orders' acknowledgments, so only their results are checked
     faults += [f"order at t0 {o.t0}: {o.final}" for o in env.orders if o.final is None or o.final.code != m.COMMITTED]
     env.log(f"{rounds} rounds, {len(faults)} faults")
     env.finish("delayed_ack_meets_report", extra=faults, peer=False, allowed=LOSS_WARNINGS)
@@ -849,7 +840,7 @@ async def time_wait_fin_again(dut):
     fin = await env.wait_segment(0, ("fin",), 0, 5000, "our FIN")
     await env.sleep(1000)
 
-    # The peer closes; the engine acknowledges its FIN and enters TIME_WAIT
+    # Close from the peer
     env.peer.send_fin(conn, cycle=env.cycle)
     ack = await env.wait_segment(0, ("ack",), fin.cycle + 1, 5000, "the ACK of the peer FIN")
     entered = env.rx.sent[-1].end_cycle + 11
@@ -859,7 +850,7 @@ async def time_wait_fin_again(dut):
         faults.append(f"state {state} after the peer FIN, expected TIME_WAIT")
     env.log(f"TIME_WAIT entered in cycle {entered}, ACK {ack.ack:08x} in cycle {ack.cycle}")
 
-    # The peer's connection is gone, so it sees no more frames; the FIN is sent again 60 us in
+    # Send the FIN again 60 us in, with the peer's connection gone
     env.peer.to_peer.drop_if = lambda frame: True
     await env.wait_until(lambda: env.cycle >= entered + env.tick.cycles(60), env.tick.cycles(80), "60 us", step=32)
     again = peer_frame(env, conn, m.FIN | m.ACK, seq=m.seq_add(conn.snd_nxt, -1))
@@ -876,7 +867,7 @@ async def time_wait_fin_again(dut):
                       f" expected an ACK at {snd_nxt:08x} of {conn.snd_nxt:08x}")
     env.log(f"second FIN took effect in cycle {restarted}, acknowledged in cycle {reply.cycle}")
 
-    # Poll the state until it leaves TIME_WAIT
+    # Poll until TIME_WAIT ends
     earliest, latest = model.expiry_window(env.tick, 300)
     closed = None
     while env.cycle < latest + env.tick.cycles(20):
