@@ -138,7 +138,7 @@ ENTRY_LAYOUT = [
 ]
 WIDTH = dict(ENTRY_LAYOUT)
 
-# Fields that control reads from the session table, each on port st_<field>
+# Session table fields that control reads, each on port st_<field>
 READ_FIELDS = ["state", "closing", "snd_una", "snd_nxt", "re", "rcv_nxt", "ws_ok", "peer_scale",
                "eff_mss", "credit"]
 
@@ -341,7 +341,7 @@ class Harness:
                 self.fin_held = None
                 continue
 
-            # Present the entry as written up to the previous edge
+            # Show the entry as last written
             session = int(dut.st_rd_session.value)
             show_entry(dut, self.table[session])
 
@@ -407,7 +407,7 @@ class Harness:
             else:
                 self.fin_held = (session, delay - 1)
 
-        # Record the handshake that the next edge makes
+        # Record the coming handshake
         ready = self.fin_held is None and self.rng.random() < self.fin_ready_chance
         dut.fin_req_ready.value = int(ready)
         if ready and int(dut.fin_req_valid.value):
@@ -431,7 +431,7 @@ class Harness:
     def serve_template(self):
         dut = self.dut
 
-        # Answer no earlier than the cycle after the request
+        # Answer from the next cycle on
         dut.tpl_rsp_valid.value = 0
         if self.tpl_responses:
             self.tpl_responses[0][0] -= 1
@@ -607,7 +607,7 @@ class Harness:
         requests = self.since(mark, "requests")
         assert [request[1:] for request in requests] == [(session, REQUEST_SYN)], f"requests {requests}"
 
-        # Order: init, key, header, state, then the SYN request
+        # Expect init, key, header, state, SYN
         assert init["cycle"] < cams[0][0] <= headers[0][0]
         assert headers[-1][0] < states[0][0] < requests[0][0]
 
@@ -746,7 +746,7 @@ async def test_slverr(dut):
     assert not harness.since(mark, "tpl_requests")
     assert (await harness.read_okay(COMMAND_STATUS)) & 1 == 0
 
-    # Sessions and templates the build does not have
+    # Address absent sessions and templates
     absent = []
     if harness.sessions < 64:
         session = rng.randrange(harness.sessions, 64)
@@ -806,7 +806,7 @@ async def test_open(dut):
         config = harness.random_config()
         await harness.configure(config)
 
-        # Hold the open with an order in flight and a pending frame
+        # Hold the open behind traffic
         harness.inflight = [None, session] if round_index % 2 else [session, None]
         harness.pending = {session}
         mark = harness.mark()
@@ -820,7 +820,7 @@ async def test_open(dut):
         assert not harness.since(mark, "cam_writes") and not harness.since(mark, "state_writes")
         harness.pending = set()
 
-        # A resend of the session still offered holds the open, one of another session does not
+        # Hold the open for an offered resend
         harness.offered = session
         await harness.cycles(40)
         assert not harness.since(mark, "init_writes") and not harness.since(mark, "state_writes"), (
@@ -873,7 +873,7 @@ async def test_open_refused(dut):
     await harness.write_okay(OPEN_MSS, 1460)
     await harness.write_okay(OPEN_RCV_SCALE, 14)
 
-    # A bad parameter is reported before the state
+    # Report a bad parameter first
     session = 1 % harness.sessions
     harness.table[session]["state"] = ESTABLISHED
     await harness.write_okay(OPEN_MSS, 10)
@@ -885,7 +885,7 @@ async def test_open_refused(dut):
         await harness.command(1, session)
         assert await harness.wait_idle() == RESULT_NOT_CLOSED, f"state {state}"
 
-    # Close and abort of a CLOSED session, close of an open one, unknown commands
+    # Send wrong-state and unknown commands
     for code in [2, 3]:
         await harness.command(code, 0)
         assert await harness.wait_idle() == RESULT_NOT_OPEN, f"command {code} on CLOSED"
@@ -930,7 +930,7 @@ async def test_abort(dut):
         assert requests[0][0] > cycle
         dut._log.info("abort from state %d checked", state)
 
-    # Reopen waits for the RST still pending
+    # Reopen behind a pending RST
     session = 0
     harness.table[session]["state"] = ESTABLISHED
     await harness.command(3, session)
@@ -946,7 +946,7 @@ async def test_abort(dut):
     assert await harness.wait_idle() == RESULT_DONE
     harness.check_open(mark, session, config)
 
-    # Parser RST and abort back to back on one session
+    # Reset and abort back to back
     harness.table[session]["state"] = ESTABLISHED
     mark = harness.mark()
     write = cocotb.start_soon(harness.command(3, session))
@@ -1052,7 +1052,7 @@ async def test_events_random(dut):
         while harness.events:
             await harness.cycles(1)
         await harness.cycles(4)
-        # Move closed sessions on so later events apply
+        # Move closed sessions on
         for session, state in enumerate(model):
             if state == CLOSED and rng.random() < 0.5:
                 model[session] = rng.choice([SYN_SENT, ESTABLISHED, FIN_WAIT_1, LAST_ACK])
@@ -1163,7 +1163,7 @@ async def test_reset_mid_open(dut):
     session = rng.randrange(harness.sessions)
     config = harness.random_config()
 
-    # Reset while waiting, then while the header is being written
+    # Reset while waiting and writing
     for phase in ["waiting", "header"]:
         await harness.configure(config)
         mark = harness.mark()
@@ -1334,13 +1334,13 @@ async def test_close(dut):
         assert harness.table[session]["closing"] == 1
         assert await harness.read_okay(session_register(session, 0)) == start | 0x10
 
-        # A second close while the FIN waits changes nothing
+        # Close again while the FIN waits
         await harness.command(2, session)
         assert await harness.wait_idle() == RESULT_DONE
         assert len(harness.since(mark, "state_writes")) == 1
         assert int(dut.fin_req_valid.value) and int(dut.fin_req_session.value) == session
 
-        # Launch takes the FIN and reports it sent
+        # Take the FIN
         harness.fin_ready_chance = 1.0
         await wait_for(harness, lambda: len(harness.since(mark, "state_writes")) == 2)
         await harness.cycles(3)
@@ -1352,7 +1352,7 @@ async def test_close(dut):
         assert requests[0][0] == writes[1][0] + 1, "FIN request one cycle after the state write"
         assert not harness.since(mark, "resets") and not harness.since(mark, "cam_writes")
 
-        # Close in the new state is a wrong state
+        # Close in the new state
         await harness.command(2, session)
         assert await harness.wait_idle() == RESULT_WRONG_STATE
         harness.table[session]["state"] = CLOSED
@@ -1379,7 +1379,7 @@ async def test_close_many(dut):
             await harness.command(2, session)
             assert await harness.wait_idle() == RESULT_DONE
 
-        # Abort the session offered on fin_req, and in odd rounds one still pending as well
+        # Abort the offered session
         assert int(dut.fin_req_valid.value), "no FIN offered"
         offered = int(dut.fin_req_session.value)
         assert offered == sessions[0], "first closed session not offered"
@@ -1493,7 +1493,7 @@ async def test_error_status_and_irq(dut):
     await harness.cycles(4)
     assert await harness.read_okay(ERROR_STATUS) == 1 << ERROR_STRATEGY
 
-    # Enable and check the interrupt within 3 cycles
+    # Enable and check the interrupt
     await harness.write_okay(ERROR_ENABLE, 1 << ERROR_STRATEGY)
     await harness.cycles(3)
     assert int(dut.irq.value) == 1 and await harness.read_okay(IRQ_STATUS) == 1
@@ -1512,7 +1512,7 @@ async def test_error_status_and_irq(dut):
     assert int(dut.irq.value) == 0
     await harness.write_okay(ERROR_STATUS, 0x3F)
 
-    # Session events raise irq through EVENT_ENABLE
+    # Raise session events
     sessions = [0, harness.sessions - 1] + ([33] if harness.sessions > 33 else [])
     for session in sessions:
         harness.table[session]["state"] = SYN_SENT
@@ -1751,7 +1751,7 @@ async def test_counters_random(dut):
 
     reads = 0
     for phase in range(6):
-        # Random traffic, bursts of every source on one session, and one counter back to back
+        # Run traffic, bursts and back-to-back counts
         plan = [generator.cycle(0.5) for _ in range(50)]
         plan += [generator.burst(rng.choice(sessions))]
         plan += [generator.cycle(0.5) for _ in range(50)]
@@ -1772,7 +1772,7 @@ async def test_counters_random(dut):
             await check_counter(harness, model, key)
         dut._log.info("phase %d: %d stimulus cycles so far, %d host reads", phase, len(harness.applied), reads)
 
-    # Quiet: every counter exact where its last clear saw no event
+    # Check exact counters when quiet
     exact = 0
     for key in keys:
         clear_start, clear_end = model.clears[key]
@@ -1797,7 +1797,7 @@ async def test_counter_clear_meets_increment(dut):
     for key in keys:
         await clear_counter(harness, model, key)
     for trial in range(40):
-        # Refusals come at most every 3 cycles and segments every 15
+        # Refuse every 3 cycles, send every 15
         plan = []
         for index in range(120):
             values = {"field_drop": int(rng.random() < 0.6)}
@@ -1885,7 +1885,7 @@ async def test_counter_read_first_cycle_after_reset(dut):
     await harness.cycles(20)
     dut.rst.value = 1
     harness.in_reset = True
-    # The AXI master idles its channels when reset rises, so drive the read after that
+    # Drive the read after reset rises, because the AXI master idles its channels then
     await harness.cycles(1)
     dut.s_axil_araddr.value = key_address(key)
     dut.s_axil_arvalid.value = 1
@@ -1933,9 +1933,9 @@ async def test_sources_first_cycle_after_reset(dut):
         await clear_counter(harness, model, key)
     dut._log.info("%d counters cleared before reset", len(keys))
 
-    # Queue a pulse of every source for the second and third cycles after reset. Sources are reset
-    # with control, so the first cycle after reset carries no event. The sessions swap in the third
-    # cycle, because a timer fires a session again only after its last expiry was counted.
+    # Pulse every source in the second and third cycles after reset. The first cycle carries no
+    # event, because the sources are reset with control. The sessions swap in the third cycle, because
+    # a timer fires a session again only after its last expiry was counted.
     dut.rst.value = 1
     harness.in_reset = True
     await harness.cycles(3)
@@ -1948,7 +1948,7 @@ async def test_sources_first_cycle_after_reset(dut):
         if len(key) == 1 or key[0] == "drop":
             model.clear(key, reset_cycle, reset_cycle)
 
-    # Clear a counter right after reset; it must be answered while the increments are queued
+    # Clear a counter while the increments are queued
     cleared = (0, ORDERS_LAUNCHED)
     await clear_counter(harness, model, cleared)
     dut._log.info("clear of ORDERS_LAUNCHED answered in cycle %d, reset ended in cycle %d",
@@ -1991,7 +1991,7 @@ async def test_state_sources_random(dut):
         harness.table[session]["state"] = states[session]
         harness.table[session]["closing"] = closing[session]
 
-    # Plan the inputs and step the arbitration model alongside
+    # Plan inputs and step the model
     pending = set()
     expire_codes = {}
     fins = []
@@ -2019,7 +2019,7 @@ async def test_state_sources_random(dut):
             values = {key: value for key, value in values.items() if key == "_reopen"}
         plan.append(values)
 
-        # One state change at this edge, parser event first, then expiries, then FINs
+        # Apply the parser event, expiries, then FINs
         owner = None
         if values.get("ev_valid"):
             owner = ("event", values["ev_session"], values["ev_code"])
@@ -2050,7 +2050,7 @@ async def test_state_sources_random(dut):
             states[session] = after
             closing[session] = keep
             if after == CLOSED and state != CLOSED and index < 330:
-                # Reopen it behind the unit's back once the CLOSED write has landed
+                # Reopen once CLOSED has landed
                 blocked[session] = index + 8
                 reopens[index + 6] = (session, rng.choice([SYN_SENT, ESTABLISHED, CLOSE_WAIT,
                                                            FIN_WAIT_1, LAST_ACK]))

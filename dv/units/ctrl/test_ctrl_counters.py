@@ -79,7 +79,7 @@ class Bench:
             await RisingEdge(dut.clk)
             await FallingEdge(dut.clk)
             if int(dut.host_done.value):
-                # Hold the request through the cycle of its answer, as the registers do
+                # Hold the request through its answer
                 data = int(dut.host_rdata.value)
                 await RisingEdge(dut.clk)
                 dut.host_valid.value = 0
@@ -166,7 +166,7 @@ async def test_three_sources_consecutive(dut):
         bench.add(session, 12)
         await bench.idle(rng.randint(3, 20))
 
-        # Read while the increments may still be on their way, then once they have settled
+        # Read before and after settling
         index = rng.choice(indexes)
         value = await bench.read(session, index)
         assert value <= bench.expect[(session, index)], f"read ahead of the events: {value}"
@@ -205,7 +205,7 @@ async def test_aborted_exact_at_every_read(dut):
     for index in counters:
         await bench.clear(session, index)
 
-    # Each case lists (code, order forced) in result order; 9 is FORCED_RANGE, 1 is ABORTED
+    # List (code, order forced) in result order, with 9 for FORCED_RANGE and 1 for ABORTED
     cases = {
         "younger forced, older ends after it": [(9, 1), (1, 0), (1, 1)],
         "older forced, younger aborted plainly": [(9, 1), (1, 1), (1, 0)],
@@ -235,7 +235,7 @@ def worst_results(rng, cycles):
     plan = [None] * cycles
     next_commit = 0
     for cycle in range(0, cycles - 4, 3):
-        # Commit one order per 14-cycle frame and abort or refuse every other trigger
+        # Commit one order per frame
         if cycle >= next_commit:
             plan[cycle] = (0, rng.randint(1, 256))
             next_commit = cycle + 14
@@ -244,7 +244,7 @@ def worst_results(rng, cycles):
         else:
             plan[cycle] = (rng.randint(2, 6), 0)
 
-    # Empty the launch's four-entry result queue in consecutive cycles now and then
+    # Empty the result queue at once
     for start in range(40, cycles - 8, 97):
         plan[start:start + 4] = [(rng.randint(8, 14), 0), (1, 0), (rng.randint(2, 6), 0), (1, 0)]
         plan[start + 4:start + 6] = [None, None]
@@ -298,7 +298,7 @@ async def test_worst_bursts(dut):
         else:
             bench.add(session, ORDERS_REFUSED)
 
-    # Receive a frame every 16 cycles that counts three times or is dropped, with a fast retransmit
+    # Receive a frame every 16 cycles
     for cycle in range(1, cycles, 16):
         session = rng.choice(watched)
         if rng.random() < 0.7:
@@ -315,13 +315,13 @@ async def test_worst_bursts(dut):
             bench.add(session, SEGMENTS_RECEIVED)
             bench.add(session, SEGMENTS_DROPPED)
 
-    # Send a retransmitted segment every 14 cycles
+    # Resend every 14 cycles
     for cycle in range(2, cycles, 14):
         session = rng.choice(watched)
         plan[cycle].update(rtx_sent_valid=1, rtx_sent_session=session)
         bench.add(session, SEGMENTS_RETRANSMITTED)
 
-    # Fire the RTO of every session within one microsecond, twice
+    # Fire every RTO twice
     storm_gap = max(1, 322 // bench.sessions)
     for start in (500, 2000):
         for index, session in enumerate(sessions):

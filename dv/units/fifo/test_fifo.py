@@ -27,7 +27,7 @@ async def start(dut):
         assert int(dut.m_valid.value) == 0, "m_valid high in reset"
     dut.rst.value = 0
 
-    # Expect ready still low in the first cycle after reset
+    # Expect ready low after reset
     assert int(dut.s_ready.value) == 0, "s_ready high in the first cycle after reset"
     await FallingEdge(dut.clk)
 

@@ -228,7 +228,7 @@ class Env:
             dut.hold_addr.value = self.rng.getrandbits(len(dut.hold_addr))
         return fire
 
-    # Drop the later strategy events of a trigger that a held or invalid template refuses
+    # Drop the strategy events of a refused trigger
     def cancel_refused(self):
         script = self.last_fire
         if script is None or not script.cancel_if_refused or self.cycle != script.handshake + 1:
@@ -242,7 +242,7 @@ class Env:
                     self.events.get(cycle, {}).pop(key, None)
             script.cancelled = True
 
-    # Land or hold the pending host write, as the template store does
+    # Land or hold the host write
     def step_write(self, rec):
         if not self.writes:
             return
@@ -541,7 +541,7 @@ def evaluate(env):
                 if order.accepted and order.frame is not None and order.frame[-1]["transfer"] < cycle:
                     pushes.append((cycle, order.handshake, 1, ABORTED, order))
 
-        # Session reset, sparing an order whose last beat was loaded before this cycle
+        # Session reset, sparing an order whose last beat was loaded already
         if rec["reset_valid"]:
             for order in orders:
                 if (order.accepted and order.session == rec["reset_session"] and order.forced is None
@@ -620,7 +620,7 @@ def evaluate(env):
         out = max(cycle + 1, next_free)
         next_free = out + 1
         template = order_template(env, order)
-        # Mark every result of an order that had a forced abort, the forced result included
+        # Mark the results of a forced order
         order_forced = int(kind == 0 or (code == ABORTED and order.forced is not None))
         expected_results.append((out, code, order.session, order.seq, template.length, order_forced))
     observed = [(r["cycle"], r["m_result_code"], r["m_result_session"], r["m_result_seq"], r["m_result_length"],
@@ -652,7 +652,7 @@ def evaluate(env):
             assert not busy, f"cycle {rec['cycle']}: FIN with an order of the session in flight"
     assert sum(r["fin_done_valid"] for r in records) == len(fins), "FIN done count"
 
-    # Order wait from the handshake to the first transfer or the refusal
+    # Order wait to first transfer or refusal
     waiting = set()
     for order in orders:
         end = order.frame[0]["transfer"] if order.accepted else order.handshake + 2

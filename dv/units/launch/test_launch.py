@@ -115,7 +115,7 @@ async def test_refusals(dut):
     ]
     for template, apply, _ in plan:
         env.add(OrderScript(1, template, decision=(1, "commit"), gap=40, setup=apply))
-    # Second order of a session is refused for the first one's in-flight length
+    # Refuse for the first order's length
     env.add(OrderScript(2, 0, decision=(0, "commit"), gap=40, setup=state(credit=100)))
     env.add(OrderScript(2, 0, decision=(0, "commit"), gap=0))
     env.add(OrderScript(2, 0, decision=(0, "commit"), gap=100, setup=state(credit=64)))
@@ -233,7 +233,7 @@ async def test_session_reset(dut):
 async def test_forced_flag_across_orders(dut):
     """An older aborted order ends after the younger order's forced abort; each result names its own order."""
     env = await setup(dut, 12)
-    # Hold the MAC so the older order's cut beat waits while the younger one is forced
+    # Force the younger order behind a stall
     env.add(OrderScript(0, 0, decision=(4, "abort"), stalls=range(3, 40)))
     env.add(OrderScript(0, 0, fields=[(3, 50, 0x1)], decision=(6, "abort"), gap=0))
     await env.run_until_idle()
@@ -277,7 +277,7 @@ async def test_reset_sweep(dut):
     orders = evaluate(env)
     by_script = {id(order.script): order for order in orders}
 
-    # Check each order against the reset rule as the specification states it
+    # Check each order against the reset rule
     advanced = 0
     for name, offset, first, second in plan:
         order = by_script[id(first)]
@@ -500,7 +500,7 @@ async def held_run(dut, seed, decision, arrivals, kinds):
     orders = evaluate(env)
     assert not env.writes, f"{len(env.writes)} host writes never landed"
 
-    # Check each write against the orders in flight when it first waited
+    # Check writes against orders in flight
     report = []
     for write in env.write_log:
         assert write.met is not None, f"write at {write.arrive} never met an order"

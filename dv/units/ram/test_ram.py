@@ -52,7 +52,7 @@ async def random_single_port(dut):
     mask = (1 << cfg["width"]) - 1
     await start(dut)
 
-    # Bias addresses toward a few hot words and the bank edges
+    # Bias toward hot words and bank edges
     hot = [0, cfg["depth"] - 1, 255 % cfg["depth"], 256 % cfg["depth"], 2047 % cfg["depth"]]
     model = {}
     expected = None
@@ -75,7 +75,7 @@ async def random_single_port(dut):
         dut.wdata.value = data
         await FallingEdge(dut.clk)
 
-        # Update the model at the edge just passed
+        # Update the model
         if enable and write:
             model[address] = data
         elif enable:

@@ -139,7 +139,7 @@ class Bench:
         self.request = None
         self.pending.clear()
 
-        # Offer a read in the first cycle after reset; it must wait a cycle
+        # Offer a read right after reset, which must wait a cycle
         assert int(self.dut.host_ready.value) == 0, "host_ready high in the first cycle after reset"
 
     def idle(self):
@@ -192,7 +192,7 @@ class Bench:
         dut = self.dut
         self.model.settle(self.cycle_count)
 
-        # Check a response against the snapshot taken when its request was accepted
+        # Check against the request's snapshot
         if int(dut.host_rsp_valid.value):
             assert self.pending, "host response with no request"
             session, word, expected = self.pending.popleft()
@@ -203,7 +203,7 @@ class Bench:
                     assert got == byte, f"session {session} word {word:#x} lane {lane}: {got:#04x}, expected {byte:#04x}"
                     self.stats["bytes_checked"] += 1
 
-        # Offer a host read and hold it until accepted
+        # Offer and hold a host read
         if self.request is None and self.rng.random() < read_rate:
             self.request = self.new_request(sessions)
         if self.request is not None:
@@ -308,7 +308,7 @@ async def random_orders(dut):
     dut._log.info("%d sessions wrapped past 2^32", wrapped)
     assert wrapped > 0, "no session wrapped its sequence number"
 
-    # Run one session more than twice around its ring
+    # Run twice around the ring
     laps_orders = 2 * bench.model.ring_bytes // 200 + 2
     await bench.traffic(laps_orders, sessions[:1], read_rate=0.3, abort_rate=0.1, long_orders=True)
     bench.log("ring laps")
@@ -356,7 +356,7 @@ async def reset_mid_order(dut):
         await bench.step(0.3, sessions)
     await bench.reset(cycles=2)
 
-    # Offer a read in the first cycle after reset
+    # Read right after reset
     reads = bench.stats["reads"]
     bench.request = (sessions[0], 0)
     await bench.step(0.0, sessions)

@@ -82,7 +82,7 @@ class Session:
                      "frames": 0, "poisoned": 0}
         self.reset_cycle = None
 
-        # Header template with every per-frame field zero
+        # Zero every per-frame header field
         self.remote_mac = bytes(rng.getrandbits(8) for _ in range(6))
         self.local_mac = bytes(rng.getrandbits(8) for _ in range(6))
         self.local_ip = bytes(rng.getrandbits(8) for _ in range(4))
@@ -413,7 +413,7 @@ class Env:
         if init is not None:
             self.sessions[init[1]].end_recovery(self.cycle)
 
-        # Parser events, at least 15 cycles apart
+        # Space parser events 15 cycles apart
         seg = None
         if self.seg_queue and self.cycle - self.last_seg >= SEG_SPACING:
             seg = self.seg_queue.popleft()
@@ -512,18 +512,18 @@ class Env:
         dut = self.dut
         valid = int(dut.m_rtx_tvalid.value)
 
-        # A frame is offered when tvalid rises or follows a last beat
+        # Find the offered frame
         if valid and self.frame_offered is None:
             self.frame_offered = self.cycle
             self.visible = {}
         if valid:
-            # Beat index shown in this cycle, and whether it is the last
+            # Find the shown beat
             shown = 0 if self.frame is None else self.frame_beats
             self.visible[self.cycle] = (shown, int(dut.m_rtx_tlast.value))
         elif self.ready and self.frames and self.frame is None:
             self.idle_ready.append(self.cycle)
 
-        # Reports registered in the cycle after the first beat
+        # Record the reports
         if int(dut.sent_valid.value):
             assert int(dut.ack_sent_valid.value), "sent_valid without ack_sent_valid"
             assert int(dut.sent_session.value) == int(dut.ack_sent_session.value)
@@ -537,7 +537,7 @@ class Env:
         if int(dut.fast_valid.value):
             self.on_fast(int(dut.fast_session.value))
 
-        # Take the beat transferred at the coming edge
+        # Take the coming beat
         if valid and self.ready:
             data = int(dut.m_rtx_tdata.value)
             keep = int(dut.m_rtx_tkeep.value)
@@ -593,7 +593,7 @@ class Env:
         assert state not in (STATE_CLOSED, STATE_SYN_SENT), f"session {index}: recovery in state {state}"
         assert una != nxt, f"session {index}: recovery with nothing outstanding"
 
-        # Decided from ACKs compared up to the edge before
+        # Apply ACKs compared before this edge
         apply = self.cycle
         session.settle_recovery(apply - 1)
         assert not session.recovery, f"session {index}: fast retransmit in recovery"
@@ -618,7 +618,7 @@ class Env:
         ports = (int.from_bytes(frame[34:36], "big"), int.from_bytes(frame[36:38], "big")) if len(frame) >= 38 else None
         session = self.by_ports.get(ports)
         if session is None:
-            # Too short to name its session: take the latest reset among the open frames
+            # Take the latest reset among the open frames for a frame too short to name its session
             candidates = [s for s in self.sessions if s.reset_cycle is not None and s.reset_cycle >= offered]
             assert candidates, f"poisoned frame of {len(frame)} bytes with no reset after its offer"
             session = max(candidates, key=lambda s: s.reset_cycle)
@@ -665,7 +665,7 @@ class Env:
         assert frame[52:54] == b"\x00\x00", f"session {index}: urgent pointer"
         assert ack in session.acks, f"session {index}: acknowledgment {ack:#x} never RCV.NXT"
 
-        # Payload equals the committed bytes and stays below SND.NXT, and below the FIN
+        # Check the payload against the ring
         payload = frame[HEADER_BYTES:]
         limit = min(max(session.eff_mss, 1), max(self.cap, 64) - 58)
         assert len(payload) <= limit, f"session {index}: segment of {len(payload)} bytes over {limit}"
@@ -680,15 +680,15 @@ class Env:
             assert value == expected, (f"session {index}: byte at {(seq + offset) & MASK32:#x} is {value:#04x}, "
                                        f"committed {expected:#04x}")
 
-        # No frame of a reset session is offered after the reset, and one offered before it
-        # leaves whole only when its last beat was already shown
+        # Check frames of a reset session. One offered before the reset leaves whole only when its
+        # last beat was already shown.
         if session.reset_cycle is not None:
             assert offered <= session.reset_cycle, f"session {index}: frame offered after its reset"
             if session.reset_cycle in self.visible:
                 assert self.visible[session.reset_cycle][1], (
                     f"session {index}: frame sent whole after a reset in cycle {session.reset_cycle}")
 
-        # The first beat is reported in the next cycle
+        # Expect the report a cycle later
         report = self.reports.pop(start + 1, None)
         assert report == (index, ack), f"session {index}: first-beat report {report}, expected {(index, ack)}"
 
@@ -787,7 +787,7 @@ async def go_back_segments(dut):
         await env.settle()
         env.check_done(sessions)
 
-        # Without ACKs every session's segments run in order from SND.UNA in full-size pieces
+        # Expect full segments from SND.UNA
         size = min(mss, cap - 58)
         for session in sessions:
             frames = [f for f in env.frames[before:] if f[0] == session.index]
@@ -802,7 +802,7 @@ async def go_back_segments(dut):
             assert point == session.nxt, f"session {session.index}: go-back ended at {point:#x}"
             assert len(frames) == -(-span // size)
 
-        # Report the segment rate with the line always ready
+        # Report the segment rate
         starts = [f[3] for f in env.frames[before:]]
         if len(starts) > 1:
             rate = (starts[-1] - starts[0]) / (len(starts) - 1)
@@ -846,7 +846,7 @@ async def random_traffic(dut):
                 session.acks.add(session.rcv_nxt)
             await env.run(env.rng.choice([1, 2, 5, 20]))
 
-        # Stop ACKs and let every go-back finish
+        # Stop ACKs and settle
         await env.settle()
         env.check_done(sessions)
         env.log(f"round {round_index + 1}")
@@ -869,7 +869,7 @@ async def ack_during_read(dut):
     landed = {}
 
     def note_ack(target, value):
-        # Record whether the segment was still planned or read when the ACK came
+        # Record the segment's stage
         planning = 1 <= int(dut.u_sched.plan_state_reg.value) <= 5
         reading = int(dut.u_builder.build_state_reg.value) in (1, 2)
         landed["early"] = planning or reading
@@ -883,7 +883,7 @@ async def ack_during_read(dut):
         before = len(env.frames)
         env.rto(session)
 
-        # Acknowledge part of the first segment while it is read, then refill the freed words at once
+        # ACK the segment being read
         await env.run(20 + 40 * attempt)
         env.ack(session, old_una + env.rng.randrange(1, 600))
         while not landed:
@@ -917,7 +917,7 @@ async def second_rto_restarts(dut):
         for session in sessions:
             env.rto(session)
 
-        # Let a few segments out, then expire again
+        # Expire again after a few segments
         while len([f for f in env.frames if f[3] > env.cycle - 2000]) < 4:
             await env.run(1)
         before = len(env.frames)
@@ -960,7 +960,7 @@ async def restart_at(env, session, condition, label):
             break
     assert applied, f"{label}: restart never met its case"
 
-    # Follow the planner to the first job of the session after the restart
+    # Follow the planner after the restart
     chained_read = None
     for _ in range(5000):
         await env.step()
@@ -1287,7 +1287,7 @@ async def recovery(dut):
         assert fast == 1 and len(frames) == 1 and frames[0][1] == point, f"no fast retransmit after recovery {frames}"
         env.check_done(sessions)
 
-        # Move SND.UNA and SND.NXT on by 2^31, as after that many bytes, and fast retransmit again
+        # Move both edges on by 2^31 and retransmit again
         env.ack(session, session.nxt)
         await env.settle()
         frames, fast = await dup_frames()
@@ -1400,7 +1400,7 @@ async def reset_before_first_beat(dut):
         for session in sessions:
             env.rto(session)
 
-        # Wait for a frame whose slot is being read and whose first beat is not offered yet
+        # Find a slot being read
         victim = None
         for _ in range(20_000):
             await env.step()
@@ -1442,7 +1442,7 @@ async def reset_across_resend(dut):
             env.rto(session)
             env.rto(other)
 
-            # Reset the session a given number of cycles after its first frame is offered
+            # Reset after the first frame is offered
             while not (env.frame_offered == env.cycle
                        and int(dut.u_builder.slot_session_reg[int(dut.u_builder.send_slot_reg.value)].value)
                        == session.index):
@@ -1455,7 +1455,7 @@ async def reset_across_resend(dut):
             await env.settle()
             env.check_done([other])
 
-            # With the line always ready the shown beat is known: a poisoned frame unless it was the last
+            # Expect a poisoned frame unless the last beat was shown, which is known with the line always ready
             if ready_rate == 1.0 and shift < beats - 1:
                 assert shown == (shift, 0), f"beat shown {shown} at shift {shift}"
                 assert env.stats["poisoned"] == poisoned + 1, f"shift {shift}: no poisoned frame"
@@ -1510,9 +1510,9 @@ async def back_to_back_go_back(dut):
             dut._log.info("cap %d, MSS %d, line always ready: one segment every %.1f cycles, %d idle ready cycles",
                           cap, mss, rate, idle)
 
-    # Go-backs of three sessions take turns. A short last segment of one session followed by a full one
-    # of another can leave a few ready cycles idle, because the full one takes longer to build than the
-    # short one to send; only the figure is reported.
+    # Let the go-backs of three sessions take turns and report the idle cycles only. A short last
+    # segment followed by a full one of another session can leave a few ready cycles idle, because
+    # the full one takes longer to build than the short one to send.
     for cap, mss in ((64, 1460), (1518, 64)):
         count, rate, idle = await measure_go_back(env, sessions, cap, mss, pause=6)
         dut._log.info("cap %d, MSS %d, three sessions, MAC pause 6: %d segments, one every %.1f cycles, "

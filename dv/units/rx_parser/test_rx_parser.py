@@ -130,7 +130,7 @@ class Harness:
             assert to_int(dut.s_axis_rx_tready) == 0, "rx tready high in reset"
         dut.rst.value = 0
 
-        # Expect ready still low in the first cycle after reset
+        # Expect ready low after reset
         assert to_int(dut.s_axis_rx_tready) == 0, "rx tready high in the first cycle after reset"
         cocotb.start_soon(self.run())
         await FallingEdge(dut.clk)
@@ -244,14 +244,14 @@ class Harness:
                     to_int(dut.seg_valid):
                 self.result_cycles.append(self.cycle)
 
-            # Choose the host ready for the next edge and take the beat it accepts
+            # Take the host beat
             ready = self.cycle in self.host_ready_cycles or \
                 (not self.host_stalled and self.rng.random() < self.host_ready_rate)
             dut.m_axis_host_tready.value = int(ready)
             if ready and to_int(dut.m_axis_host_tvalid):
                 self.take_host_beat()
 
-            # Drive the MAC side, then any launch write due in this cycle
+            # Drive the MAC side and launch writes
             self.drive()
             self.drive_nxt()
 
@@ -317,14 +317,14 @@ class Harness:
         dut.s_axis_rx_tuser.value = int(user)
         self.beat_ready = bool(to_int(dut.s_axis_rx_tready))
 
-        # Place host transfers that wait for beat 11 of this frame
+        # Place host transfers at beat 11
         if self.beat_ready:
             if self.frame_beats == 11:
                 self.host_ready_cycles.update(self.cycle + cycles for cycles in self.after_beat_11)
                 self.after_beat_11.clear()
             self.frame_beats = 0 if last else self.frame_beats + 1
 
-        # Place launch writes that wait for this last beat
+        # Place launch writes at the last beat
         if last and self.beat_ready:
             self.last_beat_cycle = self.cycle
             self.last_beat_cycles.append(self.cycle)
@@ -704,14 +704,14 @@ async def test_closest_spacing(dut):
         long_first = index % 2 == 0
         st = h.model.table[p.session]
 
-        # Write SND.NXT of the first session while the first segment is in the parser
+        # Write SND.NXT during the segment
         new = m.seq_add(st.nxt, h.rng.choice((1, 64, 1000)))
         cycles = h.rng.randrange(RESULT_DELAY + 3)
         h.write_nxt_after_last(cycles, p.session, new)
         if cycles < RESULT_DELAY:
             st.nxt = new
 
-        # Send 16 beats or more and then 15 at once, or 15 and then more one cycle later
+        # Send two frames at the closest spacing
         length = h.rng.choice((10, 11, 100, 600)) if long_first else 0
         ack = h.rng.choice((st.una, new))
         h.last_beat_cycles.clear()
@@ -725,7 +725,7 @@ async def test_closest_spacing(dut):
                        payload=payload_bytes(h.rng, length)), gap=20)
         await h.drain()
 
-        # Expect each segment's results 11 cycles after its own last beat
+        # Expect results 11 cycles after each
         first_end, second_end = h.last_beat_cycles
         if long_first:
             assert second_end - first_end == LAST_BEAT_SPACING, f"last beats {first_end} and {second_end}"
@@ -830,7 +830,7 @@ async def ack_with_launch_write(h, peer, cycles, value, fin=False, payload=b"", 
         st.fin_sent = st.fin_sent or int(fin)
     await h.drain()
 
-    # Expect every result of the segment in one cycle, RESULT_DELAY after its last beat
+    # Expect all results in one cycle
     assert set(h.result_cycles) == {h.last_beat_cycle + RESULT_DELAY}, \
         f"results in cycles {sorted(set(h.result_cycles))}, last beat in {h.last_beat_cycle}"
     return seen
@@ -917,7 +917,7 @@ async def test_nxt_forwarding_random(dut):
         flags = m.ACK | (m.FIN if h.rng.random() < 0.1 else 0)
         window = h.rng.choice((st.wnd, st.wnd, 100))
 
-        # Show the write to the model only when the segment must see it
+        # Show the write when it must count
         h.write_nxt_after_last(cycles, p.session, new, fin)
         if seen:
             st.nxt = new
@@ -1040,7 +1040,7 @@ async def test_packet_room_timing(dut):
         h.got.drops.clear()
         h.want.drops.clear()
 
-        # Free one single-word packet a number of cycles after beat 11 of the next segment
+        # Free one packet after beat 11
         counted = cycles <= ROOM_CYCLES
         dut._log.info("host frees a packet %d cycles after beat 11, %s", cycles,
                       "counted" if counted else "too late")
@@ -1084,7 +1084,7 @@ async def test_shared_key(dut):
     for index, (high, low) in enumerate(shared_key_pairs(h)):
         peer = Peer(None, 20 + index)
 
-        # Load the higher session first so that load order cannot decide
+        # Load the higher session first, so that load order cannot decide
         for session in (high, low):
             await h.load_key(session, peer.key())
             isn = h.rng.getrandbits(32)
@@ -1103,7 +1103,7 @@ async def test_shared_key(dut):
             assert_owner(h, owner, label)
             h.check(label)
 
-            # Disable the lower session, then the higher before the next pair
+            # Disable sessions in turn
             dut._log.info("disable session %d", owner)
             await h.load_key(owner, peer.key(), enable=False)
 

@@ -223,7 +223,7 @@ async def right_edge_floor(dut):
     rng = random.Random(1)
     session = bench.sessions - 1
 
-    # Open with ISN 999, then take SND.UNA = 1000 and RE = 2000
+    # Open, then set SND.UNA and RE
     await bench.cycle(bench.open_writes(session, 999, rng))
     writes = idle_writes()
     writes.update(rx_valid=1, rx_session=session, una_en=1, una=1000, re_en=1, re=2000)
@@ -245,7 +245,7 @@ async def right_edge_floor(dut):
     dut._log.info("sequential case: RE %d, credit %d", re_value, credit)
     assert re_value == 1064 and credit == 0, f"RE {re_value}, credit {credit}, expected 1064 and 0"
 
-    # Repeat with both writes in one cycle
+    # Repeat in one cycle
     await bench.cycle(bench.open_writes(session, 999, rng))
     writes = idle_writes()
     writes.update(rx_valid=1, rx_session=session, una_en=1, una=1000, re_en=1, re=2000)
@@ -260,7 +260,7 @@ async def right_edge_floor(dut):
     dut._log.info("same-cycle case: RE %d, credit %d", re_value, credit)
     assert re_value == 1064 and credit == 0, f"RE {re_value}, credit {credit}, expected 1064 and 0"
 
-    # Raise RE and advance SND.NXT in one cycle
+    # Raise RE and SND.NXT together
     writes = idle_writes()
     writes.update(rx_valid=1, rx_session=session, re_en=1, re=1300, nxt_valid=1, nxt_session=session,
                   nxt_value=1100)
@@ -279,7 +279,7 @@ async def read_ports_see_previous_edge(dut):
     session = bench.sessions - 1
     on_session = [session] * len(READERS)
 
-    # Read in the open cycle, when the model knows only the state
+    # Read in the open cycle
     await bench.cycle(bench.open_writes(session, 0xFFFFFFF0, rng), readers=on_session)
     await bench.cycle(idle_writes(), readers=on_session)
     assert int(dut.tmr_rd_snd_nxt.value) == 0xFFFFFFF1 and int(dut.rtx_rd_snd_una.value) == 0xFFFFFFF0
@@ -287,7 +287,7 @@ async def read_ports_see_previous_edge(dut):
     # Start with a zero window
     assert int(dut.tmr_rd_wnd_zero.value) == 1 and int(dut.rtx_rd_snd_wnd.value) == 0
 
-    # Raise RE, advance SND.NXT with a FIN and move RCV.NXT, each checked before and after its edge
+    # Check each write around its edge
     steps = [
         dict(rx_valid=1, rx_session=session, re_en=1, re=0x00000100, rcv_nxt_en=1, rcv_nxt=0x12345678),
         dict(nxt_valid=1, nxt_session=session, nxt_value=0x00000040, nxt_fin=1),
@@ -320,7 +320,7 @@ def random_writes(bench, rng, opened):
     pick = (lambda: rng.choice(hot)) if rng.random() < 0.6 else (lambda: rng.randrange(bench.sessions))
     writes = idle_writes()
 
-    # Launch advances SND.NXT by an order or a FIN
+    # Advance SND.NXT from launch
     if rng.random() < 0.4:
         session = pick()
         if session in opened:
@@ -329,7 +329,7 @@ def random_writes(bench, rng, opened):
             writes.update(nxt_valid=1, nxt_session=session, nxt_fin=int(fin),
                           nxt_value=(model.entries[session]["SND_NXT"] + step) & MASK32)
 
-    # Parser writes any of its groups
+    # Write parser groups
     if rng.random() < 0.5:
         session = pick()
         if session in opened:
@@ -357,7 +357,7 @@ def random_writes(bench, rng, opened):
                 writes.update(opt_en=1, eff_mss=rng.randrange(64, 1461), peer_scale=rng.randrange(15),
                               ws_ok=rng.randrange(2))
 
-    # Control opens a session nobody else writes this cycle, or changes a state
+    # Open or change a state
     if rng.random() < 0.05:
         session = rng.randrange(bench.sessions)
         busy = {writes["nxt_session"] if writes["nxt_valid"] else None,
@@ -382,7 +382,7 @@ async def random_writes_all_ports(dut):
     floors = 0
     combined = 0
 
-    # Open every session, ISNs near the wrap for some
+    # Open every session
     for session in range(bench.sessions):
         isn = MASK32 - rng.randrange(300) if session % 3 == 0 else rng.getrandbits(32)
         await bench.cycle(bench.open_writes(session, isn, rng))
@@ -396,7 +396,7 @@ async def random_writes_all_ports(dut):
         if writes["nxt_valid"] and bench.model.entries[writes["nxt_session"]]["CREDIT"] == 0:
             floors += 1
 
-        # Reset in mid-traffic, then write in the first cycle after it
+        # Reset mid-traffic and write at once
         if step == 3000:
             await bench.reset(cycles=1)
             opened.clear()

@@ -544,7 +544,7 @@ class HoldMonitor:
             else:
                 request.candidate = (cycle, set(uses))
         if request.landed is not None and request.landed == cycle - 1 and request.met is not None:
-            # The landing cycle was the previous one; check what was in use then
+            # Check what was in use in the landing cycle, the previous one
             assert request.last_old is None or request.last_old < request.landed, (
                 f"cycle {cycle}: write landed at {request.landed} while an older order used it"
             )
@@ -945,7 +945,7 @@ async def test_arbiter_and_header_writes(dut):
                          4000, "header writes")
     await bench.run(2)
 
-    # Write the rest while launch and the arbiter read the first half
+    # Write the rest during reads
     launch.hdr_addresses = [(s << 4) | j for s in first_half for j in range(HEADER_WORDS)]
     launch.hdr_rate = 0.6
     bench.arbiter.addresses = list(launch.hdr_addresses)
@@ -959,7 +959,7 @@ async def test_arbiter_and_header_writes(dut):
     await bench.run(2)
     dut._log.info("%d header writes under launch traffic", bench.header.written - start)
 
-    # Read everything back with the grant checked exactly
+    # Read back with exact grants
     bench.arbiter.addresses = [(s << 4) | j for s in range(bench.sessions) for j in range(HEADER_WORDS)]
     launch.hdr_addresses = list(bench.arbiter.addresses)
     bench.arbiter.strict = True
@@ -1068,7 +1068,7 @@ async def test_reset(dut):
                          8000, "header writes")
 
     for attempt in range(3):
-        # Start a sum and traffic, then reset part way through
+        # Reset during a sum and traffic
         bench.launch.msg_addresses = [(slots[0] << 6) | j for j in range(TEMPLATE_WORDS)]
         bench.launch.msg_rate = 0.5
         bench.arbiter.addresses = [(s << 4) | j for s in range(bench.sessions) for j in range(16)]
@@ -1087,7 +1087,7 @@ async def test_reset(dut):
         while bench.in_reset:
             await bench.step()
 
-        # Refuse in the first cycle after reset and accept in the second
+        # Refuse, then accept after reset
         assert bench.after_reset and early.accepted is None, "host request taken too early"
         await bench.step()
         assert early.accepted == bench.cycle, "host request not taken in the second cycle after reset"
@@ -1205,7 +1205,7 @@ async def test_retransmit_port(dut):
     arbiter.strict = True
     retransmit.strict = True
 
-    # Alone, then behind an arbiter that always asks, then behind launch
+    # Compete alone, with the arbiter, then launch
     retransmit.rate = 1.0
     for launch_rate, arbiter_rate, expect_grants in ((0.0, 0.0, True), (0.0, 1.0, False),
                                                      (1.0, 0.0, False), (0.5, 0.5, True)):
@@ -1226,7 +1226,7 @@ async def test_retransmit_port(dut):
     await bench.run(4)
     assert arbiter.current is None and retransmit.current is None, "a request was left waiting"
 
-    # Both wait behind a header write stream to the other sessions, then the arbiter goes first
+    # Wait behind a header stream
     session_zero = [j for j in range(HEADER_WORDS)]
     launch.hdr_addresses = list(session_zero)
     arbiter.addresses = list(session_zero)
@@ -1339,7 +1339,7 @@ async def test_hold_address(dut):
         if kind == "word" and old_ends and old_ends[0] > 10:
             assert len(bench.hold.landings) > landings, f"case {case_index}: no hold"
 
-        # A rewritten template is no longer valid until its descriptor is written again
+        # Expect the rewritten template invalid
         status = await bench.finish(bench.status_read(slot))
         if kind == "word":
             assert not status.data & VALID_BIT, "descriptor still valid after a template write"

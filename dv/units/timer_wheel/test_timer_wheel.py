@@ -32,15 +32,15 @@ REFUSED_CREDIT = DEFS["RESULT_REFUSED_CREDIT"]
 PERIOD_PS = 3103
 SEG_SPACING = 15
 
-# Tests with few timers per slot run 24 cycles to the microsecond, which the wheel keeps up with
+# Run 24 cycles to the microsecond where few timers share a slot, which the wheel keeps up with
 FAST_TICK = {"tick_increment": 1, "tick_modulus": 24}
 
 # Cycles from seg_valid to the end of the RTT sample step and to the transmit timer action
 SEG_RTT_CYCLES = 3
 SEG_ACTION_CYCLES = 12
 
-# An expiry leaves 4 cycles after its visit. A state write other than CLOSED or TIME_WAIT, or a refusal
-# that finds the timer running and not in keepalive, in the 3 cycles before it is applied after the expiry.
+# An expiry leaves 4 cycles after its visit. A state write (not CLOSED or TIME_WAIT) or a refusal
+# that finds the timer running outside keepalive, in these 3 cycles, is applied after the expiry.
 EXPIRY_WRITE_CYCLES = 3
 
 # Offsets of an event from the cycle in which an expiry acts, the cycle before it leaves
@@ -154,7 +154,7 @@ class Bench:
         return [o for o in self.outputs[:self.handled]
                 if (kinds is None or (o[0], o[2]) in kinds) and (session is None or o[1] == session)]
 
-    # One cycle of events, with the table written at the same edge
+    # Step one cycle of events
 
     async def drive(self, table=None, **signals):
         self.check()
@@ -341,7 +341,7 @@ async def rto_backoff_and_give_up(dut):
     for gap, expected in zip(gaps, [50, 100, 200, 400, 400, 400]):
         assert expected <= gap <= expected + 3, f"RTO interval {gap}, expected {expected}"
 
-    # Close as control would, and nothing more fires
+    # Close as control would
     await bench.set_state(session, CLOSED)
     await bench.wait_us(500)
     assert len(bench.outputs) == 6
@@ -380,7 +380,7 @@ async def rtt_estimate_and_karn(dut):
     estimate = bench.model.timers[session].estimator.rto(bench.config)
     dut._log.info("estimated RTO %d us", estimate)
 
-    # Let one RTO expire and check its length
+    # Let one RTO expire
     rtos = len(bench.take({("rto", 0)}, session))
     start = await bench.send(session, 100)
     await bench.wait_for(lambda: len(bench.take({("rto", 0)}, session)) > rtos, estimate + 10, chunk=16)
@@ -389,7 +389,7 @@ async def rtt_estimate_and_karn(dut):
     await bench.segment(session, una=bench.table.nxt[session])
     await bench.idle(SEG_ACTION_CYCLES + 1)
 
-    # A retransmission while timed drops the sample
+    # Drop the sample on a retransmission
     before = bench.model.timers[session].estimator.srtt8
     await bench.send(session, 100)
     await bench.wait_us(20, chunk=16)
@@ -404,7 +404,7 @@ async def rtt_estimate_and_karn(dut):
     assert estimate <= fired - start <= estimate + 3, f"RTO {fired - start} us after a dropped sample"
     await bench.segment(session, una=bench.table.nxt[session])
 
-    # An RTO of the SYN drops its sample as well
+    # Drop the SYN's sample on an RTO
     other = 2 % bench.sessions
     bench.configure(rto_initial=60)
     await bench.wait_us(1)
@@ -449,7 +449,7 @@ async def all_sessions_at_once(dut):
     for session in range(bench.sessions):
         await bench.establish(session, 1000 * session, rtt=1)
 
-    # Delayed ACKs for every session, then data so that RTOs fall in the same microsecond
+    # Arm every session in one microsecond
     for session in range(bench.sessions):
         await bench.segment(session, ack_delay=True, rcv_nxt=10 + session)
     target = bench.model.timers[bench.sessions - 1].ack_deadline
@@ -463,7 +463,7 @@ async def all_sessions_at_once(dut):
     bench.log(f"{len(fired)} expiries in microseconds {sorted(set(o[3] for o in fired))}")
     assert len(fired) >= 2 * bench.sessions
 
-    # Every session's first RTO leaves within a microsecond of the shared deadline
+    # Expect every first RTO together
     first = [o[3] for o in bench.take({("rto", 0)})[:bench.sessions]]
     assert len(set(o[1] for o in bench.take({("rto", 0)})[:bench.sessions])) == bench.sessions
     assert max(first) - min(first) <= 1, f"first RTOs spread over {sorted(set(first))}"
@@ -481,13 +481,13 @@ async def zero_window_probe(dut):
     bench.log(f"probe intervals {intervals(times)}")
     assert all(400 <= gap <= 403 for gap in intervals(times)[-2:])
 
-    # A window update to the full MSS stops the probe
+    # Stop the probe with a window
     await bench.segment(session, credit=600)
     probes = len(bench.take({("req", REQUEST_PROBE)}, session))
     await bench.wait_us(1000)
     assert len(bench.take({("req", REQUEST_PROBE)}, session)) == probes
 
-    # A refusal for credit starts it again, and a segment with a full credit stops it
+    # Refuse, then send full credit
     await bench.refuse(session)
     await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == probes + 2, 300)
     await bench.segment(session, credit=700)
@@ -495,7 +495,7 @@ async def zero_window_probe(dut):
     await bench.wait_us(1000)
     assert len(bench.take({("req", REQUEST_PROBE)}, session)) == probes
 
-    # Sending data turns the probe into an RTO
+    # Turn the probe into an RTO
     await bench.segment(session, credit=10)
     await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) == probes + 1, 300)
     await bench.send(session, 10)
@@ -512,7 +512,7 @@ async def keepalive(dut):
     await bench.establish(session, 1, rtt=5)
     await bench.wait_for(lambda: len(bench.take({("req", REQUEST_KEEPALIVE)}, session)) == 2, 600)
 
-    # A segment restarts the idle time and clears the count
+    # Restart the idle time
     restart = await bench.segment(session)
     await bench.wait_for(lambda: bench.take({("expire", EXPIRE_KEEPALIVE_GIVE_UP)}, session), 1000)
     times = [o[3] for o in bench.take({("req", REQUEST_KEEPALIVE)}, session)]
@@ -522,7 +522,7 @@ async def keepalive(dut):
     assert 300 <= times[2] - restart <= 303
     assert 100 <= give_up - times[-1] <= 103
 
-    # A count of 0 is taken as 1
+    # Take a count of 0 as 1
     await bench.set_state(session, CLOSED)
     bench.configure(keepalive_count=0)
     await bench.wait_us(1)
@@ -545,7 +545,7 @@ async def delayed_ack(dut):
     await bench.wait_for(lambda: acks() == 1, 60, chunk=16)
     assert 40 <= bench.outputs[-1][3] - start <= 43
 
-    # Two full segments: the second is answered at once
+    # Answer the second full segment
     await bench.segment(session, ack_delay=True, ack_full=True, rcv_nxt=2000)
     await bench.wait_us(5, chunk=16)
     start = await bench.segment(session, ack_delay=True, ack_full=True, rcv_nxt=3000)
@@ -554,7 +554,7 @@ async def delayed_ack(dut):
     await bench.wait_us(100)
     assert acks() == 2
 
-    # Each source cancels with an ACK at or above the target, not below it
+    # Cancel at or above the target
     for source in ("launch", "arb", "rtx"):
         await bench.segment(session, ack_delay=True, rcv_nxt=5000)
         await bench.wait_us(10, chunk=16)
@@ -566,7 +566,7 @@ async def delayed_ack(dut):
     await bench.ack_report("arb", session, 6999)
     await bench.wait_for(lambda: acks() == 3, 60, chunk=16)
 
-    # A report in the cycle after the arm, at a lower value, does not cancel it
+    # Report lower after the arm
     await bench.segment(session, ack_delay=True, rcv_nxt=9000)
     await bench.ack_report("launch", session, 8000)
     await bench.wait_for(lambda: acks() == 4, 60, chunk=16)
@@ -591,7 +591,7 @@ async def time_wait_and_close(dut):
     assert 500 <= bench.outputs[-1][3] - start <= 503
     await bench.set_state(0, CLOSED)
 
-    # Arm everything on one session, then close it
+    # Arm everything, then close
     session = bench.sessions - 1
     await bench.establish(session, 1, rtt=5, credit=10)
     await bench.send(session, 10)
@@ -602,7 +602,7 @@ async def time_wait_and_close(dut):
     await bench.wait_us(1200)
     assert len(bench.outputs) == seen, f"expiries after CLOSED: {bench.outputs[seen:]}"
 
-    # A close at every cycle behind a segment that wants an immediate ACK
+    # Close behind an immediate ACK
     bench.configure(delack_time=0)
     for offset in range(SEG_ACTION_CYCLES + 4):
         await bench.establish(session, 1, rtt=1)
@@ -653,7 +653,7 @@ async def random_traffic(dut):
         state = bench.table.state[session]
         timer = bench.model.timers[session]
 
-        # Close sessions that expired, as control would
+        # Close expired sessions
         gave_up = [o[1] for o in bench.outputs[closed_upto:bench.handled] if o[0] == "expire"]
         closed_upto = bench.handled
         for s in gave_up:
@@ -715,7 +715,7 @@ async def ack_meets_order_end(dut):
                 await bench.send(session, 60)
             fired = rtos()
 
-            # The model holds the deadline, and the RTO must fire for the order
+            # Expect the order's RTO
             await bench.wait_for(lambda: rtos() > fired, 1100, chunk=32)
             await bench.segment(session, una=bench.table.nxt[session], credit=4096)
             await bench.idle(SEG_ACTION_CYCLES + 1)
@@ -741,7 +741,7 @@ async def delayed_ack_holds_deadline(dut):
     dut._log.info("delayed ACK %d us after the first segment", sent - start)
     assert 40 <= sent - start <= 43
 
-    # Each step of the target is cancelled only at or above it
+    # Cancel each step of the target
     await bench.segment(session, ack_delay=True, rcv_nxt=3000)
     await bench.wait_us(5, chunk=16)
     await bench.segment(session, ack_delay=True, rcv_nxt=4000)
@@ -749,7 +749,7 @@ async def delayed_ack_holds_deadline(dut):
     await bench.ack_report("launch", session, 3000)
     await bench.wait_for(lambda: acks() == 2, 60, chunk=16)
 
-    # A cancel clears the held full-size segment
+    # Clear the held full segment
     await bench.segment(session, ack_delay=True, ack_full=True, rcv_nxt=5000)
     await bench.wait_us(3, chunk=16)
     await bench.ack_report("arb", session, 5000)
@@ -771,7 +771,7 @@ async def use_chosen_again(dut):
     session = 5 % bench.sessions
     for offset in range(SEG_ACTION_CYCLES + 4):
         for credit in (0, 4096):
-            # Quiet after the SYN-ACK: keepalive with a window, probe without one
+            # Go quiet after the SYN-ACK
             await bench.open(session, 1000 * offset)
             await bench.wait_us(5, chunk=16)
             await bench.segment(session, una=(1000 * offset + 1) & MASK32, credit=credit)
@@ -784,7 +784,7 @@ async def use_chosen_again(dut):
             bench.handled = 0
         dut._log.info("state write %d cycles after the segment: use started", offset)
 
-    # A refusal for credit around the ACK that empties the flight
+    # Refuse around the emptying ACK
     bench.configure(keepalive_idle=0)
     await bench.wait_us(1)
     await bench.establish(session, 7, rtt=5, credit=4096)
@@ -797,7 +797,7 @@ async def use_chosen_again(dut):
         probes = len(bench.take({("req", REQUEST_PROBE)}, session))
         await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) > probes, 120, chunk=16)
 
-        # A window of a full MSS ends the probe before the next order
+        # End the probe with a window
         await bench.segment(session, credit=4096)
         await bench.idle(SEG_ACTION_CYCLES + 1)
         dut._log.info("refusal %d cycles after the segment: probe started", offset)
@@ -819,7 +819,7 @@ async def rto_into_zero_window(dut):
     assert not bench.take({("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}, session)
     assert all(400 <= gap <= 403 for gap in intervals(times)[-2:])
 
-    # The window opens: go-backs again, then the give-up
+    # Open the window until the give-up
     await bench.segment(session, credit=4096, wnd_zero=False)
     await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}, session), 1400)
     assert len(bench.take({("rto", 0)}, session)) == 2
@@ -839,7 +839,7 @@ async def ack_clears_backoff(dut):
     await bench.idle(SEG_ACTION_CYCLES + 1)
     base = bench.model.timers[session].estimator.rto(bench.config)
 
-    # A full run of retries at the base RTO
+    # Retry at the base RTO
     start = await bench.send(session, 10)
     await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}, session), 2000)
     fired = [o[3] for o in bench.take({("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}, session)][2:]
@@ -911,7 +911,7 @@ async def expiry_against_writes(dut):
             fired = await write_until(write, ("rto", 0), phase)
             rto = fired - sent
 
-            # Empty the flight into a window below the MSS, and the probe follows
+            # Empty the flight below the MSS
             acked = await bench.segment(session, una=bench.table.nxt[session], credit=100)
             probed = await write_until(write, ("req", REQUEST_PROBE), phase)
             dut._log.info("%s every us at phase %d: RTO after %d us, probe %d us after the ACK",
@@ -931,27 +931,27 @@ async def ack_report_meets_arm(dut):
     acks = lambda: len(bench.take({("req", REQUEST_ACK)}, session))  # noqa: E731
 
     for source in ("launch", "arb", "rtx"):
-        # Arm and a report reaching the target in one cycle: the frame carried the ACK
+        # Arm and report together
         base = acks()
         await bench.segment(session, ack_delay=True, rcv_nxt=1000, report=(source, 1000))
         await bench.wait_us(80)
         assert acks() == base, f"{source}: ACK sent again after a frame carried it"
 
-        # The same with a report one below the target: exactly one ACK after the delay
+        # Report one below the target
         start = await bench.segment(session, ack_delay=True, rcv_nxt=2000, report=(source, 1999))
         await bench.wait_for(lambda: acks() == base + 1, 60, chunk=16)
         assert 40 <= bench.take({("req", REQUEST_ACK)}, session)[-1][3] - start <= 43
         await bench.wait_us(80)
         assert acks() == base + 1
 
-        # A segment that raises a pending target, with a report reaching the new target
+        # Raise a pending target
         await bench.segment(session, ack_delay=True, rcv_nxt=3000)
         await bench.wait_us(5, chunk=16)
         await bench.segment(session, ack_delay=True, rcv_nxt=4000, report=(source, 4000))
         await bench.wait_us(80)
         assert acks() == base + 1, f"{source}: raised ACK sent after a frame carried it"
 
-        # A report in the cycle before a segment cancels the old target, and the segment gets its own delay
+        # Report before a segment
         await bench.segment(session, ack_delay=True, rcv_nxt=5000)
         await bench.wait_us(20, chunk=16)
         await bench.idle(SEG_SPACING)
@@ -1125,7 +1125,7 @@ async def refusal_meets_keepalive(dut):
     bench.log("refusal meets keepalive")
 
 
-# Tests run in groups of similar length, so that pytest can run them in parallel
+# Group tests of similar length for parallel runs
 GROUPS = {
     "timing": ["tick_rate", "many_rtos_in_one_tick", "all_sessions_at_once", "delayed_ack", "reset_in_mid_run",
                "delayed_ack_holds_deadline", "shortest_delays", "ack_report_meets_arm"],
@@ -1144,7 +1144,7 @@ UNITS = ["tick", "slots", "state", "expiry", "rtt", "wheel"]
 CHECKED = ["tick", "slots", "state", "expiry", "wheel"]
 
 
-# The large build's 1 s RTO runs under make test-long; the small build's stays in make test
+# Run the large build's 1 s RTO under make test-long, the small build's in make test
 @pytest.mark.parametrize("build, group", [
     pytest.param(build, group, marks=[pytest.mark.long] if (build, group) == ("large", "rto_one_second") else [])
     for build in ("large", "small") for group in GROUPS])

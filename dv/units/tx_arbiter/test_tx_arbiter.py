@@ -322,7 +322,7 @@ class Bench:
         rng = self.rng
         prev = self.prev
 
-        # Advance the sources on last cycle's handshakes
+        # Advance the sources
         if prev is not None:
             if prev["order_transfer"]:
                 head = self.orders[0]
@@ -439,7 +439,7 @@ class Bench:
         d.m_axis_tx_tready.value = int(rng.random() < self.ready_probability)
         d.hdr_rd_grant.value = int(rng.random() < self.grant_probability)
 
-        # Record this cycle's inputs and table state
+        # Record inputs and table state
         states = {s.index: s.snapshot() for s in self.sessions}
         self.history[self.cycle] = {
             "ctl": ctl,
@@ -475,7 +475,7 @@ class Bench:
         }
         hdr_addr = int(d.hdr_rd_addr.value)
 
-        # A build asks for header word 0 from the cycle after its pick until granted
+        # Expect the build's header read
         sample["word0"] = sample["hdr_en"] and (hdr_addr & 15) == 0
 
         # Answer the header read granted last cycle
@@ -488,11 +488,11 @@ class Bench:
         if sample["hdr_en"] and int(d.hdr_rd_grant.value):
             self.grant_read = (hdr_addr >> 4, hdr_addr & 15)
 
-        # Show the table entry of the session being read
+        # Show the table entry
         for port, field in self.sessions[int(d.st_rd_session.value)].entry().items():
             getattr(d, port).value = field
 
-        # Write SND.NXT at an order's last beat as launch does, or at random
+        # Write SND.NXT as launch does
         nxt = None
         order_end = sample["order_transfer"] and int(d.s_order_tlast.value)
         if order_end and self.rng.random() < self.nxt_on_order_end:
@@ -571,7 +571,7 @@ class Bench:
                 self.rst_seqs[s].append((cycle, seq))
             self.pending[(s, kind)] = True
 
-        # Ask again for a SYN cut in this cycle
+        # Ask again for a cut SYN
         if event["requeue"] is not None:
             build = event["requeue"]
             if not self.reset_between(build["session"], build["pick"], cycle):
@@ -590,7 +590,7 @@ class Bench:
         tvalid = sample["tvalid"]
         prev = self.prev
 
-        # Match each acknowledgment report to the control frame whose first beat left a cycle earlier
+        # Match ACK reports to their frames
         expected = self.ack_expected.pop(self.cycle, None)
         if sample["ack_sent"]:
             if expected is None:
@@ -608,7 +608,7 @@ class Bench:
         if self.frame is not None and self.frame["beats"] and not tvalid:
             self.error("tvalid gap inside a frame")
 
-        # Never leave the line idle under a waiting order beat
+        # Never idle under a waiting order
         if now["order_valid"] and not tvalid:
             self.error("order beat offered but the line is idle")
 
@@ -650,7 +650,7 @@ class Bench:
                     self.finish_frame(self.frame)
                     self.frame = None
 
-        # Order first beat the cycle after a frame's last beat
+        # Check the order's first beat
         if prev is not None and prev["transfer"] and prev["tlast"] and self.history[self.cycle - 1]["order_wait"]:
             if now["order_valid"] and not (tvalid and self.classify(int(d.m_axis_tx_tdata.value)) == "order"):
                 self.error("waiting order did not follow the last beat")
@@ -927,7 +927,7 @@ async def test_order_timing(dut):
     dut._log.info("idle-line order latency is 3 cycles")
     await bench.drain()
 
-    # Hold an ACK on the line, then trigger behind it
+    # Hold an ACK, then trigger
     bench.ready_probability = 0.0
     bench.rx_queue.append((0, "ACK", None))
     await bench.run(40)
@@ -994,7 +994,7 @@ async def test_random_traffic(dut):
     bench.nxt_probability = 0.05
     bench.hot_probability = 0.5
     for block in range(8):
-        # Tighten MAC backpressure and header grants in the second half
+        # Tighten backpressure and grants
         if block == 4:
             bench.ready_probability = 0.4
             bench.grant_probability = 0.3
@@ -1058,7 +1058,7 @@ async def test_four_sources(dut):
     s = [i % bench.count for i in range(4)]
     await hold_line(bench)
 
-    # Every source in each of two cycles
+    # Request every source twice
     bench.ctl_queue += [(s[2], "RST", None), (s[1], "FIN", None)]
     bench.rx_queue += [(s[0], "ACK", None), (s[1], "ACK", None)]
     bench.tmr_queue += [(s[1], "PROBE", None), (s[3], "ACK", None)]
@@ -1083,7 +1083,7 @@ async def test_probe_and_ack(dut):
     bench = await setup(dut, 12)
     session = bench.count - 1
 
-    # ACK and probe pending together leave as one probe
+    # Merge a pending ACK and probe
     await hold_line(bench)
     bench.tmr_queue += [(session, "ACK", None), (session, "KEEPALIVE", None)]
     bench.rx_queue.append((session, "ACK", None))
@@ -1094,7 +1094,7 @@ async def test_probe_and_ack(dut):
     dut._log.info(f"ACK then keepalive pending: {kinds}")
     assert kinds == [("ACK", 0), ("FIN", 0), ("PROBE", session)], kinds
 
-    # An ACK already being built leaves the probe pending
+    # Keep the probe behind a built ACK
     bench.control_frames = []
     bench.grant_probability = 0.0
     bench.tmr_queue.append((session, "ACK", None))
@@ -1107,7 +1107,7 @@ async def test_probe_and_ack(dut):
     dut._log.info(f"probe behind an ACK in the builder: {kinds}")
     assert kinds == ["ACK", "PROBE"], kinds
 
-    # A probe in the builder with an ACK arriving behind it sends both
+    # Send both behind a built probe
     bench.control_frames = []
     bench.grant_probability = 0.0
     bench.tmr_queue.append((session, "PROBE", None))
