@@ -21,7 +21,7 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def file_list(name):
-    """Return the source paths of rtl/<name>.f; -F entries are followed, other options skipped."""
+    """Return the source paths of rtl/<name>.f, following -F entries and skipping other options."""
     path = RTL / f"{name}.f"
     sources = []
     for line in path.read_text().splitlines():
@@ -59,9 +59,10 @@ def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
     build_dir = BUILD / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
 
-    # Build one folder at a time when pytest runs tests in parallel; closing the file frees the lock
+    # Lock the build folder against parallel pytest workers until the file is closed
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        print(f"sim: building {top} in {build_dir}", flush=True)
         runner.build(
             sources=[str(s) for s in sources],
             hdl_toplevel=top,
@@ -111,5 +112,6 @@ def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
         results_xml=str(results_xml),
     )
     total, failed = get_results(results)
+    print(f"sim: {name}{' ' + case if case else ''}: {total - failed} of {total} cocotb tests passed", flush=True)
     assert total > 0, f"{test_module}: no cocotb test ran"
     assert failed == 0, f"{test_module}: {failed} of {total} cocotb tests failed"
