@@ -86,10 +86,10 @@ Top level
      - ``test_receive_fifo_packet_limit`` (32 packets with the host
        stalled, the next one dropped and taken again once resent)
    * - Receive path
-     - ``test_receive`` (19 directed cases), ``test_receive_random`` (nine
+     - ``test_receive`` (21 directed cases), ``test_receive_random`` (nine
        seeds with errors, backpressure and orders on the line)
    * - Registers and templates
-     - ``test_registers`` (15 cases, ``TIME_NOW`` rates and counter and
+     - ``test_registers`` (16 cases, ``TIME_NOW`` rates and counter and
        status register semantics included)
    * - Block reset
      - ``test_reset_alone``, ``test_reset_in_traffic``,
