@@ -666,35 +666,35 @@ async def resend_back_to_back(dut, cap, mss):
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
 async def resend_back_to_back_64_64(dut):
-    """Go-back over a full ring at a cap of 64 bytes and an MSS of 64: no idle MAC-ready cycle."""
+    """A go-back over a full ring at cap 64 and MSS 64 leaves no MAC-ready cycle idle."""
     await resend_back_to_back(dut, 64, 64)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
 async def resend_back_to_back_64_1460(dut):
-    """Go-back over a full ring at a cap of 64 bytes and an MSS of 1460: no idle MAC-ready cycle."""
+    """A go-back over a full ring at cap 64 and MSS 1460 leaves no MAC-ready cycle idle."""
     await resend_back_to_back(dut, 64, 1460)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
 async def resend_back_to_back_128_64(dut):
-    """Go-back over a full ring at a cap of 128 bytes and an MSS of 64: no idle MAC-ready cycle."""
+    """A go-back over a full ring at cap 128 and MSS 64 leaves no MAC-ready cycle idle."""
     await resend_back_to_back(dut, 128, 64)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
 async def resend_back_to_back_128_1460(dut):
-    """Go-back over a full ring at a cap of 128 bytes and an MSS of 1460: no idle MAC-ready cycle."""
+    """A go-back over a full ring at cap 128 and MSS 1460 leaves no MAC-ready cycle idle."""
     await resend_back_to_back(dut, 128, 1460)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
 async def resend_back_to_back_1518_64(dut):
-    """Go-back over a full ring at a cap of 1518 bytes and an MSS of 64: no idle MAC-ready cycle."""
+    """A go-back over a full ring at cap 1518 and MSS 64 leaves no MAC-ready cycle idle."""
     await resend_back_to_back(dut, 1518, 64)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
 async def resend_back_to_back_1518_1460(dut):
-    """Go-back over a full ring at a cap of 1518 bytes and an MSS of 1460: no idle MAC-ready cycle."""
+    """A go-back over a full ring at cap 1518 and MSS 1460 leaves no MAC-ready cycle idle."""
     await resend_back_to_back(dut, 1518, 1460)
