@@ -79,7 +79,10 @@ Top level
        session's counters while every RTO expires in one microsecond,
        refusals and orders run at the trigger rate and a peer segment
        arrives every 16 cycles, each read checked against its events and
-       its latency measured)
+       its latency measured),
+       ``counters_against_model`` (every read of ``FAST_RETRANSMITS`` and
+       ``ORDERS_ABORTED`` in a random run with go-backs, fast retransmits
+       and order races)
    * - Interrupt
      - ``test_interrupt`` (``irq`` within 3 cycles of every enable, mask
        and clear, ``IRQ_STATUS`` and ``EVENT_SESSIONS_LO`` or ``_HI``)
@@ -90,10 +93,10 @@ Top level
      - ``test_receive_fifo_packet_limit`` (32 packets with the host
        stalled, the next one dropped and taken again once resent)
    * - Receive path
-     - ``test_receive`` (19 directed cases), ``test_receive_random`` (nine
+     - ``test_receive`` (21 directed cases), ``test_receive_random`` (nine
        seeds with errors, backpressure and orders on the line)
    * - Registers and templates
-     - ``test_registers`` (15 cases, ``TIME_NOW`` rates and counter and
+     - ``test_registers`` (16 cases, ``TIME_NOW`` rates and counter and
        status register semantics included)
    * - Block reset
      - ``test_reset_alone``, ``test_reset_in_traffic``,
@@ -112,22 +115,15 @@ Top level
        1,518 and MSS 64 and 1,460 with no MAC-ready cycle idle between
        frames), ``go_back_into_shrunk_window`` (the peer shrinks its window
        as the first resent segment arrives, segments planned later keep to
-       the new window, and tshark's expert messages are logged)
+       the new window, and tshark's expert messages are logged),
+       ``resend_back_to_back_<cap>_<mss>`` (the same check with
+       the ring filled to its last byte),
+       ``resend_reset_sweep`` (an RST and a host abort swept across every
+       beat of a fast retransmit)
    * - Loss
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
        ``ack_loss_only`` (small build in ``make test``, large build in
        ``make test-long``)
-   * - Release fixes (small build)
-     - ``resend_reset_sweep`` (an RST and a host abort swept across every
-       beat of a fast retransmit), ``resend_back_to_back_<cap>_<mss>``
-       (idle MAC-ready cycles between go-back frames over a full ring, caps
-       64, 128 and 1518, MSS 64 and 1460), ``timer_under_refusals``
-       (refusals for credit every microsecond at each phase of the tick
-       while the RTO and the probe are due), ``delayed_ack_meets_report``
-       (new data swept across orders, immediate ACKs and delayed ACKs
-       carrying RCV.NXT), ``counters_against_model`` (every read of
-       ``FAST_RETRANSMITS`` and ``ORDERS_ABORTED`` in a random run with
-       go-backs, fast retransmits and order races), ``time_wait_fin_again``
    * - Timers
      - ``tick_rate``, ``tick_change_while_running`` (the rate of
        ``TIME_NOW`` and an RTO armed across a smaller and a larger
@@ -136,7 +132,12 @@ Top level
        ``zero_window_probe``, ``zero_window_with_data_outstanding``,
        ``shrinking_window``, ``lost_window_update``,
        ``keepalive``, ``delayed_ack``, ``time_wait_expiry``, ``rtos_on_one_tick``
-       (fourteen sessions on the large build)
+       (fourteen sessions on the large build), ``timer_under_refusals``
+       (refusals for credit every microsecond at each phase of the tick
+       while the RTO and the probe are due), ``delayed_ack_meets_report``
+       (new data swept across orders, immediate ACKs and delayed ACKs
+       carrying RCV.NXT), ``time_wait_fin_again`` (a FIN again in
+       TIME_WAIT restarts its time)
 
 Coverage
 --------

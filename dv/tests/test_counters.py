@@ -7,12 +7,14 @@ from pathlib import Path
 import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from ctrl_bench import CtrlBench, message  # noqa: E402
 from rx_bench import DAMAGES, BenchError, damage_frame, m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
-from tb.env import REFUSALS, TopEnv  # noqa: E402
+from tb.env import ABORT, COMMIT, REFUSALS, Field, TopEnv  # noqa: E402
 from tb.pcap import LOSS_WARNINGS  # noqa: E402
+from tb.stimulus import Schedule, connection  # noqa: E402
 
 ISN = 0x7FFFF000
 PEER_ISN = 0x00300000
@@ -81,13 +83,13 @@ async def random_traffic(dut, seed, steps):
         await bench.write_checked(m.DESC_BASE + 256 * session + 8 * 2, m.descriptor_word(0))
     dut._log.info("two sessions open, session 1 with MSS 200")
 
-    # Send one frame broken in each way first, so every early drop reason is reached
+    # Reach every early drop reason
     for index, kind in enumerate(DAMAGES):
         frame, tuser = damage_frame(bench, kind, message(40 + index, index))
         await bench.peer_send(0, m.ACK, frame=frame, tuser=tuser, note=f"damaged {kind}")
     await bench.check_drop_counts("after one frame of each damage")
 
-    # Run random steps and compare everything the model counts
+    # Run the random steps
     for step in range(steps):
         session = rng.choice(sessions)
         action = rng.choice(("order", "order", "unfinished", "refusal", "strategy", "receive", "receive",
@@ -115,7 +117,7 @@ async def random_traffic(dut, seed, steps):
             await bench.check_drop_counts(f"after step {step}")
             await bench.check_status(sessions, f"after step {step}")
 
-    # Drop for FIFO space with the host stalled, then for the session's state
+    # Drop for FIFO space and state
     bench.host_stall = True
     for index in range(3):
         outcome = await bench.peer_send(0, m.ACK | m.PSH, payload=message(1460, index), note=f"full {index}")
@@ -201,7 +203,7 @@ async def test_fast_retransmit_counts_what_is_resent(dut):
     s = bench.model.sessions[0]
     una = s.snd_una
 
-    # The peer closes its window without acknowledging, then repeats that ACK three times
+    # Close the window and repeat the ACK
     bench.peers[0].window = 0
     await bench.peer_send(0, m.ACK, ack=una, check=False, note="window 0")
     await bench.settle()
@@ -215,7 +217,7 @@ async def test_fast_retransmit_counts_what_is_resent(dut):
         raise BenchError(f"a fast retransmit into a zero window sent {len(frames)} frame(s)")
     await bench.check_counters(0, "after three duplicate ACKs into a zero window")
 
-    # Acknowledge everything with the window open, close and leave only the FIN outstanding
+    # Leave only the FIN outstanding
     bench.peers[0].window = 8000
     await bench.peer_send(0, m.ACK, note="ACK of everything")
     await bench.close(0)
@@ -259,7 +261,7 @@ async def test_counters_consecutive_and_clear(dut):
             clear["second"] = second
         await bench.wait_until(lambda: all(t.cycle >= 0 for t in refusals), 2000, "every trigger")
         await bench.settle()
-        # ACK requests of one session merge, so only the last acknowledgment is fixed
+        # ACK requests of one session merge, so only the last acknowledgment is known.
         frames = [m.parse_frame(f.data) for f in bench.new_frames()]
         if segments and (not frames or frames[-1].ack != s.rcv_nxt or any(f.flags != m.ACK for f in frames)):
             raise BenchError(f"{segments} segments drew {[(f.flags, f.ack) for f in frames]},"
@@ -280,7 +282,7 @@ async def test_counters_consecutive_and_clear(dut):
                   handshakes[-1], ends)
     await bench.check_counters(0, "after the first burst")
 
-    # Clear two counters in the middle of a burst
+    # Clear two counters mid-burst
     handshakes, ends, clear = await burst(30, 6, clear_at=50)
     second = clear["second"]
     dut._log.info("clear of ORDERS_REFUSED: AW %d, B %d; of SEGMENTS_RECEIVED: AW %d, B %d",
@@ -296,7 +298,7 @@ async def test_counters_consecutive_and_clear(dut):
             faults.append(f"{m.COUNTER_NAMES[counter]} {value} after a clear, expected {low} to {high}")
         bench.model.counters[(0, counter)] = value
 
-    # Count exactly again from the value the clear left
+    # Count again after the clear
     await burst(12, 4)
     await bench.check_counters(0, "after a burst that follows the clear")
     if faults:
@@ -327,7 +329,7 @@ async def test_interrupt(dut):
     await bench.check_status(what="after clearing")
     session = 33 if bench.build.sessions == 64 else 3
 
-    # Error bit 5 from a dropped field, then enable, mask and clear
+    # Raise error bit 5
     bench.strobes[bench.cycle + 3] = {"field": (60, 1)}
     bench.model.drop_field()
     await bench.cycles(10)
@@ -342,7 +344,7 @@ async def test_interrupt(dut):
     await expect_irq_after(bench, op, 0, "clearing bit 5")
     await bench.check_status(what="error cleared")
 
-    # Session event from the handshake, on a session with its bit in EVENT_SESSIONS
+    # Raise a handshake event
     peer, _ = await bench.open_session(session, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
     await bench.check_status((session,), "ESTABLISHED, not enabled")
     op = await write_timed(bench, m.REG_EVENT_ENABLE, m.EVENT_ESTABLISHED)
@@ -353,7 +355,7 @@ async def test_interrupt(dut):
     op = await write_timed(bench, m.SESSION_BASE + 64 * session + m.SESSION_EVENTS, m.EVENT_ESTABLISHED)
     await expect_irq_after(bench, op, 0, "clearing the event")
 
-    # RST from the peer raises an error and two events
+    # Reset from the peer
     await bench.write_checked(m.REG_EVENT_ENABLE, m.EVENT_MASK)
     await bench.peer_send(session, m.RST | m.ACK, note="RST")
     await bench.check_status((session,), "RST enabled everywhere")
@@ -364,7 +366,7 @@ async def test_interrupt(dut):
     await expect_irq_after(bench, op, 0, "masking the events")
     await bench.check_status((session,), "events masked")
 
-    # A forced abort raises bit 4
+    # Force an abort for bit 4
     await bench.write_checked(m.REG_ERROR_ENABLE, m.ERROR_FORCED_ABORT)
     await bench.open_session(0, isn=ISN + 0x100, peer_isn=PEER_ISN, peer_window=8000)
     await bench.load_template(0, 0, message(64, 9))
@@ -582,3 +584,278 @@ async def test_counter_read_under_load(dut):
     if not checked or not resent:
         faults.append(f"{checked} reads checked and {resent} resent segments, the load did not run")
     env.finish("counter_read_under_load", extra=faults, allowed=LOSS_WARNINGS)
+
+
+# Top-level environment
+
+def random_message(rng, length):
+    return bytes(rng.randrange(256) for _ in range(length))
+
+
+async def top_setup(dut, seed, timers):
+    """Start the top-level environment with fast-forward on and set the timers."""
+    env = TopEnv(dut, seed=seed)
+    env.fast_forward = True
+    await env.start()
+    await env.configure()
+    await env.configure_timers(**timers)
+    env.log(f"setup done at cycle {env.cycle}, timers {timers}")
+    return env
+
+
+async def wait_orders(env, orders, timeout=200000):
+    await env.wait_until(lambda: all(o.final is not None for o in orders), timeout, "orders to finish", step=16)
+
+
+# Counters against the model
+
+COUNTER_ABORTED = 4 * m.ORDERS_ABORTED
+COUNTER_FAST = 4 * m.FAST_RETRANSMITS
+
+# Cycles from a third duplicate ACK to its count, with the resend's build
+FAST_COUNT_CYCLES = 2000
+
+# Cycles from a result on the port to its count
+RESULT_COUNT_CYCLES = 4
+
+
+class CounterRun:
+    """Episodes of loss and of order races on several sessions, and counter reads checked against the model."""
+
+    def __init__(self, env, rng):
+        self.env = env
+        self.rng = rng
+        self.faults = []
+        self.reads = []
+        self.spans = {}
+        self.deaf = {}
+        self.drops = {}
+        self.reached = {"fast": 0, "go-back": 0, "race read": 0}
+        self.running = True
+        env.peer.to_engine.drop_if = self._to_engine_lost
+        env.peer.to_peer.drop_if = self._to_peer_lost
+
+    # Link faults
+
+    def _to_engine_lost(self, frame):
+        """Frames to a deaf session are lost until its go-back starts on the line."""
+        seg = m.parse_frame(frame)
+        entry = self.deaf.get(seg.dport)
+        if entry is None:
+            return False
+        session, since = entry
+        if self.env.engine_segments(session, ("retransmit",), since):
+            del self.deaf[seg.dport]
+            return False
+        return True
+
+    def _to_peer_lost(self, frame):
+        seg = m.parse_frame(frame)
+        key = (seg.sport, seg.seq)
+        if seg.payload and self.drops.get(key, 0) > 0:
+            self.drops[key] -= 1
+            return True
+        return False
+
+    # Counter model
+
+    def fast_events(self, session):
+        """Fast retransmits of a session so far as (earliest, latest, certain) count events."""
+        env = self.env
+        info = env.sessions[session]
+        writes = [(s.end_cycle, m.seq_add(s.seq, len(s.payload))) for s in env.engine_segments(session, ("order",))]
+        segments = []
+        for frame in env.rx.sent:
+            seg = m.parse_frame(frame.data)
+            if seg is not None and seg.dport == info.local_port and seg.sport == info.remote_port:
+                segments.append((frame.end_cycle + 11, seg))
+        outcomes = sm.fast_retransmits(info.first_seq, info.first_seq, info.peer.window, info.peer.isn,
+                                       info.first_seq, writes, segments, self.spans.get(session, []))
+        return [(cycle, cycle + FAST_COUNT_CYCLES, outcome == "fast") for cycle, outcome in outcomes
+                if outcome in ("fast", "either")], outcomes
+
+    def aborted_events(self, session):
+        """Final ABORTED results of orders without a forced abort, as count events."""
+        return [(o.final.cycle - RESULT_COUNT_CYCLES, o.final.cycle + RESULT_COUNT_CYCLES, True)
+                for o in self.env.orders if o.session == session and o.final is not None
+                and o.final.code == m.ABORTED and o.forced is None]
+
+    async def read(self, session, offset, what=""):
+        """Read a counter and check it against the events before and during the read."""
+        env = self.env
+        start = env.cycle
+        value = await env.counter(session, offset)
+        end = env.cycle
+        events = self.fast_events(session)[0] if offset == COUNTER_FAST else self.aborted_events(session)
+        low = sum(1 for earliest, latest, certain in events if certain and latest < start)
+        high = sum(1 for earliest, latest, certain in events if earliest <= end)
+        name = "FAST_RETRANSMITS" if offset == COUNTER_FAST else "ORDERS_ABORTED"
+        self.reads.append((session, name, start, end, value, low, high))
+        text = f"cycle {start}: session {session} {name} read {value}, model {low}" + \
+            (f" to {high}" if high != low else "") + (f" ({what})" if what else "")
+        env.log(text)
+        if not low <= value <= high:
+            self.faults.append(text)
+        return value, low, high
+
+    async def reader(self):
+        while self.running:
+            await self.env.sleep(self.rng.randrange(150, 1500))
+            session = self.rng.randrange(4)
+            await self.read(session, self.rng.choice((COUNTER_ABORTED, COUNTER_FAST)))
+
+    # Episodes
+
+    async def quiet(self, session):
+        """Wait until every byte of the session reached the peer and its ACK had time to land."""
+        env = self.env
+        conn = connection(env, session)
+        edge = env.sent_edge.get(session, env.sessions[session].first_seq)
+        await env.wait_until(lambda: conn.rcv_nxt == env.sent_edge.get(session, edge), env.tick.cycles(600),
+                             f"session {session} to be acknowledged", step=32)
+        await env.sleep(600)
+
+    async def fast_retransmit(self, session, template, count=6):
+        """Lose the first of count orders once; the later ones draw duplicate ACKs and a fast retransmit."""
+        env = self.env
+        info = env.sessions[session]
+        hole = env.sent_edge.get(session, info.first_seq)
+        self.drops[(info.local_port, hole)] = 1
+        orders = [env.order(session, template, decision=COMMIT, decision_cycle=4) for _ in range(count)]
+        await wait_orders(env, orders)
+        await self.quiet(session)
+        env.log(f"session {session}: fast retransmit episode at {hole:08x} over")
+
+    async def go_back(self, session, template, count=20):
+        """Lose every ACK and the first segment twice: the RTO go-back draws duplicate ACKs while it runs."""
+        env = self.env
+        info = env.sessions[session]
+        hole = env.sent_edge.get(session, info.first_seq)
+        since = env.cycle
+        self.drops[(info.local_port, hole)] = 2
+        self.deaf[info.local_port] = (session, since)
+        orders = [env.order(session, template, decision=COMMIT, decision_cycle=4) for _ in range(count)]
+        await wait_orders(env, orders)
+        edge = env.sent_edge[session]
+        first = await env.wait_segment(session, ("retransmit",), since, env.tick.cycles(120), "the go-back")
+        span = sm.GoBackSpan(first.cycle)
+        self.spans.setdefault(session, []).append(span)
+        last = await env.wait_segment(session, ("retransmit",), first.cycle, 100000, "the go-back's last segment")
+        while m.seq_add(last.seq, len(last.payload)) != edge:
+            last = await env.wait_segment(session, ("retransmit",), last.cycle + 1, 100000,
+                                          "the go-back's last segment")
+        span.end = last.cycle
+        env.log(f"session {session}: go-back from cycle {span.start} to {span.end}")
+
+        # Wait for the second go-back
+        second = await env.wait_segment(session, ("retransmit",), span.end + 1, env.tick.cycles(250),
+                                        "the second go-back")
+        await self.quiet(session)
+        resent = env.engine_segments(session, ("retransmit",), second.cycle)
+        self.spans[session].append(sm.GoBackSpan(second.cycle, resent[-1].cycle))
+        env.log(f"session {session}: go-back episode at {hole:08x} over")
+
+    async def race(self, session, template, stall=400, open_cycles=900):
+        """Read ORDERS_ABORTED between an aborted order's result and a force-aborted order's decision."""
+        env = self.env
+        first = env.order(session, template, decision=ABORT, decision_cycle=0)
+        second = env.order(session, template, fields=[Field(50, self.rng.getrandbits(32), cycle=0)],
+                           decision=COMMIT, decision_cycle=open_cycles)
+
+        def hold_the_line(cycle):
+            if first.t0 is None:
+                return False
+            env.mac.gap = max(env.mac.gap, stall)
+            return True
+
+        self.schedule.watch(hold_the_line)
+        await env.wait_for(lambda: first.final is not None, 20000, "the first order of the race")
+        # Read while the second order is open
+        await env.cycles(30)
+        await self.read(session, COUNTER_ABORTED, "race")
+        if second.forced is not None and first.final.cycle > second.forced.cycle and second.final is None:
+            self.reached["race read"] += 1
+        await wait_orders(env, [second])
+
+    async def random_orders(self, sessions, count):
+        env = self.env
+        rng = self.rng
+        for _ in range(count):
+            session = rng.choice(sessions)
+            kind = rng.choice(("commit", "commit", "commit", "abort", "range", "deadline", "undecided"))
+            length = env.descriptors[(session, 0)][0]
+            beats = (m.HEADER_BYTES + length + 3) // 4
+            if kind == "commit":
+                order = env.order(session, 0, decision=COMMIT, decision_cycle=rng.randrange(2, 12))
+            elif kind == "abort":
+                order = env.order(session, 0, decision=ABORT, decision_cycle=rng.randrange(0, beats))
+            elif kind == "range":
+                order = env.order(session, 0, fields=[Field(rng.choice((50, 52)), rng.getrandbits(32),
+                                                            cycle=rng.randrange(3))],
+                                  decision=COMMIT, decision_cycle=8)
+            elif kind == "deadline":
+                order = env.order(session, 0, fields=[Field(100, rng.getrandbits(32), at_beat=22)],
+                                  decision=COMMIT, decision_beat=beats - 3)
+            else:
+                order = env.order(session, 0, decision=COMMIT, decision_cycle=beats + 30)
+            await wait_orders(env, [order])
+            await env.sleep(rng.randrange(20, 600))
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def counters_against_model(dut):
+    """Every read of FAST_RETRANSMITS and ORDERS_ABORTED in a random run with losses and races matches the model."""
+    rng = random.Random(102)
+    timers = {"rto_min": 50, "rto_initial": 50, "rto_max": 200, "retry_limit": 30}
+    env = await top_setup(dut, 102, timers)
+    for session, mss in ((0, 1460), (1, 1460), (2, 64), (3, 1460)):
+        await env.open_session(session, mss=mss)
+        await env.clear_counters(session, (COUNTER_ABORTED, COUNTER_FAST))
+    await env.write_template(0, 0, random_message(rng, 120))
+    await env.write_template(1, 1, random_message(rng, 200))
+    await env.write_template(2, 0, random_message(rng, 64))
+    await env.write_template(3, 0, random_message(rng, 100))
+    env.mac.backpressure = 0.03
+    run = CounterRun(env, rng)
+    run.schedule = Schedule(env)
+    reader = cocotb.start_soon(run.reader())
+
+    async def losses_on_one():
+        for _ in range(3):
+            await run.fast_retransmit(1, 1)
+            await env.sleep(rng.randrange(500, 3000))
+
+    async def losses_on_two():
+        for _ in range(2):
+            await run.go_back(2, 0)
+            await env.sleep(rng.randrange(500, 3000))
+
+    async def races_and_orders():
+        for _ in range(3):
+            await run.random_orders((0, 3), 8)
+            await run.race(0, 0)
+
+    tasks = [cocotb.start_soon(job()) for job in (losses_on_one, losses_on_two, races_and_orders)]
+    for task in tasks:
+        await task
+    run.running = False
+    await reader
+    await env.drain(timeout=200000)
+
+    # Read every counter and check
+    for session in range(4):
+        for offset in (COUNTER_ABORTED, COUNTER_FAST):
+            await run.read(session, offset, "end")
+    faults = run.faults + env.check_orders()
+    for session in range(4):
+        faults += env.check_stream(session, sm.max_payload(env.sessions[session].mss, 1518))
+    for session in (1, 2):
+        outcomes = run.fast_events(session)[1]
+        env.log(f"session {session}: third duplicate ACKs {outcomes}")
+        for _, outcome in outcomes:
+            run.reached[outcome] = run.reached.get(outcome, 0) + 1
+    env.log(f"{len(run.reads)} counter reads, cases reached {run.reached}")
+    for case in ("fast", "go-back", "race read"):
+        if not run.reached.get(case):
+            faults.append(f"the run did not reach the case {case}")
+    env.finish("counters_against_model", extra=faults, allowed=LOSS_WARNINGS)

@@ -11,9 +11,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
-from tb.env import COMMIT, TopEnv  # noqa: E402
+from tb.env import COMMIT, LOCAL_PORT_BASE, PEER_IP, PEER_MAC, PEER_PORT_BASE, TopEnv  # noqa: E402
+from tb.mac import ABORTED as MAC_ABORTED  # noqa: E402
+from tb.mac import OK as MAC_OK  # noqa: E402
 from tb.pcap import ALLOWED_WARNINGS, LOSS_WARNINGS, tshark_rows  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
+from tb.stimulus import Schedule, connection, inject, peer_frame  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "31"))
 WATCHDOG_MS = 20
@@ -24,11 +27,12 @@ def message(rng, length):
     return bytes(rng.randrange(256) for _ in range(length))
 
 
-async def setup(dut, seed, sessions=(0,), timers=FAST_RTO, bg_cap=None, pacing=True, peer=None, **open_args):
+async def setup(dut, seed, sessions=(0,), timers=FAST_RTO, bg_cap=None, pacing=True, fast=True, peer=None,
+                **open_args):
     """Start with fast-forward on, set the timers before any open and open the sessions."""
     env = TopEnv(dut, seed=seed)
     env.mac.pacing = pacing
-    env.fast_forward = os.environ.get("COA_FAST", "1") == "1"
+    env.fast_forward = fast and os.environ.get("COA_FAST", "1") == "1"
     await env.start()
     await env.configure(bg_cap=bg_cap)
     await env.configure_timers(**timers)
@@ -63,10 +67,9 @@ def build_cycles(length):
 
 async def rounds_of_go_back(env, session, arm, intervals, expected, faults, kinds=("retransmit",), exact=True,
                             search_from=0):
-    """Wait for a go-back per interval; check its timing and its frames.
+    """Wait for a go-back per interval and check its timing and frames.
 
-    With every ACK lost the go-back is exact. Without exact, ACKs may discard segments still being read,
-    so only the first frame is compared. The first go-back is looked for after search_from as well.
+    Without exact, only the first frame is compared, because ACKs may discard segments being read.
     """
     start = arm
     expected = expected if exact else expected[:1]
@@ -103,7 +106,7 @@ async def go_back_after_lost_acks(dut):
                 sm.go_back(info.first_seq, info.next_seq, False, size)]
     env.log(f"{len(info.committed)} bytes outstanding, go-back of {len(expected)} segments expected")
 
-    # Let two go-backs pass with the ACKs lost, then let the ACKs through
+    # Lose two go-backs' ACKs
     last, done = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50, 100), expected, faults)
     env.peer.to_engine.loss = 0.0
     third, _ = await rounds_of_go_back(env, 0, last, (200,), expected, faults, exact=False, search_from=done)
@@ -124,11 +127,7 @@ async def go_back_after_lost_acks(dut):
 
 
 async def ack_into_go_back(env, session, template_length, rng, stepped, cap):
-    """Fill the ring with ACKs lost, then ACK part of it as the go-back starts and trigger new orders.
-
-    With stepped, a train of partial ACKs spans the expiry so that some arrive while a segment is read
-    from the ring; otherwise one ACK arrives as the first resent segment starts.
-    """
+    """Fill the ring with ACKs lost, then ACK part of it as the go-back starts (with stepped, across the expiry)."""
     info = env.sessions[session]
     ring = env.build.ring_bytes
     count = ring // template_length
@@ -141,9 +140,8 @@ async def ack_into_go_back(env, session, template_length, rng, stepped, cap):
     una = info.first_seq
 
     if stepped:
-        # Start partial ACKs 2 us before the earliest expiry and keep them coming well past the latest.
-        # Each ACK is followed by enough 64-byte orders to refill what it freed, so the orders reach the
-        # words that the go-back is reading.
+        # Start partial ACKs 2 us before the earliest expiry and keep them coming past the latest.
+        # Orders refill what each ACK frees, so they reach the words that the go-back reads.
         earliest, latest = env.tick.window(50)
         await env.wait_until(lambda: env.cycle >= arm + earliest - env.tick.cycles(2), 200000, "ACK train", step=8)
         offset = 0
@@ -173,8 +171,7 @@ async def ack_into_go_back(env, session, template_length, rng, stepped, cap):
 async def ack_during_go_back(dut, cap):
     """An ACK covers a segment while it is read from the ring and new orders reuse the freed words.
 
-    With a cap of 128 the segments are 70 bytes, so the words being read sit right behind the ones
-    that new orders overwrite.
+    At a cap of 128 the 70-byte segments sit right behind the words that new orders overwrite.
     """
     rng = random.Random(SEED + cap)
     sessions = (0, 1)
@@ -193,7 +190,7 @@ async def ack_during_go_back(dut, cap):
         resent = env.engine_segments(session, ("retransmit",))
         env.log(f"session {session}: {len(resent)} resent segments, {len(env.sessions[session].committed)} bytes"
                 f" committed")
-    # The partial ACKs lie far below what the peer holds, which tshark takes for reordering
+    # Partial ACKs far below the peer's edge look like reordering to tshark
     env.finish(f"ack_during_go_back_{cap}", extra=faults, allowed=LOSS_WARNINGS)
 
 
@@ -220,7 +217,7 @@ async def fast_retransmit_once(dut):
     orders = queue_orders(env, 0, 0, 8)
     await wait_orders(env, orders)
 
-    # Wait for the partial ACK that the fast retransmit draws, then send three more orders
+    # Wait for the partial ACK
     partial = m.seq_add(start, 512)
     await env.wait_until(lambda: any(m.parse_frame(f.data).ack == partial for f in env.rx.sent), 100000,
                          "the partial ACK", step=16)
@@ -234,7 +231,7 @@ async def fast_retransmit_once(dut):
     await env.sleep(env.tick.cycles(100))
     faults += env.check_orders()
 
-    # Exactly one fast retransmit: the first lost order, before the RTO
+    # Expect one fast retransmit
     early = env.engine_segments(0, ("retransmit",))
     early = [s for s in early if s.cycle < go_back.cycle]
     shown = [(f"{s.seq:08x}", len(s.payload)) for s in early]
@@ -273,7 +270,7 @@ async def fin_then_rto(dut):
     last, done = await rounds_of_go_back(env, 0, orders[0].frame.end_cycle, (50,), expected, faults,
                                          kinds=("retransmit", "fin"), search_from=fin.cycle)
 
-    # Let the ACKs through: the peer closes its side and the engine passes TIME_WAIT
+    # Let the ACKs through
     env.peer.to_engine.loss = 0.0
     await rounds_of_go_back(env, 0, last, (100,), expected, faults, kinds=("retransmit", "fin"), exact=False,
                             search_from=done)
@@ -324,10 +321,7 @@ async def caps_mss_scale(dut, case):
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 @cocotb.parametrize(cap=[1518, 128])
 async def latency_under_retransmission(dut, cap):
-    """Every order's first beat follows the frame before it on the line by one cycle, or comes in cycle 3.
-
-    Behind a retransmitted frame that makes at most the rest of one capped frame plus 3 cycles.
-    """
+    """An order starts in cycle 3 or one cycle after the frame ahead of it, which is at most a capped frame."""
     rng = random.Random(SEED + cap)
     sessions = tuple(range(min(4, 1 << len(dut.s_trig_session))))
     env = await setup(dut, SEED + 5, sessions=sessions, bg_cap=cap, pacing=False,
@@ -347,7 +341,7 @@ async def latency_under_retransmission(dut, cap):
     await env.sleep(env.tick.cycles(400))
     faults = env.check_orders()
 
-    # Bound every order by the frame before it on the line: an order waits only for that frame
+    # Bound each order by the frame before it
     frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
     position = {id(f): i for i, f in enumerate(frames)}
     background_ids = {id(f) for f in env.background}
@@ -529,7 +523,7 @@ async def go_back_back_to_back(dut, case):
     env.log(f"cap {cap}, MSS {mss}: {outstanding} bytes outstanding in a ring of {ring}, go-back of {count}"
             f" segments of at most {size} bytes expected")
 
-    # Watch every cycle of the go-back, without fast-forward
+    # Watch the go-back without fast-forward
     env.fast_forward = False
     samples = record_line(env)
     arm = max(o.frame.end_cycle for o in orders if o.frame is not None and not isinstance(o.frame, str))
@@ -557,3 +551,253 @@ async def go_back_back_to_back(dut, case):
     await env.drain(timeout=400000)
     await env.sleep(env.tick.cycles(400))
     env.finish(f"go_back_back_to_back_{cap}_{mss}", extra=faults + env.check_stream(0, size))
+
+
+def retransmitted_frame(env, session, seq, length, rcv_nxt):
+    """The model's frame of a resent data segment: committed bytes, ACK and PSH, RCV.NXT and the window."""
+    info = env.sessions[session]
+    offset = m.seq_diff(seq, info.first_seq)
+    payload = bytes(info.committed[offset:offset + length])
+    return m.build_frame(PEER_MAC, env.local_mac, env.local_ip, PEER_IP, info.local_port, info.remote_port, seq,
+                         rcv_nxt, m.ACK | m.PSH, info.advertised, payload)
+
+
+# Stale resend after a session reset
+
+async def resend_round(env, schedule, rng, index, offset, kind, latency):
+    """Draw a fast retransmit and reset the session offset cycles from its predicted first beat.
+
+    Returns the resend frame or None, the reset cycle, the predicted first beat and the third duplicate ACK's end.
+    """
+    session = 0
+    info = await env.open_session(session, mss=64, isn=rng.getrandbits(32), remote_port=PEER_PORT_BASE + index,
+                                  local_port=LOCAL_PORT_BASE + index,
+                                  peer_options=PeerOptions(isn=rng.getrandbits(32)))
+    conn = connection(env, session)
+    env.peer.to_engine.loss = 1.0
+    orders = [env.order(session, 0, decision=COMMIT, decision_cycle=4) for _ in range(5)]
+    await wait_orders(env, orders)
+    faults = env.check_orders(orders)
+    if faults:
+        raise AssertionError(f"round {index}: orders differ from the model: {faults[0]}")
+    await env.wait_for(lambda: env.mac.current is None and not env.peer.outbox, 2000, "a quiet line")
+    await env.cycles(50)
+    env.peer.to_engine.loss = 0.0
+
+    # Send three duplicate ACKs
+    start = env.cycle + 20
+    dups = []
+    for k in range(3):
+        schedule.at(start + 20 * k - 1, lambda c: dups.append(inject(env, peer_frame(env, conn, m.ACK,
+                                                                                      ack=info.first_seq))))
+    third_end = start + 40 + 14
+    predicted = None if latency is None else third_end + latency
+    reset_cycle = None
+    handshakes = []
+    rst_sent = []
+
+    def watch_axil(cycle):
+        dut = env.dut
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+            handshakes.append(cycle)
+        return len(handshakes) > 0
+
+    if predicted is not None and kind == "rst":
+        # Start the RST's 15 beats so that it takes effect at the offset
+        rst = peer_frame(env, conn, m.RST | m.ACK)
+        schedule.at(predicted + offset - RST_EFFECT - 14 - 1, lambda c: rst_sent.append(inject(env, rst, "RST")))
+    elif predicted is not None:
+        async def abort_at(cycle):
+            await env.wait_for(lambda: env.cycle >= cycle, 5000, "the abort cycle")
+            await env.write(m.REG_COMMAND, (m.CMD_ABORT << 28) | session)
+        schedule.watch(watch_axil)
+        cocotb.start_soon(abort_at(predicted + offset - 2))
+
+    # Wait for the resend
+    await env.wait_for(lambda: env.cycle > third_end + (latency or 0) + 200 and env.mac.current is None, 20000,
+                       "the end of the resend")
+    await env.cycles(100)
+    if kind == "abort" and handshakes:
+        reset_cycle = handshakes[0] + ABORT_EFFECT
+    if rst_sent:
+        reset_cycle = rst_sent[0].end_cycle + RST_EFFECT
+    # Skip the RST of an abort
+    resend = [f for f in env.mac.frames if f.start_cycle > third_end and (len(f.data) < 48 or not f.data[47] & m.RST)]
+    frame = resend[0] if resend else None
+    expected = retransmitted_frame(env, session, info.first_seq, 64, conn.snd_nxt)
+    if kind == "rst" and predicted is not None:
+        env.peer._close(conn)
+    return frame, reset_cycle, predicted, third_end, expected
+
+
+# Cycles from an RST's last beat, and from a host abort's write handshake, to the reset
+RST_EFFECT = 13
+ABORT_EFFECT = 5
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 6, timeout_unit="ms")
+async def resend_reset_sweep(dut):
+    """An RST or host abort swept across a fast retransmit cuts it with tuser unless its last beat went first."""
+    rng = random.Random(98)
+    env = await setup(dut, 98, sessions=(), timers={}, pacing=False, fast=False)
+    schedule = Schedule(env)
+    length = 64
+    beats = (m.HEADER_BYTES + length + 3) // 4
+
+    await env.write_template(0, 0, message(rng, length))
+    # Measure the resend latency
+    frame, _, _, third_end, expected = await resend_round(env, schedule, rng, 0, 0, "none", None)
+    if frame is None or frame.status != MAC_OK:
+        raise AssertionError("no fast retransmit on the line after three duplicate ACKs")
+    latency = frame.first_valid[0] - third_end
+    faults = [] if frame.data == expected else ["calibration: the fast retransmit differs from the model"]
+    env.log(f"fast retransmit of {frame.beats} beats offered {latency} cycles after the third duplicate ACK")
+    await env.write(m.REG_COMMAND, (m.CMD_ABORT << 28) | 0)
+    await env.cycles(200)
+
+    # Sweep the reset offset
+    outcomes = {}
+    index = 1
+    for kind in ("rst", "abort"):
+        for offset in range(-4, beats + 3):
+            frame, reset_cycle, predicted, third_end, expected = await resend_round(env, schedule, rng, index,
+                                                                                     offset, kind, latency)
+            index += 1
+            status = "none" if frame is None else frame.status
+            if frame is not None and frame.first_valid[0] != predicted:
+                env.log(f"{kind} at {offset}: resend offered in cycle {frame.first_valid[0]}, predicted {predicted}")
+            if frame is None or reset_cycle is None:
+                where = None
+            else:
+                where = sum(1 for c in frame.first_valid if c < reset_cycle) - 1
+            outcomes[(kind, offset)] = (status, where)
+            env.log(f"{kind} taken in cycle {reset_cycle}, {offset} from the predicted first beat: resend {status},"
+                    f" {0 if frame is None else frame.beats} beats, reset while beat {where} was offered")
+            if frame is None:
+                continue
+            last_offered = frame.first_valid[-1]
+            # The cut beat is valid the cycle after the reset. An abort waits a cycle for each event
+            # that control applies first, so its margin is wider.
+            margin = 2 if kind == "rst" else 4
+            if reset_cycle is None:
+                faults.append(f"{kind} at {offset}: the reset was not issued")
+            elif reset_cycle < frame.first_valid[0] - margin:
+                if frame.status == MAC_OK:
+                    faults.append(f"{kind} at {offset}: a resend started {frame.first_valid[0] - reset_cycle}"
+                                  f" cycles after the session was reset and passed the MAC")
+            elif reset_cycle <= last_offered - margin and frame.status != MAC_ABORTED:
+                faults.append(f"{kind} at {offset}: reset while beat {where} of {frame.beats} was offered, the"
+                              f" resend ended {frame.status} (cycle {reset_cycle}, last beat in {frame.end_cycle})")
+            elif reset_cycle > frame.end_cycle + margin and frame.status != MAC_OK:
+                faults.append(f"{kind} at {offset}: reset after the last beat, the resend ended {frame.status}")
+            if frame.status == MAC_OK and frame.data != expected:
+                faults.append(f"{kind} at {offset}: the resend differs from the model")
+            if frame.status == MAC_ABORTED and frame.data[:len(frame.data) - 4] != expected[:len(frame.data) - 4]:
+                faults.append(f"{kind} at {offset}: the cut resend differs from the model before its last beat")
+            later = [f for f in env.mac.passed() if f.start_cycle > frame.start_cycle
+                     and m.parse_frame(f.data).payload]
+            if later:
+                faults.append(f"{kind} at {offset}: {len(later)} data frames after the reset")
+    shown = {f"{k[0]}{k[1]}": v for k, v in outcomes.items()}
+    env.log(f"outcomes (status, beat offered at the reset): {shown}")
+    env.finish("resend_reset_sweep", extra=faults, peer=False, allowed=LOSS_WARNINGS)
+
+
+# Resend throughput
+
+async def resend_back_to_back(dut, cap, mss):
+    """A go-back over a full ring on an idle line leaves its segments with no idle MAC-ready cycle between them."""
+    rng = random.Random(97 + cap + mss)
+    # Commit the whole ring from ISN + 1 on a word boundary
+    env = await setup(dut, 99, timers=dict(FAST_RTO, rto_max=400), bg_cap=cap, mss=mss, isn=0x3FFFFFFF)
+    info = env.sessions[0]
+    length = min(mss, 256)
+    await env.write_template(0, 0, message(rng, length))
+    ring = env.build.ring_bytes
+    env.peer.to_engine.loss = 1.0
+    orders = [env.order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(ring // length)]
+    await wait_orders(env, orders, timeout=400000)
+    faults = env.check_orders()
+    regs = await env.session_registers(0)
+    if regs["credit"] != 0 or len(info.committed) != ring:
+        faults.append(f"{len(info.committed)} bytes committed and credit {regs['credit']}, expected a full ring")
+    size = sm.max_payload(mss, cap)
+    expected = [(seq, n) for _, seq, n in sm.go_back(info.first_seq, info.next_seq, False, size)]
+    env.log(f"cap {cap}, MSS {mss}: ring of {ring} bytes full, go-back of {len(expected)} segments of at most"
+            f" {size} bytes expected")
+
+    # Record idle MAC-ready cycles
+    idle = []
+
+    def watch(cycle):
+        if env.mac.tready and not int(dut.m_axis_tx_tvalid.value):
+            idle.append(cycle)
+        return False
+
+    env.monitors.append(watch)
+    first = await env.wait_segment(0, ("retransmit",), orders[-1].frame.end_cycle + 1, env.tick.cycles(80),
+                                   "the go-back")
+    await env.wait_until(lambda: len(env.engine_segments(0, ("retransmit",), first.cycle)) >= len(expected),
+                         200000, "every segment of the go-back", step=16)
+    env.monitors.remove(watch)
+    env.peer.to_engine.loss = 0.0
+    resent = env.engine_segments(0, ("retransmit",), first.cycle)[:len(expected)]
+    got = [(s.seq, len(s.payload)) for s in resent]
+    if got != expected:
+        faults.append(f"go-back segments {[(hex(q), n) for q, n in got[:6]]}..., expected"
+                      f" {[(hex(q), n) for q, n in expected[:6]]}...")
+    others = [s for s in env.engine_segments(0, None, first.cycle) if s.kind != "retransmit"
+              and s.cycle < resent[-1].cycle]
+    if others:
+        faults.append(f"{len(others)} other frames on the line during the go-back")
+
+    # Count idle cycles between frames
+    gaps = []
+    for before, after in zip(resent, resent[1:]):
+        gaps.append(sum(1 for c in idle if before.end_cycle < c < after.cycle))
+    total = sum(gaps)
+    worst = max(gaps, default=0)
+    span = resent[-1].end_cycle - resent[0].cycle + 1
+    env.log(f"cap {cap}, MSS {mss}: {len(resent)} resent frames in {span} cycles, {total} idle MAC-ready cycles"
+            f" between them, at most {worst} between two frames, {sum(1 for g in gaps if g)} gaps with idle cycles")
+    print(f"resend_back_to_back cap {cap} MSS {mss}: {total} idle MAC-ready cycles between {len(resent)} frames")
+    if total:
+        faults.append(f"cap {cap}, MSS {mss}: {total} idle MAC-ready cycles between resent frames (worst {worst})")
+    await env.sleep(env.tick.cycles(150))
+    env.finish(f"resend_back_to_back_{cap}_{mss}", extra=faults + env.check_stream(0, size), allowed=LOSS_WARNINGS)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_64_64(dut):
+    """A go-back over a full ring at cap 64 and MSS 64 leaves no MAC-ready cycle idle."""
+    await resend_back_to_back(dut, 64, 64)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_64_1460(dut):
+    """A go-back over a full ring at cap 64 and MSS 1460 leaves no MAC-ready cycle idle."""
+    await resend_back_to_back(dut, 64, 1460)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_128_64(dut):
+    """A go-back over a full ring at cap 128 and MSS 64 leaves no MAC-ready cycle idle."""
+    await resend_back_to_back(dut, 128, 64)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_128_1460(dut):
+    """A go-back over a full ring at cap 128 and MSS 1460 leaves no MAC-ready cycle idle."""
+    await resend_back_to_back(dut, 128, 1460)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_1518_64(dut):
+    """A go-back over a full ring at cap 1518 and MSS 64 leaves no MAC-ready cycle idle."""
+    await resend_back_to_back(dut, 1518, 64)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_1518_1460(dut):
+    """A go-back over a full ring at cap 1518 and MSS 1460 leaves no MAC-ready cycle idle."""
+    await resend_back_to_back(dut, 1518, 1460)
