@@ -82,7 +82,7 @@ async def tick_rate(dut):
     faults = []
     for increment, modulus, cycles in ((64, 20625, 400000), (7, 10, 20000), (20624, 20625, 20000)):
         if (increment, modulus) != (64, 20625):
-            # Let a phase above the new modulus drain
+            # Settle at the new rate
             await env.configure_timers(tick_increment=increment, tick_modulus=modulus)
             await env.sleep(10000)
         first_cycle, first = await env.time_now()
