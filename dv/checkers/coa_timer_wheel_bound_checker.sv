@@ -24,7 +24,7 @@ module coa_timer_wheel_bound_checker #(
 
     `include "coa_defs.vh"
 
-    // ---- Formal proof properties (dv/formal/coa_timer_wheel_formal.sv) ----
+    // Formal proof properties
 
     localparam SESSIONS = 1 << SESSION_WIDTH;
 
@@ -77,8 +77,6 @@ module coa_timer_wheel_bound_checker #(
                 armed_reg[g] && slow_tick |-> late[31] || late <= 32'd2);
         end
     endgenerate
-
-    // ---- End of formal proof properties ----
 
 endmodule
 
