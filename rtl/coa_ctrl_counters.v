@@ -73,6 +73,24 @@ module coa_ctrl_counters #(
     localparam LEVEL_WIDTH = $clog2(QUEUE_DEPTH + 2);
     localparam [3:0] HOST_WAIT_LIMIT = 4'd15;
 
+    // Pending counts per session: four result counters and the timer expiries
+    localparam RESULT_SLOTS = 4;
+    localparam SLOTS = RESULT_SLOTS + 1;
+    localparam PENDING_WIDTH = AMOUNT_WIDTH;
+    localparam ROW = RESULT_SLOTS * PENDING_WIDTH;
+    localparam [2:0] SLOT_LAUNCHED = 3'd0;
+    localparam [2:0] SLOT_ABORTED = 3'd1;
+    localparam [2:0] SLOT_FORCED = 3'd2;
+    localparam [2:0] SLOT_REFUSED = 3'd3;
+    localparam [2:0] SLOT_TIMER = 3'd4;
+    localparam [4*SLOTS-1:0] SLOT_COUNTERS = {
+        COUNT_RTO_TIMEOUTS,
+        COUNT_ORDERS_REFUSED,
+        COUNT_ORDERS_FORCED,
+        COUNT_ORDERS_ABORTED,
+        COUNT_ORDERS_LAUNCHED
+    };
+
     localparam QUEUE_RESULT = 0;
     localparam QUEUE_SEGMENT = 1;
     localparam QUEUE_DROP = 2;
@@ -146,7 +164,7 @@ module coa_ctrl_counters #(
     reg [ADDR_WIDTH-1:0] history2_addr_reg;
     reg [31:0] history2_data_reg;
 
-    // Turn each source event into a counter mask
+    // Turn each source event into a counter mask or pending counts
     wire result_forced = result_code >= RESULT_FORCED_DEADLINE &&
         result_code <= RESULT_FORCED_RESET;
     wire result_refused = result_code >= RESULT_REFUSED_STATE &&
@@ -154,16 +172,19 @@ module coa_ctrl_counters #(
     wire result_committed = result_code == RESULT_COMMITTED;
     wire result_aborted = result_code == RESULT_ABORTED;
     reg [COUNTS-1:0] result_mask;
+    reg [RESULT_SLOTS-1:0] result_hit;
     reg [COUNTS-1:0] segment_mask;
 
     always @* begin
         result_mask = {COUNTS{1'b0}};
-        result_mask[COUNT_ORDERS_LAUNCHED] = result_committed || result_aborted;
-        result_mask[COUNT_ORDERS_COMMITTED] = result_committed;
-        result_mask[COUNT_ORDERS_ABORTED] = result_aborted && !result_order_forced;
-        result_mask[COUNT_ORDERS_FORCED] = result_forced;
-        result_mask[COUNT_ORDERS_REFUSED] = result_refused;
-        result_mask[COUNT_BYTES_COMMITTED] = result_committed && result_length != 9'd0;
+        result_mask[COUNT_ORDERS_COMMITTED] = 1'b1;
+        result_mask[COUNT_BYTES_COMMITTED] = result_length != 9'd0;
+
+        result_hit = {RESULT_SLOTS{1'b0}};
+        result_hit[SLOT_LAUNCHED[1:0]] = result_valid && (result_committed || result_aborted);
+        result_hit[SLOT_ABORTED[1:0]] = result_valid && result_aborted && !result_order_forced;
+        result_hit[SLOT_FORCED[1:0]] = result_valid && result_forced;
+        result_hit[SLOT_REFUSED[1:0]] = result_valid && result_refused;
 
         segment_mask = {COUNTS{1'b0}};
         segment_mask[COUNT_SEGMENTS_RECEIVED] = 1'b1;
@@ -177,7 +198,7 @@ module coa_ctrl_counters #(
     wire [COUNTS-1:0] rtx_fast_mask = single_one << COUNT_FAST_RETRANSMITS;
 
     wire [QUEUES-1:0] push;
-    assign push[QUEUE_RESULT] = result_valid && |result_mask;
+    assign push[QUEUE_RESULT] = result_valid && result_committed;
     assign push[QUEUE_SEGMENT] = seg_valid;
     assign push[QUEUE_DROP] = drop_valid && drop_session_valid;
     assign push[QUEUE_RTX_SENT] = rtx_sent_valid;
@@ -228,40 +249,22 @@ module coa_ctrl_counters #(
     integer d;
     integer e;
     integer j;
+    integer a;
+    integer b;
+    integer c;
+    integer s;
+    integer u;
+    integer v;
 
     // Hold timer events as one pending bit per session, because the wheel can fire every session
     // in consecutive cycles
     reg [SESSIONS-1:0] rto_pending_reg;
     reg [SESSIONS-1:0] give_up_pending_reg;
-    reg [SESSIONS-1:0] rto_owed_reg;
-    reg [SESSIONS-1:0] give_up_owed_reg;
     reg host_op_pending_reg;
-    reg [SW-1:0] timer_pick;
-    reg timer_pick_give_up;
 
-    // Serve only the expiries owed to a waiting host operation
-    wire [SESSIONS-1:0] rto_ready = host_op_pending_reg ? rto_pending_reg & rto_owed_reg :
-        rto_pending_reg;
-    wire [SESSIONS-1:0] give_up_ready = host_op_pending_reg ?
-        give_up_pending_reg & give_up_owed_reg : give_up_pending_reg;
-    wire timer_issue = |rto_ready || |give_up_ready;
-
-    always @* begin
-        timer_pick = {SW{1'b0}};
-        timer_pick_give_up = 1'b0;
-        for (t = SESSIONS - 1; t >= 0; t = t - 1) begin
-            if (give_up_ready[t]) begin
-                timer_pick = t[SW-1:0];
-                timer_pick_give_up = 1'b1;
-            end
-        end
-        for (t = SESSIONS - 1; t >= 0; t = t - 1) begin
-            if (rto_ready[t]) begin
-                timer_pick = t[SW-1:0];
-                timer_pick_give_up = 1'b0;
-            end
-        end
-    end
+    // Hold result counts per session, because results of any session can come in every cycle and
+    // a refused or aborted order hardly uses the line
+    reg [ROW*SESSIONS-1:0] pending_reg;
 
     // Count the entries held in each queue
     reg [QUEUES*LEVEL_WIDTH-1:0] level_reg;
@@ -313,21 +316,142 @@ module coa_ctrl_counters #(
     end
 
     wire queue_issue = |head_ready;
-    wire increment_issue = queue_issue || timer_issue;
-    wire timer_taken = !queue_issue && timer_issue;
     wire [COUNTS-1:0] pick_bit = single_one << pick_index;
     wire pick_last = (pick_left & ~pick_bit) == {COUNTS{1'b0}};
     wire pick_bytes = pick_index == COUNT_BYTES_COMMITTED || pick_index == COUNT_BYTES_DELIVERED;
     wire [10:0] pick_amount = pick_bytes ? pick_head[SW+COUNTS+:AMOUNT_WIDTH] : 11'd1;
     assign pop = pick_last ? pick_queue : {QUEUES{1'b0}};
 
+    // Mark the sessions with pending counts
+    wire [SESSIONS-1:0] session_one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
+    wire [SLOTS-1:0] slot_one = {{(SLOTS - 1) {1'b0}}, 1'b1};
+    reg [SESSIONS-1:0] session_waiting;
+
+    always @* begin
+        for (s = 0; s < SESSIONS; s = s + 1) begin
+            session_waiting[s] = |pending_reg[s*ROW+:ROW] || rto_pending_reg[s] ||
+                give_up_pending_reg[s];
+        end
+    end
+
+    // Visit the next waiting session after the current one, wrapping to the lowest
+    reg visit_valid_reg;
+    reg [SW-1:0] visit_session_reg;
+    reg [2:0] visit_slot_reg;
+    reg [SW-1:0] next_session;
+    wire [SESSIONS-1:0] visit_bit = session_one << visit_session_reg;
+    wire [SESSIONS-1:0] after_visit = session_waiting & ~(visit_bit | (visit_bit - session_one));
+
+    always @* begin
+        next_session = {SW{1'b0}};
+        for (t = SESSIONS - 1; t >= 0; t = t - 1) begin
+            if (session_waiting[t]) begin
+                next_session = t[SW-1:0];
+            end
+        end
+        for (t = SESSIONS - 1; t >= 0; t = t - 1) begin
+            if (after_visit[t]) begin
+                next_session = t[SW-1:0];
+            end
+        end
+    end
+
+    // Flush the lowest pending slot of the visit not passed yet
+    wire [ROW-1:0] visit_row = pending_reg[visit_session_reg*ROW+:ROW];
+    wire visit_timer_rto = rto_pending_reg[visit_session_reg];
+    wire visit_timer_give_up = give_up_pending_reg[visit_session_reg];
+    reg [SLOTS-1:0] visit_waiting;
+    reg [2:0] flush_slot;
+
+    always @* begin
+        for (a = 0; a < RESULT_SLOTS; a = a + 1) begin
+            visit_waiting[a] = |visit_row[a*PENDING_WIDTH+:PENDING_WIDTH];
+        end
+        visit_waiting[SLOT_TIMER] = visit_timer_rto || visit_timer_give_up;
+    end
+
+    wire [SLOTS-1:0] visit_passed = (slot_one << visit_slot_reg) - slot_one;
+    wire [SLOTS-1:0] visit_left = visit_valid_reg ? visit_waiting & ~visit_passed : {SLOTS{1'b0}};
+
+    always @* begin
+        flush_slot = SLOT_LAUNCHED;
+        for (b = SLOTS - 1; b >= 0; b = b - 1) begin
+            if (visit_left[b]) begin
+                flush_slot = b[2:0];
+            end
+        end
+    end
+
+    wire flush_ready = |visit_left;
+    wire flush_more = |(visit_left & ~(slot_one << flush_slot));
+    wire [PENDING_WIDTH-1:0] visit_timer_amount = {
+        {(PENDING_WIDTH - 2) {1'b0}}, {1'b0, visit_timer_rto} + {1'b0, visit_timer_give_up}
+    };
+    wire [PENDING_WIDTH-1:0] flush_amount = flush_slot == SLOT_TIMER ? visit_timer_amount :
+        visit_row[flush_slot*PENDING_WIDTH+:PENDING_WIDTH];
+    wire [3:0] flush_counter = SLOT_COUNTERS[flush_slot*4+:4];
+
+    // Find the pending count of the host's counter
+    reg host_pended;
+    reg [2:0] host_slot;
+
+    always @* begin
+        host_pended = 1'b1;
+        host_slot   = SLOT_LAUNCHED;
+        case (host_offset)
+            COUNT_ORDERS_LAUNCHED: host_slot = SLOT_LAUNCHED;
+            COUNT_ORDERS_ABORTED: host_slot = SLOT_ABORTED;
+            COUNT_ORDERS_FORCED: host_slot = SLOT_FORCED;
+            COUNT_ORDERS_REFUSED: host_slot = SLOT_REFUSED;
+            COUNT_RTO_TIMEOUTS: host_slot = SLOT_TIMER;
+            default: host_pended = 1'b0;
+        endcase
+    end
+
+    wire [ROW-1:0] host_row = pending_reg[host_session*ROW+:ROW];
+    wire [PENDING_WIDTH-1:0] host_timer_amount = {
+        {(PENDING_WIDTH - 2) {1'b0}},
+        {1'b0, rto_pending_reg[host_session]} + {1'b0, give_up_pending_reg[host_session]}
+    };
+    wire [PENDING_WIDTH-1:0] host_amount = !host_pended ? {PENDING_WIDTH{1'b0}} :
+        host_slot == SLOT_TIMER ? host_timer_amount :
+        host_row[host_slot*PENDING_WIDTH+:PENDING_WIDTH];
+
+    // Give the host the slot after the queued increments it waits for, ahead of later ones, and
+    // fill the cycles left over with pending counts
+    wire host_issue = host_op_pending_reg && owed == {QUEUES{1'b0}};
+    wire flush_issue = flush_ready && !queue_issue && !host_issue;
+    wire increment_issue = queue_issue || flush_issue;
+
+    // Move on after the last pending slot of the visit
+    wire visit_done = !flush_ready || (flush_issue && !flush_more);
+
+    always @(posedge clk) begin
+        if (visit_done) begin
+            visit_valid_reg   <= |session_waiting;
+            visit_session_reg <= next_session;
+            visit_slot_reg    <= 3'd0;
+        end else if (flush_issue) begin
+            visit_slot_reg <= flush_slot + 3'd1;
+        end
+        if (rst) begin
+            visit_valid_reg   <= 1'b0;
+            visit_session_reg <= {SW{1'b0}};
+            visit_slot_reg    <= 3'd0;
+        end
+    end
+
+    // Take a pending count into the operation issued for it. A result in the same cycle stays
+    // pending, so the operation counts every result up to the cycle before.
+    wire take_valid = flush_issue || (host_issue && host_pended);
+    wire [SW-1:0] take_session = flush_issue ? visit_session_reg : host_session;
+    wire [2:0] take_slot = flush_issue ? flush_slot : host_slot;
+    wire take_timer = take_valid && take_slot == SLOT_TIMER;
+
     // Set and take the pending timer bits
     wire host_snapshot = host_accept && host_counter;
-    wire [SESSIONS-1:0] session_one = {{(SESSIONS - 1) {1'b0}}, 1'b1};
-    wire [SESSIONS-1:0] rto_taken = timer_taken && !timer_pick_give_up ?
-        session_one << timer_pick : {SESSIONS{1'b0}};
-    wire [SESSIONS-1:0] give_up_taken = timer_taken && timer_pick_give_up ?
-        session_one << timer_pick : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] rto_taken = take_timer ? session_one << take_session : {SESSIONS{1'b0}};
+    wire [SESSIONS-1:0] give_up_taken = rto_taken;
     wire [SESSIONS-1:0] rto_set = rto_valid ? session_one << rto_session : {SESSIONS{1'b0}};
     wire [SESSIONS-1:0] give_up_set = give_up_push ? session_one << expire_session :
         {SESSIONS{1'b0}};
@@ -343,12 +467,37 @@ module coa_ctrl_counters #(
         end
     end
 
-    // Give the host the slot after the increments it waits for, ahead of later ones
-    wire host_issue = host_op_pending_reg && owed == {QUEUES{1'b0}} &&
-        rto_owed_reg == {SESSIONS{1'b0}} && give_up_owed_reg == {SESSIONS{1'b0}};
+    // Add each result to its session's pending counts, one adder per slot
+    wire [ROW-1:0] result_row = pending_reg[result_session*ROW+:ROW];
+    reg  [ROW-1:0] result_row_next;
 
-    // Note the increments that a host operation waits for. The list is renewed in the first 15
-    // cycles of the wait to take in a burst still arriving, then frozen to bound the wait.
+    always @* begin
+        for (c = 0; c < RESULT_SLOTS; c = c + 1) begin
+            result_row_next[c*PENDING_WIDTH+:PENDING_WIDTH] =
+                result_row[c*PENDING_WIDTH+:PENDING_WIDTH] + {{(PENDING_WIDTH - 1) {1'b0}}, 1'b1};
+        end
+    end
+
+    always @(posedge clk) begin
+        for (u = 0; u < SESSIONS; u = u + 1) begin
+            for (v = 0; v < RESULT_SLOTS; v = v + 1) begin
+                if (take_valid && take_session == u[SW-1:0] && take_slot == v[2:0]) begin
+                    pending_reg[u*ROW+v*PENDING_WIDTH+:PENDING_WIDTH] <= {
+                        {(PENDING_WIDTH - 1) {1'b0}}, result_hit[v] && result_session == u[SW-1:0]
+                    };
+                end else if (result_hit[v] && result_session == u[SW-1:0]) begin
+                    pending_reg[u*ROW+v*PENDING_WIDTH+:PENDING_WIDTH] <=
+                        result_row_next[v*PENDING_WIDTH+:PENDING_WIDTH];
+                end
+            end
+        end
+        if (rst) begin
+            pending_reg <= {(ROW * SESSIONS) {1'b0}};
+        end
+    end
+
+    // Note the queued increments that a host operation waits for. The list is renewed in the first
+    // 15 cycles of the wait to take in a burst still arriving, then frozen to bound the wait.
     reg [3:0] host_wait_reg;
     wire host_refresh = host_snapshot ||
         (host_op_pending_reg && !host_issue && host_wait_reg != HOST_WAIT_LIMIT);
@@ -372,18 +521,12 @@ module coa_ctrl_counters #(
                     {{(LEVEL_WIDTH - 1) {1'b0}}, 1'b1};
             end
         end
-        rto_owed_reg <= rto_owed_reg & ~rto_taken;
-        give_up_owed_reg <= give_up_owed_reg & ~give_up_taken;
         if (host_refresh) begin
             owed_reg <= level_next;
-            rto_owed_reg <= rto_pending_next;
-            give_up_owed_reg <= give_up_pending_next;
         end
         if (rst) begin
             level_reg <= {(QUEUES * LEVEL_WIDTH) {1'b0}};
-            owed_reg <= {(QUEUES * LEVEL_WIDTH) {1'b0}};
-            rto_owed_reg <= {SESSIONS{1'b0}};
-            give_up_owed_reg <= {SESSIONS{1'b0}};
+            owed_reg  <= {(QUEUES * LEVEL_WIDTH) {1'b0}};
         end
     end
 
@@ -401,8 +544,8 @@ module coa_ctrl_counters #(
 
     wire [1:0] issue_op = increment_issue ? OP_INCREMENT : host_write ? OP_CLEAR : OP_READ;
     wire [ADDR_WIDTH-1:0] issue_addr = queue_issue ? {pick_head[SW-1:0], pick_index} :
-        timer_issue ? {timer_pick, COUNT_RTO_TIMEOUTS} : {host_session, host_offset};
-    wire [10:0] issue_amount = queue_issue ? pick_amount : 11'd1;
+        flush_issue ? {visit_session_reg, flush_counter} : {host_session, host_offset};
+    wire [10:0] issue_amount = queue_issue ? pick_amount : flush_issue ? flush_amount : host_amount;
     wire issue_valid = increment_issue || host_issue;
 
     wire [31:0] counter_rd_data;
@@ -438,11 +581,11 @@ module coa_ctrl_counters #(
 
     wire [31:0] counter_sum = counter_base + {21'd0, s2_amount_reg};
 
-    // Counter pipeline with reset
+    // Counter pipeline with reset. A read writes back too, with the pending count it took.
     always @(posedge clk) begin
         s1_valid_reg <= issue_valid;
         s2_valid_reg <= s1_valid_reg;
-        wr_valid_reg <= s2_valid_reg && s2_op_reg != OP_READ;
+        wr_valid_reg <= s2_valid_reg;
         history1_valid_reg <= wr_valid_reg;
         history2_valid_reg <= history1_valid_reg;
         if (rst) begin
@@ -522,7 +665,7 @@ module coa_ctrl_counters #(
         if (host_pipe_done) begin
             host_busy_reg  <= 1'b0;
             host_done_reg  <= 1'b1;
-            host_rdata_reg <= s2_op_reg == OP_READ ? counter_base : 32'd0;
+            host_rdata_reg <= s2_op_reg == OP_READ ? counter_sum : 32'd0;
         end
         if (rst) begin
             host_busy_reg <= 1'b0;

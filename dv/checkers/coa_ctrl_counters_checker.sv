@@ -20,15 +20,15 @@ module coa_ctrl_counters_checker #(
     input wire [     SESSION_WIDTH-1:0] expire_session,
     input wire [(1<<SESSION_WIDTH)-1:0] rto_pending_reg,
     input wire [(1<<SESSION_WIDTH)-1:0] give_up_pending_reg,
-    input wire                          timer_taken,
-    input wire                          timer_pick_give_up,
-    input wire [     SESSION_WIDTH-1:0] timer_pick,
+    input wire [(1<<SESSION_WIDTH)-1:0] rto_taken,
+    input wire [(1<<SESSION_WIDTH)-1:0] give_up_taken,
     input wire [                   4:0] queue_ready,
     input wire                          host_valid,
     input wire                          host_done,
     input wire                          host_issue,
     input wire                          host_op_pending_reg,
     input wire                          increment_issue,
+    input wire                          issue_valid,
     input wire                          s2_valid_reg,
     input wire [                   1:0] s2_op_reg,
     input wire [                   5:0] error_status_reg,
@@ -48,7 +48,14 @@ module coa_ctrl_counters_checker #(
     input wire [      SESSION_WIDTH+3:0]   wr_addr_reg,
     input wire [                   31:0]   wr_data_reg,
     input wire                             s1_valid_reg,
-    input wire [                    1:0]   s1_op_reg
+    input wire [                    1:0]   s1_op_reg,
+    input wire [                    3:0]   result_hit,
+    input wire [      SESSION_WIDTH-1:0]   result_session,
+    input wire [                 4*11-1:0] result_row,
+    input wire [(4*11<<SESSION_WIDTH)-1:0] pending_reg,
+    input wire                             take_valid,
+    input wire [      SESSION_WIDTH-1:0]   take_session,
+    input wire [                    2:0]   take_slot
 );
 
     `include "coa_defs.vh"
@@ -74,17 +81,35 @@ module coa_ctrl_counters_checker #(
 
     // A session's timer fires again only after its last expiry was counted
     assert property (@(posedge clk) disable iff (rst)
-        rto_valid |-> !rto_pending_reg[rto_session] ||
-            (timer_taken && !timer_pick_give_up && timer_pick == rto_session))
+        rto_valid |-> !rto_pending_reg[rto_session] || rto_taken[rto_session])
     else $error("coa_ctrl_counters: RTO of a session while its last one is still pending");
     assert property (@(posedge clk) disable iff (rst)
-        give_up_push |-> !give_up_pending_reg[expire_session] ||
-            (timer_taken && timer_pick_give_up && timer_pick == expire_session))
+        give_up_push |-> !give_up_pending_reg[expire_session] || give_up_taken[expire_session])
     else $error("coa_ctrl_counters: give-up of a session while its last one is still pending");
 
-    // Bound the wait of a host operation. The bound adds 15 cycles of renewed lists, every
-    // increment of full queues and every pending timer bit.
-    localparam HOST_WAIT_BOUND = 15 + 5 * 5 * 3 + 2 * (1 << SESSION_WIDTH) + 4;
+    // No pending result count wraps
+    localparam PW = 11;
+    reg [3:0] pending_full;
+    integer f;
+
+    always @* begin
+        for (f = 0; f < 4; f = f + 1) begin
+            pending_full[f] = result_hit[f] && result_row[f*PW+:PW] == {PW{1'b1}} &&
+                !(take_valid && take_session == result_session && take_slot == 3'(f));
+        end
+    end
+
+    assert property (@(posedge clk) disable iff (rst) pending_full == 4'd0)
+    else
+        $error(
+            "coa_ctrl_counters: pending count full, an increment is lost (session %0d slots %b)",
+            result_session,
+            pending_full
+        );
+
+    // Bound the wait of a host operation. The bound adds 15 cycles of renewed lists and every
+    // increment of full queues (results 2, segments 3, the others 1 per entry).
+    localparam HOST_WAIT_BOUND = 15 + 5 * (2 + 3 + 1 + 1 + 1);
     reg [15:0] host_wait_reg;
 
     always @(posedge clk) begin
@@ -120,6 +145,12 @@ module coa_ctrl_counters_checker #(
     localparam COUNTS = 13;
     localparam QW = 24 + SW;
     localparam WORDS = 16 << SW;
+    localparam [3:0] SLOT_COUNTERS[0:3] = '{
+        COUNT_ORDERS_LAUNCHED,
+        COUNT_ORDERS_ABORTED,
+        COUNT_ORDERS_FORCED,
+        COUNT_ORDERS_REFUSED
+    };
     reg [31:0] owed_reg[0:WORDS-1];
     reg [31:0] owed_total_reg;
     reg [31:0] shadow_reg[0:WORDS-1];
@@ -163,7 +194,16 @@ module coa_ctrl_counters_checker #(
                 total_next = total_next + 32'd1;
             end
         end
-        if (increment_issue) begin
+        for (w = 0; w < 4; w = w + 1) begin
+            if (result_hit[w]) begin
+                owed_next[{result_session, SLOT_COUNTERS[w]}] =
+                    owed_next[{result_session, SLOT_COUNTERS[w]}] + 32'd1;
+                total_next = total_next + 32'd1;
+            end
+        end
+
+        // A host operation settles the pending count it takes, added by a read or dropped by a clear
+        if (issue_valid) begin
             owed_next[issue_addr] = owed_next[issue_addr] - {21'd0, issue_amount};
             total_next = total_next - {21'd0, issue_amount};
         end
@@ -184,15 +224,16 @@ module coa_ctrl_counters_checker #(
         end
     end
 
-    // Issue only increments that a source asked for, once each
+    // Issue only increments and pending counts that a source asked for, once each
     wire [31:0] owed_at_issue = owed_reg[issue_addr];
     issue_was_owed :
     assert property (@(posedge clk) disable iff (rst)
-        increment_issue |-> owed_at_issue >= {21'd0, issue_amount});
+        issue_valid |-> owed_at_issue >= {21'd0, issue_amount});
 
-    // Owe nothing once the queues, timer bits and the increment in issue are empty
+    // Owe nothing once the queues, pending counts and the increment in issue are empty
     wire quiet = head_valid == {QUEUES{1'b0}} && rto_pending_reg == '0 &&
-        give_up_pending_reg == '0 && push == {QUEUES{1'b0}} && rto_set == '0 && give_up_set == '0;
+        give_up_pending_reg == '0 && pending_reg == '0 && push == {QUEUES{1'b0}} &&
+        rto_set == '0 && give_up_set == '0 && result_hit == 4'd0;
     nothing_lost :
     assert property (@(posedge clk) disable iff (rst) quiet |-> owed_total_reg == 32'd0);
 
@@ -235,15 +276,15 @@ bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .expire_session     (expire_session),
     .rto_pending_reg    (rto_pending_reg),
     .give_up_pending_reg(give_up_pending_reg),
-    .timer_taken        (timer_taken),
-    .timer_pick_give_up (timer_pick_give_up),
-    .timer_pick         (timer_pick),
+    .rto_taken          (rto_taken),
+    .give_up_taken      (give_up_taken),
     .queue_ready        (queue_ready),
     .host_valid         (host_valid),
     .host_done          (host_done),
     .host_issue         (host_issue),
     .host_op_pending_reg(host_op_pending_reg),
     .increment_issue    (increment_issue),
+    .issue_valid        (issue_valid),
     .s2_valid_reg       (s2_valid_reg),
     .s2_op_reg          (s2_op_reg),
     .error_status_reg   (error_status_reg),
@@ -261,5 +302,12 @@ bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .wr_addr_reg        (wr_addr_reg),
     .wr_data_reg        (wr_data_reg),
     .s1_valid_reg       (s1_valid_reg),
-    .s1_op_reg          (s1_op_reg)
+    .s1_op_reg          (s1_op_reg),
+    .result_hit         (result_hit),
+    .result_session     (result_session),
+    .result_row         (result_row),
+    .pending_reg        (pending_reg),
+    .take_valid         (take_valid),
+    .take_session       (take_session),
+    .take_slot          (take_slot)
 );

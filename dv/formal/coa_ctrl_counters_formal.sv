@@ -120,8 +120,22 @@ module coa_ctrl_counters_formal #(
         watch_counter == COUNT_BYTES_DELIVERED;
     wire watch_timer = watch_counter == COUNT_RTO_TIMEOUTS;
 
+    // Pending result slot of the watched counter, if it has one
+    localparam PW = 11;
+    wire watch_pended = watch_counter == COUNT_ORDERS_LAUNCHED ||
+        watch_counter == COUNT_ORDERS_ABORTED || watch_counter == COUNT_ORDERS_FORCED ||
+        watch_counter == COUNT_ORDERS_REFUSED;
+    wire [1:0] watch_slot = watch_counter == COUNT_ORDERS_LAUNCHED ? 2'd0 :
+        watch_counter == COUNT_ORDERS_ABORTED ? 2'd1 :
+        watch_counter == COUNT_ORDERS_FORCED ? 2'd2 : 2'd3;
+    wire [PW-1:0] watch_pending = dut.pending_reg[watch_session*4*PW+watch_slot*PW+:PW];
+    wire watch_hit = watch_pended && dut.result_hit[watch_slot] &&
+        dut.result_session == watch_session;
+    wire watch_take = dut.take_valid && dut.take_session == watch_session &&
+        dut.take_slot == {1'b0, watch_slot};
+
     // Amount that a queue entry still owes the watched counter. Sums are kept to 16 bits, or to
-    // the compared bits when fewer, because at most 27 amounts of 11 bits are outstanding.
+    // the compared bits when fewer, because at most 28 amounts of 11 bits are outstanding.
     localparam CW = SUM_WIDTH;
     localparam OW = SUM_WIDTH < 16 ? SUM_WIDTH : 16;
     function [OW-1:0] owed;
@@ -156,6 +170,7 @@ module coa_ctrl_counters_formal #(
             assume ((push & ~queue_ready) == {QUEUES{1'b0}});
             assume ((dut.rto_set & rto_held) == 0);
             assume ((dut.give_up_set & give_up_held) == 0);
+            assume (!(watch_hit && !watch_take && watch_pending == {PW{1'b1}}));
 
             // Hold a counter request until it is answered, and never clear the watched word
             assume (!dut.host_busy_reg || (host_addr == held_addr_reg && host_write == held_write_reg));
@@ -174,6 +189,7 @@ module coa_ctrl_counters_formal #(
         if (watch_timer) begin
             added = added + OW'(dut.rto_set[watch_session]) + OW'(dut.give_up_set[watch_session]);
         end
+        if (watch_hit) added = added + OW'(1);
     end
 
     reg based_reg;
@@ -183,10 +199,11 @@ module coa_ctrl_counters_formal #(
     wire [31:0] stored = dut.u_counters.u_formal_store.store[watch_reg];
     wire [31:0] current = (dut.wr_valid_reg && dut.wr_addr_reg == watch_reg) ? dut.wr_data_reg : stored;
 
-    // Sum what is still on its way: pipeline, queue entries and pending timer bits
-    wire s1_owes = dut.s1_valid_reg && dut.s1_op_reg == OP_INCREMENT &&
+    // Sum what is still on its way: pipeline, queue entries and pending counts. A read carries
+    // the pending count that it took.
+    wire s1_owes = dut.s1_valid_reg && dut.s1_op_reg != OP_CLEAR &&
         dut.s1_addr_reg == watch_reg;
-    wire s2_owes = dut.s2_valid_reg && dut.s2_op_reg == OP_INCREMENT &&
+    wire s2_owes = dut.s2_valid_reg && dut.s2_op_reg != OP_CLEAR &&
         dut.s2_addr_reg == watch_reg;
     reg [OW-1:0] waiting;
     genvar g;
@@ -203,7 +220,7 @@ module coa_ctrl_counters_formal #(
             wire [OW-1:0] owed_sum = owed_head + owed_store[0] + owed_store[1] + owed_store[2] +
                 owed_store[3];
             // Counters that each source can name
-            localparam [COUNTS-1:0] ALLOWED = g == 0 ? 13'h003F : g == 1 ? 13'h0E00 :
+            localparam [COUNTS-1:0] ALLOWED = g == 0 ? 13'h0022 : g == 1 ? 13'h0E00 :
                 g == 2 ? 13'h1000 : g == 3 ? 13'h0040 : 13'h0100;
             head_mask :
             assert property (@(posedge clk) rst || !head_valid ||
@@ -248,6 +265,7 @@ module coa_ctrl_counters_formal #(
             waiting = waiting + OW'(dut.rto_pending_reg[watch_session]) +
                 OW'(dut.give_up_pending_reg[watch_session]);
         end
+        if (watch_pended) waiting = waiting + OW'(watch_pending);
     end
 
     // Compare the low bits only when the task asks for fewer

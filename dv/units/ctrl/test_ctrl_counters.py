@@ -1,5 +1,6 @@
 # Counter pipeline tests of coa_ctrl_counters alone
 
+import bisect
 import random
 import sys
 from pathlib import Path
@@ -351,6 +352,168 @@ async def test_worst_bursts(dut):
             assert value == bench.expect[(session, index)], \
                 f"session {session} counter {index}: {value}, expected {bench.expect[(session, index)]}"
         dut._log.info("session %d: all 13 counters exact", session)
+
+
+# Wait of a host operation from its request to its answer: 15 cycles of renewed lists, every
+# increment of full queues (5 entries of 2, 3, 1, 1 and 1) and 4 cycles of acceptance and pipeline
+HOST_BOUND = 15 + 5 * (2 + 3 + 1 + 1 + 1) + 4
+
+
+@cocotb.test(**WATCHDOG)
+async def test_sustained_load_with_reads(dut):
+    """A result in every cycle, half of them refusals of one session, a received frame every 16 cycles, a
+    resent frame every 14, two RTO storms and host reads back to back with a clear after every seventh;
+    every read lies between the events before its request and those before its answer, and every
+    counter is exact at the end."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(9)
+    sessions = list(range(bench.sessions))
+    hot = bench.sessions - 1
+    checked_counters = [c for c in range(13) if c != DUP_ACKS]
+    for session in sessions:
+        for index in range(13):
+            await bench.clear(session, index)
+    dut._log.info("counters of %d sessions cleared", len(sessions))
+
+    # Plan the events, each with the cycle it is driven in
+    cycles = 6000
+    plan = [{} for _ in range(cycles)]
+    events = []
+    owing = {}
+
+    def count(cycle, session, index, amount=1):
+        events.append((cycle, session, index, amount))
+
+    for cycle in range(cycles):
+        if cycle % 14 == 0:
+            length = rng.randint(1, 256)
+            session = rng.choice(sessions)
+            plan[cycle].update(result_valid=1, result_code=0, result_session=session, result_length=length)
+            count(cycle, session, ORDERS_LAUNCHED)
+            count(cycle, session, ORDERS_COMMITTED)
+            count(cycle, session, BYTES_COMMITTED, length)
+            continue
+        session = hot if rng.random() < 0.5 else rng.choice(sessions)
+        draw = rng.random()
+        if session == hot or draw < 0.4:
+            code = rng.randint(2, 6)
+            count(cycle, session, ORDERS_REFUSED)
+            forced = 0
+        elif draw < 0.7 or not owing.get(session):
+            code = rng.randint(8, 14)
+            owing[session] = owing.get(session, 0) + 1
+            forced = 1
+            count(cycle, session, ORDERS_FORCED)
+        else:
+            code = 1
+            owing[session] -= 1
+            forced = rng.random() < 0.5
+            count(cycle, session, ORDERS_LAUNCHED)
+            if not forced:
+                count(cycle, session, ORDERS_ABORTED)
+        plan[cycle].update(result_valid=1, result_code=code, result_session=session, result_order_forced=forced)
+
+    for cycle in range(3, cycles, 16):
+        session = rng.choice(sessions)
+        delivered = rng.randint(1, 1460)
+        plan[cycle].update(seg_valid=1, seg_session=session, seg_dup=1, seg_delivered=delivered)
+        count(cycle, session, SEGMENTS_RECEIVED)
+        count(cycle, session, BYTES_DELIVERED, delivered)
+        if rng.random() < 0.5:
+            plan[cycle].update(drop_valid=1, drop_reason=10, drop_session_valid=1, drop_session=session)
+            count(cycle, session, SEGMENTS_DROPPED)
+        else:
+            plan[cycle].update(rtx_fast_valid=1, rtx_fast_session=session)
+            count(cycle, session, FAST_RETRANSMITS)
+    for cycle in range(7, cycles, 14):
+        session = rng.choice(sessions)
+        plan[cycle].update(rtx_sent_valid=1, rtx_sent_session=session)
+        count(cycle, session, SEGMENTS_RETRANSMITTED)
+    storm_gap = max(1, 322 // bench.sessions)
+    for start in (1000, 4000):
+        for index, session in enumerate(sessions):
+            cycle = start + index * storm_gap
+            if index % 8 == 7:
+                plan[cycle].update(expire_valid=1, expire_session=session, expire_code=EXPIRE_RTX_GIVE_UP)
+            else:
+                plan[cycle].update(rto_valid=1, rto_session=session)
+            count(cycle, session, RTO_TIMEOUTS)
+
+    # Drive the plan; its entry i is driven in bench cycle base + 1 + i
+    base = bench.cycle
+    events = [(base + 1 + cycle, session, index, amount) for cycle, session, index, amount in events]
+    bench.stimulus += plan
+    dut._log.info("%d cycles of sustained load queued, %d counted events", cycles, len(events))
+
+    # Running sums per counter, for the count up to any cycle
+    stamps = {}
+    for cycle, session, index, amount in sorted(events):
+        cycles_seen, sums = stamps.setdefault((session, index), ([], [0]))
+        cycles_seen.append(cycle)
+        sums.append(sums[-1] + amount)
+
+    def total(session, index, last):
+        cycles_seen, sums = stamps.get((session, index), ([], [0]))
+        return sums[bisect.bisect_right(cycles_seen, last)] & 0xFFFFFFFF
+
+    # Watch the deepest queue and the largest pending count while the load runs
+    deepest = [0] * 5
+    largest = [0]
+    level_width = len(dut.level_reg.value) // 5
+    pending_width = 11
+
+    async def watch():
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            levels = int(dut.level_reg.value)
+            for queue in range(5):
+                deepest[queue] = max(deepest[queue], (levels >> (queue * level_width)) & ((1 << level_width) - 1))
+            pending = int(dut.pending_reg.value)
+            while pending:
+                largest[0] = max(largest[0], pending & ((1 << pending_width) - 1))
+                pending >>= pending_width
+
+    watcher = cocotb.start_soon(watch())
+    reads = []
+    worst = 0
+    number = 0
+    while bench.cycle < base + cycles:
+        session = rng.choice(sessions)
+        index = rng.choice(checked_counters)
+        asked = bench.cycle
+        value = await bench.read(session, index)
+        answered = bench.cycle
+        worst = max(worst, answered - asked)
+        reads.append((session, index, asked, answered, value))
+        if number % 7 == 6:
+            asked = bench.cycle
+            await bench.clear(session, DUP_ACKS)
+            worst = max(worst, bench.cycle - asked)
+        number += 1
+        if number % 100 == 0:
+            dut._log.info("%d host reads under load by cycle %d, worst answer %d cycles", number,
+                          bench.cycle - base, worst)
+
+    # Check each read against the events before its request and before its answer, one cycle either side
+    for session, index, asked, answered, value in reads:
+        low = total(session, index, asked - 1)
+        high = total(session, index, answered + 1)
+        assert low <= value <= high, \
+            f"session {session} counter {index} read {value} between cycles {asked} and {answered}, " \
+            f"expected {low} to {high}"
+    await watcher
+    dut._log.info("deepest queues %s of 5 entries, largest pending count %d", deepest, largest[0])
+    assert worst <= HOST_BOUND, f"a host operation took {worst} cycles, the bound is {HOST_BOUND}"
+    dut._log.info("%d reads within their events, worst answer %d cycles (bound %d)", len(reads), worst, HOST_BOUND)
+
+    await bench.idle(2000)
+    for session in sessions:
+        for index in checked_counters:
+            value = await bench.read(session, index)
+            expected = total(session, index, bench.cycle)
+            assert value == expected, f"session {session} counter {index}: {value}, expected {expected}"
+    dut._log.info("all counters of %d sessions exact after the load", len(sessions))
 
 
 @pytest.mark.parametrize("build", ["small", "large"])
