@@ -1014,15 +1014,29 @@ wrap at 2^32, and are not cleared by open or by reset, so you must clear a
 counter before its first use. A write of any value to a counter address
 clears that counter.
 
-Counting never stops or loses an event, also in the worst burst (up to 64
-timer expiries in one microsecond) and while a counter is being read or
-cleared. A read or clear waits until the increments queued before it are
-counted, which can take a few hundred cycles under the heaviest load, and
-the read returns the count with them. A clear takes effect in one cycle
-between the write's address handshake and its response. Events up to that
-cycle are cleared with the counter, so a clear and an increment of the
-same counter in one cycle leave it at zero, and events after it are
-counted.
+Counting never stops or loses an event, under any load that the ports
+allow, also in the worst burst (up to 64 timer expiries in one
+microsecond) and while counters are read or cleared back to back. A read
+or clear waits until the events before it are counted, and the read
+returns the count with them. The wait is bounded whatever the load, so
+a read or clear is answered within the number of cycles below, counted
+from its address handshake (AR, or AW with W) to its response handshake
+with RREADY or BREADY held high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Read or clear of a session counter answered within
+   * - Large
+     - 63 cycles
+   * - Small
+     - 63 cycles
+
+A clear takes effect in one cycle between the write's address handshake
+and its response. Events up to that cycle are cleared with the counter,
+so a clear and an increment of the same counter in one cycle leave it at
+zero, and events after it are counted.
 
 .. list-table::
    :header-rows: 1

@@ -1295,70 +1295,105 @@ the small one to flops. One operation enters per cycle:
    * - 2
      - take the newest of the three writes that the read could not see
        (write stage and the two writes before it), else the RAM data, and
-       add the amount (zero for a clear, none for a read)
+       add the amount (none for a clear)
    * - write
-     - write the RAM. A host read is answered here
+     - write the RAM, also for a read, which writes back the pending
+       count it took. A host read is answered here
 
-Each source has its own queue, served in this order: results (up to three
-counters per entry), segments (up to three), session drops, retransmitted
-segments, fast retransmits. Each is a ``coa_fifo`` of 4 entries plus its
-output register, so it holds 5 entries. RTO expiries and retransmission
-give-ups are pending bits per session, served after the queues, so a storm
-of expiries only waits and is never lost.
+Events reach the pipeline in two ways. Events that use the line or the
+receive port wait in a small queue per source, because they come at
+most once per frame. Events that can come in every cycle are added to
+pending counts per session in flops, and a pending count is added to
+its counter word later in one operation:
 
-Every queue is sized for the worst burst of its source while the queues
-ahead of it take their share of the one increment per cycle:
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Held as
+   * - ``ORDERS_COMMITTED``, ``BYTES_COMMITTED``
+     - result queue, one entry per ``COMMITTED`` result
+   * - ``SEGMENTS_RECEIVED``, ``DUP_ACKS``, ``BYTES_DELIVERED``
+     - segment queue
+   * - ``SEGMENTS_DROPPED``, ``SEGMENTS_RETRANSMITTED``,
+       ``FAST_RETRANSMITS``
+     - session drop, retransmitted segment and fast retransmit queues
+   * - ``ORDERS_LAUNCHED``, ``ORDERS_ABORTED``, ``ORDERS_FORCED``,
+       ``ORDERS_REFUSED``
+     - an 11-bit pending count per session and counter, added to by one
+       adder per counter at the result's session
+   * - ``RTO_TIMEOUTS``
+     - a pending RTO bit and a pending give-up bit per session
+
+Each queue is a ``coa_fifo`` of 4 entries plus its output register, so
+it holds 5 entries, and the queues are served in this order: results,
+segments, session drops, retransmitted segments, fast retransmits. A
+cycle that no queue and no host operation takes adds one pending count.
+The pending counts are added session by session. The next session
+visited is the lowest one above the current session that has a pending
+count, wrapping to the lowest. A visit adds the session's pending counts
+in counter order, one per cycle, and a count that rises again after its
+turn waits for the next visit.
+
+The loads below are the fastest that the ports and the line allow, in
+operations per cycle. A frame on the line has at least 14 beats, and
+received frames start at least 16 cycles apart.
 
 .. list-table::
    :header-rows: 1
 
    * - Source
-     - Increments per entry
-     - Fastest arrival
-     - Worst load (increments per cycle)
-   * - ``result_*``
-     - 3 (``COMMITTED``), 2 (``ABORTED``), 1 (forced, refused)
-     - a trigger every 3 cycles, one committed order per 14-cycle frame,
-       and the launch's four-entry result queue emptied in 4 consecutive
-       cycles
-     - 0.74
-   * - ``seg_*``, with ``drop_*`` or ``rtx_fast_*`` of the same frame
-     - 3, and 1 more for the drop or the fast retransmit
-     - one received frame every 16 cycles on average, and two frames at
-       least 15 cycles apart
-     - 0.25 (0.27 for two frames 15 cycles apart)
-   * - ``rtx_sent_*``
-     - 1
-     - one 54-byte frame every 14 cycles
-     - 0.07
-   * - ``rto_*``, ``expire_*``
-     - 1
-     - 64 expiries in one microsecond (322 cycles), one per session until
-       counted
-     - 0.20 for that microsecond
-
-Orders and retransmitted segments share the transmit line, so the result
-and retransmission loads do not peak together, and the queues stay below
-one increment per cycle. The timer bits take what is left and catch up
-after a storm. The unit testbench runs every source near these rates for
-3,000 cycles (results 0.61, received frames 0.21, retransmissions 0.07,
-and two storms of every session's RTO), and the bound checker fails the
-run if a push meets a full queue. The deepest queues it reaches, in
-entries of the 5 available:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Results
-     - Segments
-     - Session drops
-     - Retransmitted
-     - Fast retransmits
-   * - 3
-     - 1
-     - 1
+     - Operations per event
+     - Fastest events
+     - Load
+   * - ``COMMITTED`` results, and retransmitted segments with their fast
+       retransmit
      - 2
-     - 3
+     - one line frame every 14 cycles, order or retransmission
+     - 0.143
+   * - ``seg_*`` with ``drop_*`` or a lone FIN's fast retransmit
+     - 3, and 1 more
+     - one received frame every 16 cycles
+     - 0.250
+   * - host read or clear
+     - 1
+     - one every 5 cycles, because the next request is accepted only
+       after the answer (one every 8 cycles through ``coa_ctrl_regs``)
+     - 0.200
+   * - pending counts
+     - 1 per session and counter with a count
+     - what is left
+     - at least 0.407
+
+The queues are served ahead of the pending counts, so the queued load
+of 0.393 never waits for them. Only a host operation holds back queue
+entries, those that arrive after its list is frozen (see below), and for
+at most 55 cycles. A source adds at most 4 entries in that time, one
+every 14 cycles, so with the entry in service a queue needs no more than
+its 5 entries.
+
+The other results carry no queue load, whatever their rate. One result
+comes per cycle at most, and launch refuses up to 2 triggers in 3
+cycles, so a pending count grows by at most one per cycle. A visit
+takes at most 6 cycles that the pending counts can use (5 counts and one
+cycle to find that a session has none left), so every pending count is
+added within 64 visits, or 384 such cycles. With at least 0.407 of the
+cycles left over, and 47 operations more for the queues' backlog
+and the first frame of each source, that is at most 1,059 cycles. A
+count therefore stays below 1,060, within its 11 bits (2,047), and an
+RTO bit is added long before the session's next expiry, which is at
+least 50 us (16,113 cycles) later. The bound checker fails the run if a
+pending count would wrap or a push meets a full queue.
+
+The unit testbench drives every source for 6,000 cycles at or above
+these rates, with one result in every cycle (half of them refusals of
+one session), two storms of every session's RTO and host reads back to
+back with a clear after every seventh (``test_sustained_load_with_reads``).
+No queue holds more than its output register and the slowest host
+operation is answered 11 cycles after its request, on both builds. The
+largest pending count is 274 in the large build and 24 in the small one.
+``test_worst_bursts`` adds the launch's result queue emptied in 4
+consecutive cycles.
 
 The event inputs must be low in the first cycle after reset, when the
 queues are not ready yet. Every source is reset in the same cycles and
@@ -1367,12 +1402,17 @@ second cycle. The bound checker asserts this, and the unit takes every
 event after that.
 
 A host read or clear of a session counter is placed in the pipeline after
-the increments that were queued or pending when it was accepted, and ahead
-of later ones. The list of increments to wait for is taken again in each of
-the first 15 cycles of the wait, so a burst still arriving is cleared with
-the counter. After that it is frozen, so the host waits for at most 15
-cycles plus the entries then held (at most 5 x 5 x 3 increments) and the
-pending timer bits (2 x 2^SESSION_WIDTH), however busy the sources are.
+the queued increments that were held when it was accepted, and ahead of
+later ones. The list of queue entries to wait for is taken again in each
+of the first 15 cycles of the wait, so a burst still arriving is cleared
+with the counter. After that it is frozen. The operation itself takes the
+counter's pending count, which a read adds and a clear drops, so it
+never waits for the pending counts. It therefore waits at most
+15 + 5 x (2 + 3 + 1 + 1 + 1) = 55 cycles, the renewals and every
+operation of five full queues, however busy the sources are, and it is
+answered at most 59 cycles after ``host_valid`` is raised, in both
+builds. A result in the cycle that the count is taken stays pending for
+later.
 
 ``ORDERS_ABORTED`` leaves out final ``ABORTED`` results of orders that had
 a forced abort. Launch marks every result of such an order with

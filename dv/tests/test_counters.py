@@ -373,8 +373,9 @@ async def test_interrupt(dut):
     bench.finish("interrupt")
 
 
-# The specification promises that a counter read or clear waits "a few hundred cycles" at most
-FEW_HUNDRED = 1000
+# Bound on a counter read or clear from its address handshake to its response, in cycles, as the
+# specification gives it for both builds
+COUNTER_ACCESS_BOUND = 63
 LOAD_TIMERS = {"rto_min": 50, "rto_initial": 50, "rto_max": 50, "retry_limit": 255}
 READ_COUNTERS = (m.ORDERS_LAUNCHED, m.ORDERS_REFUSED, m.SEGMENTS_RECEIVED, m.SEGMENTS_RETRANSMITTED,
                  m.RTO_TIMEOUTS)
@@ -430,7 +431,7 @@ async def read_counters(env, sessions, running, clears):
 async def test_counter_read_under_load(dut):
     """Counter reads and clears while every session takes an RTO in the same microsecond, orders and
     refusals run at the trigger rate, the peer sends a segment every 16 cycles and go-backs fill the
-    line; every read must return the count of its events and take at most a few hundred cycles."""
+    line; every read must return the count of its events and be answered within the bound."""
     env = TopEnv(dut, seed=67)
     env.fast_forward = True
     await env.start()
@@ -576,9 +577,9 @@ async def test_counter_read_under_load(dut):
             f" {worst_read.start}), mean {mean:.1f}; clear latency over {len(writes)} clears: worst"
             f" {worst_clear.latency} cycles (AW cycle {worst_clear.start})")
     for access, what in ((worst_read, "read"), (worst_clear, "clear")):
-        if access.latency >= FEW_HUNDRED:
+        if access.latency > COUNTER_ACCESS_BOUND:
             faults.append(f"counter {what} at {access.address:#08x} took {access.latency} cycles from cycle"
-                          f" {access.start}, the specification allows a few hundred")
+                          f" {access.start}, the specification allows {COUNTER_ACCESS_BOUND}")
     if not checked or not resent:
         faults.append(f"{checked} reads checked and {resent} resent segments, the load did not run")
     env.finish("counter_read_under_load", extra=faults, allowed=LOSS_WARNINGS)

@@ -31,11 +31,6 @@ KNOWN_ISSUES = {
         {"large", "small"},
         "TIME_NOW advances in a burst after a smaller TICK_MODULUS; fixed on the timer branch",
         "TIME_NOW moved"),
-    "test_counter_read_under_load": (
-        {"large"},
-        "counter reads during an RTO expiry of every session, with refusals at the trigger rate, overflow the"
-        " counters' result queue and lose ORDERS_REFUSED counts",
-        "counter queue full, an increment is lost"),
 }
 
 
