@@ -26,13 +26,7 @@ LONG = {
 
 # Tests that fail on the design as it stands: the builds, the reason and a text that the failure
 # must contain, in the failed check or in the simulation output; delete a line once its fix is merged
-KNOWN_ISSUES = {
-    "test_counter_read_under_load": (
-        {"large"},
-        "counter reads during an RTO expiry of every session, with refusals at the trigger rate, overflow the"
-        " counters' result queue and lose ORDERS_REFUSED counts",
-        "counter queue full, an increment is lost"),
-}
+KNOWN_ISSUES = {}
 
 
 class KnownIssue(AssertionError):
