@@ -107,8 +107,9 @@ limit of 600 seconds.
      - proved
      - (same run)
    * - No increment is lost or repeated. The counter word, plus the
-       increments in the pipeline, the queues and the timer bits, equals
-       its value after reset plus every increment accepted since.
+       increments in the pipeline, the queues, the pending result counts
+       and the timer bits, equals its value after reset plus every
+       increment accepted since.
      - ``coa_ctrl_counters``
      - smtbmc bitwuzla
      - induction, 2
@@ -177,10 +178,11 @@ resets the unit in the first cycle.
   comes with ``order_wait`` high, and each background source sends only
   its own request types. The retransmit stream's tuser is otherwise free
   on every beat.
-- ``coa_ctrl_counters``: no push meets a full queue, a timer event of a
-  session comes only after its previous one was counted (both asserted
-  in the bound checker), a host request is held until answered, and the
-  host does not clear the watched word. Clears of other words are free.
+- ``coa_ctrl_counters``: no push meets a full queue, no pending result
+  count wraps, a timer event of a session comes only after its previous
+  one was counted (all three asserted in the bound checker), a host
+  request is held until answered, and the host does not clear the
+  watched word. Clears of other words are free.
 - ``coa_rx_fifo``: a commit holds 1 to 1,460 bytes, its word count is
   the byte count rounded up to words, it fits ``free_words`` and
   ``packet_room``, and commits are at least 3 cycles apart (segments are
@@ -276,7 +278,7 @@ per microsecond.
 Byte counters
 -------------
 
-The byte counters add 11-bit amounts from up to 27 places. Comparing the
+The byte counters add 11-bit amounts from up to 28 places. Comparing the
 whole sums is beyond the bit-level solvers. With the sums and the
 compared counter bits cut to 8 bits the step still does not close within
 10 minutes, nor does it when each queue's share is kept in a register
