@@ -11,8 +11,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
-from tb.env import COMMIT, TopEnv  # noqa: E402
-from tb.pcap import ALLOWED_WARNINGS, LOSS_WARNINGS, tshark_rows  # noqa: E402
+from tb.env import COMMIT, LOCAL_MAC, PEER_MAC, TopEnv  # noqa: E402
+from tb.pcap import ALLOWED_WARNINGS, LOSS_WARNINGS, WINDOW_WARNINGS, tshark_rows  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "31"))
@@ -557,3 +557,363 @@ async def go_back_back_to_back(dut, case):
     await env.drain(timeout=400000)
     await env.sleep(env.tick.cycles(400))
     env.finish(f"go_back_back_to_back_{cap}_{mss}", extra=faults + env.check_stream(0, size))
+
+
+def window_faults(env, session, segments, acks, window, what):
+    """Every resent segment ends inside the window of the highest ACK taken before its first beat."""
+    info = env.sessions[session]
+    faults = []
+    for segment in segments:
+        taken = [ack for cycle, ack in acks if cycle < segment.cycle]
+        una = max(taken, key=lambda a: m.seq_diff(a, info.first_seq)) if taken else info.first_seq
+        end = m.seq_add(segment.seq, len(segment.payload))
+        if m.seq_diff(end, m.seq_add(una, window)) > 0:
+            faults.append(f"{what}: resent segment at offset {m.seq_diff(segment.seq, info.first_seq)} of"
+                          f" {len(segment.payload)} bytes in cycle {segment.cycle} ends"
+                          f" {m.seq_diff(end, m.seq_add(una, window))} bytes past a window of {window}")
+    return faults
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@cocotb.parametrize(cap=[1518, 128])
+async def go_back_cut_by_window(dut, cap):
+    """The peer's window ends every go-back at SND.UNA + 300 of 2,000 outstanding bytes.
+
+    With the ACKs lost, two go-backs resend exactly [SND.UNA, SND.UNA + 300) in capped segments.
+    With the ACKs let through, the go-back slides with the window, and once the window opens the peer
+    holds every committed byte exactly once.
+    """
+    rng = random.Random(SEED + 40 + cap)
+    env = await setup(dut, SEED + 40, bg_cap=cap)
+    await env.write_template(0, 0, message(rng, 250))
+    info = env.sessions[0]
+    conn = env.peer.connection(info.remote_port)
+    size = sm.max_payload(1460, cap)
+    window = 300
+
+    # Lose the data of eight orders at the peer
+    env.peer.to_peer.drop_if = lambda frame: bool(m.parse_frame(frame).payload)
+    orders = queue_orders(env, 0, 0, 8)
+    await wait_orders(env, orders)
+    env.peer.to_peer.drop_if = None
+    faults = env.check_orders()
+    arm = orders[0].frame.end_cycle
+    outstanding = m.seq_diff(info.next_seq, info.first_seq)
+
+    # Shrink the window to 300 bytes with the data outstanding, then lose every ACK
+    sent = len(env.rx.sent)
+    env.peer.set_window(conn, window, cycle=env.cycle)
+    await env.wait_until(lambda: len(env.rx.sent) > sent, 2000, "the window update", step=4)
+    update = env.rx.sent[sent]
+    if m.parse_frame(update.data).window != window:
+        faults.append(f"window update carries {m.parse_frame(update.data).window}, expected {window}")
+    env.peer.to_engine.loss = 1.0
+    await env.cycles(20)
+    regs = await env.session_registers(0)
+    env.log(f"{outstanding} bytes outstanding, peer window {window} from cycle {update.end_cycle + 11},"
+            f" SND.WND register {regs['snd_wnd']}, credit {regs['credit']}")
+
+    # Two exact go-backs, cut at SND.UNA + 300
+    expected = [("retransmit", seq, n) for seq, n in sm.split(info.first_seq, m.seq_add(info.first_seq, window),
+                                                               size)]
+    env.log(f"cap {cap}: go-back of {[n for _, _, n in expected]} bytes expected in each round")
+    await rounds_of_go_back(env, 0, arm, (50, 100), expected, faults)
+    await env.sleep(env.tick.cycles(40))
+    cut = env.engine_segments(0, ("retransmit",))
+    env.log(f"{len(cut)} resent segments in the two cut rounds: {[len(s.payload) for s in cut]}")
+    if len(cut) != 2 * len(expected):
+        faults.append(f"{len(cut)} resent segments in the two cut rounds, expected {2 * len(expected)}")
+    faults += window_faults(env, 0, cut, [], window, "cut rounds")
+
+    # Let the ACKs through: each later resend stays inside the window of the ACKs taken before it
+    env.peer.to_engine.loss = 0.0
+    slide_start = env.cycle
+    await env.wait_until(lambda: conn.rcv_off >= outstanding or env.cycle > slide_start + env.tick.cycles(1500),
+                         env.tick.cycles(1600), "the sliding go-back", step=64)
+    slid = env.engine_segments(0, ("retransmit",), slide_start)
+    acks = [(f.end_cycle + 11, m.parse_frame(f.data).ack) for f in env.rx.sent if f.start_cycle >= slide_start]
+    faults += window_faults(env, 0, slid, acks, window, "sliding rounds")
+    env.log(f"sliding: {len(slid)} resent segments, the peer holds {conn.rcv_off} of {outstanding} bytes")
+
+    # Open the window and take in the rest
+    env.peer.set_window(conn, 65535, cycle=env.cycle)
+    await env.wait_until(lambda: conn.rcv_off >= outstanding, env.tick.cycles(600), "every committed byte",
+                         step=64)
+    await env.sleep(env.tick.cycles(100))
+    faults += env.check_stream(0, size)
+    env.finish(f"go_back_cut_by_window_{cap}", extra=faults, allowed=WINDOW_WARNINGS)
+
+
+class FrameWatch:
+    """Calls back once, in the cycle the first frame that starts after a given cycle is first valid."""
+
+    def __init__(self, env, after, callback):
+        self.env = env
+        self.after = after
+        self.callback = callback
+        self.first = None
+        env.monitors.append(self)
+
+    def __call__(self, cycle):
+        frame = self.env.mac.current
+        if self.first is None and frame is not None and frame.start_cycle > self.after:
+            self.first = frame.start_cycle
+            self.env.monitors.remove(self)
+            self.callback(cycle)
+
+
+ACK_DELAYS = (40, 120, 200, 280)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def ack_during_resend_read(dut):
+    """An ACK passes the start of the second go-back segment while its 1,460 bytes are read.
+
+    The first resent segment is built complete before its first beat, and the second one is built while
+    the first is sent, so it is in the ring read from about that first beat until at least 365 words
+    later. The ACK takes effect 11 cycles after its last beat, timed from the first beat at each delay
+    of ACK_DELAYS. The next resent frame must start at the new SND.UNA.
+    """
+    rng = random.Random(SEED + 50)
+    env = await setup(dut, SEED + 50, bg_cap=1518)
+    await env.write_template(0, 0, message(rng, 250))
+    await env.write_template(0, 1, message(rng, 64))
+    info = env.sessions[0]
+    faults = []
+    size = sm.max_payload(1460, 1518)
+    landed = []
+    for trial, delay in enumerate(ACK_DELAYS):
+        # Fill 3,000 bytes with every ACK lost
+        env.peer.to_engine.loss = 1.0
+        orders = queue_orders(env, 0, 0, 12)
+        await wait_orders(env, orders)
+        faults += env.check_orders()
+        una = m.seq_add(info.next_seq, -3000)
+        second = m.seq_add(una, size)
+        ack = m.seq_add(second, 200)
+        arm = orders[0].frame.end_cycle
+        await env.sleep(env.tick.cycles(45))
+
+        # Send the ACK so that its last beat ends delay - 11 cycles after the first resent beat
+        sent = {}
+
+        def send_ack(cycle, delay=delay, sent=sent):
+            sent["first"] = cycle
+            sent["rx"] = len(env.rx.sent)
+            sent["at"] = cycle + delay - 11 - 17
+
+        watch = FrameWatch(env, arm + env.tick.cycles(40), send_ack)
+        await env.wait_for(lambda: "at" in sent, env.tick.cycles(2000), "the first resent beat")
+        first = watch.first
+        await env.wait_for(lambda: env.cycle >= sent["at"], 2000, "the ACK time")
+        env.peer_ack(0, ack=ack)
+        await env.wait_for(lambda: len(env.rx.sent) > sent["rx"], 2000, "the ACK on the receive stream")
+        effect = env.rx.sent[sent["rx"]].end_cycle + 11
+        for _ in range(4):
+            env.order(0, 1, decision=COMMIT, decision_cycle=4)
+
+        # The frame after the first one starts at the new SND.UNA
+        nxt = await env.wait_segment(0, ("retransmit",), first + 1, env.tick.cycles(100), "the next resent frame")
+        env.peer.to_engine.loss = 0.0
+        head = [s for s in env.engine_segments(0, ("retransmit",), first) if s.cycle == first]
+        landed.append(effect - first)
+        env.log(f"trial {trial}: first resent beat in cycle {first}, ACK to offset {m.seq_diff(ack, una)} taken in"
+                f" cycle {effect} ({effect - first} after it), next resent frame at offset"
+                f" {m.seq_diff(nxt.seq, una)} of {len(nxt.payload)} bytes")
+        if not head or head[0].seq != una or len(head[0].payload) != size:
+            faults.append(f"trial {trial}: first resent frame {[(s.seq, len(s.payload)) for s in head]},"
+                          f" expected {una:08x} of {size} bytes")
+        if nxt.seq != ack or len(nxt.payload) != min(size, m.seq_diff(m.seq_add(una, 3000), ack)):
+            faults.append(f"trial {trial}: frame after the ACK at offset {m.seq_diff(nxt.seq, una)} of"
+                          f" {len(nxt.payload)} bytes, expected offset {m.seq_diff(ack, una)}")
+        # Check the ACK lands inside the read of the second segment's 365 words, which starts near the
+        # first resent beat
+        if not 25 <= effect - first <= 320:
+            faults.append(f"trial {trial}: ACK taken {effect - first} cycles after the first resent beat,"
+                          f" outside the read of the second segment (25 to 320)")
+        await env.drain(timeout=400000)
+        faults += env.check_orders()
+        conn = env.peer.connection(info.remote_port)
+        await env.wait_until(lambda: conn.rcv_off >= len(info.committed), env.tick.cycles(600),
+                             "every committed byte at the peer", step=256)
+        await env.sleep(env.tick.cycles(100))
+        regs = await env.session_registers(0)
+        if regs["snd_una"] != info.next_seq or regs["snd_nxt"] != info.next_seq:
+            faults.append(f"trial {trial}: SND.UNA {regs['snd_una']:08x} SND.NXT {regs['snd_nxt']:08x},"
+                          f" expected both {info.next_seq:08x}")
+    env.log(f"ACKs taken {landed} cycles after the first resent beat")
+    faults += env.check_stream(0, size)
+    # The ACKs lie below what the peer holds, which tshark takes for reordering
+    env.finish("ack_during_resend_read", extra=faults, allowed=LOSS_WARNINGS)
+
+
+class OrderTrain:
+    """Keeps committed orders of some sessions queued back to back while active, so they hold the line."""
+
+    def __init__(self, env, sessions, template):
+        self.env = env
+        self.sessions = sessions
+        self.template = template
+        self.orders = []
+        self.active = True
+        env.monitors.append(self)
+
+        # Wake the cycle loop, which skips idle cycles without calling the monitors
+        env.wake.set()
+
+    def __call__(self, cycle):
+        if not self.active:
+            self.env.monitors.remove(self)
+            return
+        if len(self.env.strategy.pending) < 2:
+            session = self.sessions[len(self.orders) % len(self.sessions)]
+            self.orders.append(self.env.order(session, self.template, decision=COMMIT, decision_cycle=4))
+
+
+class CommandWatch:
+    """Records the cycles of the AW and W handshakes of every write to one register."""
+
+    def __init__(self, env, address):
+        self.dut = env.dut
+        self.address = address
+        self.aw = []
+        self.w = []
+        env.monitors.append(self)
+
+    def __call__(self, cycle):
+        dut = self.dut
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value) \
+                and int(dut.s_axil_awaddr.value) == self.address:
+            self.aw.append(cycle)
+        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+            self.w.append(cycle)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+@cocotb.parametrize(cap=[1518, 128])
+async def reopen_after_abort_cuts_resend(dut, cap):
+    """A host abort meets a built resend of session 0 that waits behind orders of sessions 1 and 2.
+
+    The abort is followed at once by a reopen of session 0 while the orders still hold the line. After
+    the reset's cycle (5 cycles after the COMMAND write handshake, with no receive event or expiry near
+    it) session 0 may send only its RST at the old SND.NXT and the offered resend, cut with tlast and
+    tuser on its second beat. The open waits for that frame, and the new connection's SYN and orders
+    must be exact.
+    """
+    rng = random.Random(SEED + 60 + cap)
+    env = await setup(dut, SEED + 60, sessions=(0, 1, 2), bg_cap=cap)
+    await env.write_template(0, 0, message(rng, 200))
+    for session in (1, 2):
+        await env.write_template(session, 0, message(rng, 64))
+    old = env.sessions[0]
+    size = sm.max_payload(1460, cap)
+
+    # Commit 400 bytes on session 0 and lose their ACKs
+    env.peer.to_engine.drop_if = lambda frame: m.parse_frame(frame).dport == old.local_port
+    orders = queue_orders(env, 0, 0, 2)
+    await wait_orders(env, orders)
+    faults = env.check_orders()
+    arm = orders[0].frame.end_cycle
+    expected = sm.go_back(old.first_seq, old.next_seq, False, size)
+    env.log(f"cap {cap}: session 0 has {len(old.committed)} bytes outstanding, a go-back of"
+            f" {[n for _, _, n in expected]} bytes due 50 us after cycle {arm}")
+
+    # Hold the line with orders of sessions 1 and 2 from 10 us before the expiry
+    await env.sleep(arm + env.tick.cycles(40) - env.cycle)
+    train = OrderTrain(env, (1, 2), 0)
+    held_from = env.cycle
+    await env.sleep(arm + env.tick.cycles(67) - env.cycle)
+
+    # Keep receive events away from the abort, so that its cycle is exact
+    env.peer.to_engine.drop_if = lambda frame: True
+    await env.cycles(400)
+    watch = CommandWatch(env, m.REG_COMMAND)
+    result = await env.command(m.CMD_ABORT, 0)
+    if result != m.CMD_DONE:
+        faults.append(f"abort answered {result}")
+    handshake = max(watch.aw[0], watch.w[0])
+    reset_cycle = handshake + 5
+    env.monitors.remove(watch)
+    env.peer.to_engine.drop_if = None
+    resent_before = env.engine_segments(0, ("retransmit",), held_from)
+    env.log(f"abort written in cycle {handshake}, reset's cycle {reset_cycle}; line held by orders since cycle"
+            f" {held_from}; {len(resent_before)} resent frames of session 0 got through before it")
+    if resent_before:
+        faults.append(f"{len(resent_before)} resent frames of session 0 passed the orders that held the line")
+
+    # Reopen at once, and let the orders stop 5 us after the abort
+    old_segments = env.segment_log.pop(0, [])
+    env.sent_edge.pop(0, None)
+
+    async def stop_train():
+        await env.sleep(reset_cycle + env.tick.cycles(5) - env.cycle)
+        train.active = False
+        env.log(f"orders of sessions 1 and 2 stop at cycle {env.cycle}, {len(train.orders)} queued")
+
+    cocotb.start_soon(stop_train())
+    isn = m.seq_add(old.isn, 0x40000000)
+    opened = env.cycle
+    new = await env.open_session(0, peer_options=PeerOptions(isn=rng.getrandbits(32)), isn=isn,
+                                 established=False)
+    open_done = env.cycle
+    await env.wait_established(0)
+    env.log(f"open issued in cycle {opened}, done by cycle {open_done}")
+    more = queue_orders(env, 0, 0, 3)
+    await wait_orders(env, more)
+    await env.drain(timeout=400000)
+    await env.sleep(env.tick.cycles(100))
+    faults += env.check_orders()
+
+    # Sort what session 0 sent after the reset's cycle
+    after = [f for f in sorted(env.mac.frames, key=lambda f: f.start_cycle) if f.start_cycle > reset_cycle]
+    cut = [f for f in after if f.status != "ok"]
+    rst, syn, stray = None, None, []
+    for frame in after:
+        if frame.status != "ok":
+            continue
+        seg = m.parse_frame(frame.data)
+        if seg is None or seg.sport != old.local_port:
+            continue
+        if syn is None and seg.flags & m.SYN:
+            syn = (frame, seg)
+        elif syn is None and seg.flags & m.RST and rst is None:
+            rst = (frame, seg)
+        elif syn is None:
+            stray.append(f"{seg.flags:02x} seq {seg.seq:08x} length {len(seg.payload)} in cycle {frame.start_cycle}")
+        elif not 0 <= m.seq_diff(seg.seq, isn) <= len(new.committed) + 1:
+            stray.append(f"{seg.flags:02x} seq {seg.seq:08x} after the new SYN in cycle {frame.start_cycle}")
+    env.log(f"after the reset's cycle: RST {rst and rst[0].start_cycle}, cut frames"
+            f" {[(f.start_cycle, f.beats, f.status) for f in cut]}, SYN {syn and syn[0].start_cycle}")
+    if stray:
+        faults.append(f"frames of the old connection after the abort: {stray}")
+    if rst is None or rst[1].flags != m.RST | m.ACK or rst[1].seq != old.next_seq:
+        faults.append(f"RST of the abort {rst and (rst[1].flags, hex(rst[1].seq))}, expected RST ACK at"
+                      f" {old.next_seq:08x}")
+    if len(cut) != 1:
+        faults.append(f"{len(cut)} cut frames after the abort, expected the offered resend alone")
+    else:
+        frame = cut[0]
+        prefix = PEER_MAC.to_bytes(6, "big") + LOCAL_MAC.to_bytes(6, "big")
+        if frame.beats != 2 or frame.data != prefix[:len(frame.data)]:
+            faults.append(f"cut frame of {frame.beats} beats starting {frame.data.hex()}, expected 2 beats of"
+                          f" the resent header")
+        if rst is not None and rst[0].start_cycle > frame.start_cycle:
+            faults.append("the cut resend went ahead of the RST, a control frame that was ready")
+        if open_done <= frame.end_cycle:
+            faults.append(f"open done by cycle {open_done}, before the cut frame's last beat in cycle"
+                          f" {frame.end_cycle}")
+        if syn is None or syn[0].first_valid[0] <= frame.end_cycle:
+            faults.append(f"SYN in cycle {syn and syn[0].first_valid[0]}, not after the cut frame's last beat"
+                          f" in cycle {frame.end_cycle}")
+    if syn is None or syn[1].seq != isn or syn[1].flags != m.SYN:
+        faults.append(f"SYN {syn and (syn[1].flags, hex(syn[1].seq))}, expected SYN at {isn:08x}")
+
+    # Old stream, new stream and the other sessions
+    check = sm.StreamCheck(first_seq=old.first_seq, committed=bytes(old.committed), size=size)
+    for item in old_segments:
+        if item.payload:
+            check.data(item, item.kind != "order")
+    faults += [f"old session 0: {fault}" for fault in check.faults]
+    for session in (0, 1, 2):
+        faults += env.check_stream(session, size)
+    env.finish(f"reopen_after_abort_cuts_resend_{cap}", extra=faults)
