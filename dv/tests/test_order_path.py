@@ -105,6 +105,91 @@ async def late_field_deadline(dut):
     settle(env, faults, "late_field_deadline")
 
 
+class HeldBeat:
+    """MAC ready that holds one beat of the next order on the bus for a number of extra cycles."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ready = env.mac.ready
+        self.order = None
+        self.beat = None
+        self.extra = 0
+        env.mac.ready = self
+
+    def hold(self, order, beat, extra):
+        self.order, self.beat, self.extra = order, beat, extra
+
+    def __call__(self, cycle):
+        ready = self.ready(cycle)
+        order = self.order
+        if order is not None and order.t0 is not None:
+            # On an idle line beat k is first valid in cycle 3 + k
+            first = order.t0 + 3 + self.beat
+            if first <= cycle < first + self.extra:
+                ready = False
+        self.env.mac.tready = ready
+        return ready
+
+
+async def moved_deadline_case(env, held, template, offset, pad_mode, late, busy, faults):
+    """One field at the last beat before its deadline beat, or at the deadline beat itself.
+
+    The deadline beat is k - 4 for k = floor(B / 4), and 8 in in-order mode. With busy, the order is
+    staged behind a 256-byte order and the field is presented in the first cycle its beat is on the bus.
+    Otherwise the line is idle, the MAC holds the beat before the deadline beat for 5 more cycles, and
+    the field comes in the last cycle of that hold or in the first cycle of the deadline beat.
+    """
+    deadline = offset // 4 - 4 if pad_mode else min(offset // 4 - 4, 8)
+    beat = deadline if late else deadline - 1
+    data = 0xC0FFEE00 ^ offset
+    if busy:
+        env.order(0, 2, decision=COMMIT, decision_cycle=4)
+        field = Field(offset, data, at_beat=beat)
+        order = env.order(0, template, fields=[field], decision=COMMIT, decision_beat=deadline + 4)
+    else:
+        cycle = 3 + deadline - 1 + 5 + (1 if late else 0)
+        field = Field(offset, data, cycle=cycle)
+        order = env.order(0, template, fields=[field], decision=COMMIT, decision_cycle=cycle + 20)
+        held.hold(order, deadline - 1, 5)
+    await env.wait_order(order)
+    await env.drain()
+    held.hold(None, None, 0)
+    faults += env.check_orders()
+    h = env.h_at(order, field.presented)
+    codes = [m.FORCED_DEADLINE, m.ABORTED] if late else [m.COMMITTED]
+    got = [r.code for r in order.results]
+    env.log(f"{'pad' if pad_mode else 'in-order'} field at offset {offset}, {'busy line' if busy else 'beat held'}:"
+            f" cycle {field.presented - order.t0} with beat {h} on the bus, {[str(r) for r in order.results]}")
+    if h != beat:
+        faults.append(f"field at {offset} presented with beat {h} on the bus, expected {beat}")
+    if got != codes:
+        faults.append(f"field at {offset} pad {pad_mode} busy {busy} in cycle {field.presented - order.t0}:"
+                      f" codes {got}, expected {codes}")
+
+
+@cocotb.test()
+async def late_field_deadline_moved(dut):
+    """A busy line or a held beat moves the deadline: the beat rule decides, not the cycle, in both modes."""
+    env = await setup(dut, pacing=False)
+    held = HeldBeat(env)
+    rng = random.Random(SEED + 7)
+    faults = []
+    body = bytearray(message(rng, 256))
+    for offset in (70, 101):
+        start = offset - m.HEADER_BYTES
+        body[start:start + 4] = bytes(4)
+    pad_offset = 54 + 200
+    body[pad_offset - 54:pad_offset - 52] = bytes(2)
+    await env.write_template(0, 2, bytes(body), pad_mode=0)
+    await env.write_template(0, 3, bytes(body), pad_mode=1, pad_offset=pad_offset)
+    for busy in (False, True):
+        for template, pad_mode in ((2, 0), (3, 1)):
+            for offset in (70, 101):
+                for late in (False, True):
+                    await moved_deadline_case(env, held, template, offset, pad_mode, late, busy, faults)
+    settle(env, faults, "late_field_deadline_moved")
+
+
 @cocotb.test()
 async def pad_mode_checksum(dut):
     """Pad mode with eight fields at even and odd offsets, a replaced field and a late pad word."""
