@@ -39,9 +39,13 @@ Top level
        with no idle cycle while the MAC is ready and an order waits),
        ``mac_backpressure``
    * - Late fields and checksums
-     - ``late_field_deadline`` (accepted in cycle B/4 - 2, forced abort in
-       B/4 - 1, both modes, even and odd offsets), ``pad_mode_checksum``,
-       ``forced_field_codes``
+     - ``late_field_deadline`` (accepted in cycle B/4 - 2 and forced
+       abort in B/4 - 1 in pad mode, cycles 10 and 11 in in-order mode, even
+       and odd offsets), ``late_field_deadline_moved`` (both modes, a field
+       in the last cycle of the beat before its deadline beat is accepted
+       and one in the first cycle of the deadline beat is forced, with that
+       beat held by the MAC and with the order staged behind a 256-byte
+       order), ``pad_mode_checksum``, ``forced_field_codes``
    * - Decisions
      - ``abort_on_last_beat``, ``drops_without_open_order``,
        ``test_order_random`` (three seeds with backpressure)
@@ -112,7 +116,20 @@ Top level
        1,518 and MSS 64 and 1,460 with no MAC-ready cycle idle between
        frames), ``go_back_into_shrunk_window`` (the peer shrinks its window
        as the first resent segment arrives, segments planned later keep to
-       the new window, and tshark's expert messages are logged)
+       the new window, and tshark's expert messages are logged),
+       ``go_back_cut_by_window`` (caps 1,518 and 128, a 300-byte window
+       over 2,000 outstanding bytes: two go-backs of exactly the capped
+       segments of the first 300 bytes, then a go-back that slides with
+       the ACKs inside the window, every byte at the peer exactly once),
+       ``ack_during_resend_read`` (an ACK past the start of the second
+       1,460-byte go-back segment, taken 43, 123, 203 and 283 cycles after
+       the first resent beat, while that segment is read from the ring,
+       and the next frame starting at the new SND.UNA),
+       ``reopen_after_abort_cuts_resend`` (caps 1,518 and 128, a host
+       abort while a built resend waits behind orders of two other
+       sessions, a reopen at once, only the RST and the resend cut on its
+       second beat after the reset's cycle, the SYN after the cut frame,
+       and the new connection's orders)
    * - Loss
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
        ``ack_loss_only`` (small build in ``make test``, large build in
@@ -200,10 +217,10 @@ hit each point, and the table names the tests that hit it on purpose.
      - ``sequence_wrap``
    * - Late field one cycle past its deadline
      - ``cover_field_one_cycle_late_pad``, ``cover_field_one_cycle_late_in_order``: a field refused in the first late cycle, by the beat rule and by the cycle-10 rule
-     - ``late_field_deadline``, ``test_order_random``
+     - ``late_field_deadline``, ``late_field_deadline_moved``, ``test_order_random``
    * - ACK covering a segment while it is read
      - ``cover_ack_during_read``: the builder discards a segment in its ring read
-     - ``ack_during_read`` (rtx unit, both builds), ``ack_during_go_back``
+     - ``ack_during_read`` (rtx unit, both builds), ``ack_during_resend_read`` (once in each of its four go-backs, both builds), ``ack_during_go_back``
    * - RST during a speculative frame
      - ``cover_reset_during_speculative_frame``: a session reset hits an undecided order after its first beat
      - ``rst_during_frame``, ``test_rst_meets_trigger``
@@ -230,7 +247,7 @@ hit each point, and the table names the tests that hit it on purpose.
      - ``fast_retransmit_once``, ``test_fast_retransmit_counters``
    * - Go-back cut by the peer's window
      - ``cover_go_back_cut_by_window``: a segment length taken from the window room
-     - ``test_rtx_builder`` (rtx unit, both builds)
+     - ``test_rtx_builder`` (rtx unit, both builds), ``go_back_cut_by_window``
    * - Full ring
      - ``cover_full_ring``: a go-back or fast retransmit resolved with SND.NXT at the ring edge
      - ``ack_during_go_back``, ``test_rtx_builder``
@@ -262,7 +279,3 @@ Not yet covered
        loss, reordering and duplication (the data transfer is covered by
        ``test_loss``, the transitions without loss by ``test_control``).
      - close
-   * - A reopen after a host abort that cut a resend still waiting behind
-       orders of other sessions. The open wait is tested on control alone
-       (``test_open``) and the report rule by the retransmit checker.
-     - retransmission, control
