@@ -208,7 +208,7 @@ module coa_launch_cover #(
     `include "coa_defs.vh"
 
     localparam [BEAT_W-1:0] DEADLINE_SLACK = 3;
-    localparam [BEAT_W-1:0] IN_ORDER_LIMIT = 10;
+    localparam [BEAT_W-1:0] CHECKSUM_BEAT = 12;
 
     // Strategy abort in the cycle the last beat is loaded
     cover_abort_on_last_beat: cover property (@(posedge clk) disable iff (rst)
@@ -219,7 +219,7 @@ module coa_launch_cover #(
     cover_field_one_cycle_late_pad: cover property (@(posedge clk) disable iff (rst)
         deadline_fail && field_pad_mode && field_loaded + DEADLINE_SLACK == field_beat);
     cover_field_one_cycle_late_in_order: cover property (@(posedge clk) disable iff (rst)
-        deadline_fail && !field_pad_mode && field_loaded == IN_ORDER_LIMIT);
+        deadline_fail && !field_pad_mode && field_loaded + DEADLINE_SLACK == CHECKSUM_BEAT);
 
     // Session reset while an undecided frame streams
     cover_reset_during_speculative_frame: cover property (@(posedge clk) disable iff (rst)
