@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed four times against the requirements, first
+The architecture was reviewed five times against the requirements, first
 before design work started. Each row is a concrete case that breaks the
 design as it stood before the review, with its severity, the fix that the
 design carries or the reason for none, and the test, assertion or run
@@ -524,3 +524,147 @@ wheel (at most 138 cycles against 160).
        expiry of the session that has not acted.
      - Unit test ``close_meets_expiry`` (timer wheel, CLOSED and TIME_WAIT
        swept from 6 cycles before to 3 after the action of a give-up).
+
+Fifth review
+------------
+
+The fifth review covered the pending counts and the host wait of the
+counters, a tick rate written while the engine runs, SND.NXT writes in
+TIME_WAIT and the hold of background frames by triggers before their
+check, working from the interface specification and the unit contracts
+alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - V1
+     - ``TICK_INCREMENT`` is 20000 and ``TICK_MODULUS`` 20001, about one
+       microsecond per cycle, which the register map allows. ``RTO_MIN``,
+       ``RTO_MAX`` and ``RTO_INITIAL`` are 50, and session 0 has data
+       outstanding and a silent peer, so its RTO expires about every 50
+       to 100 cycles. Refused triggers at the port rate, spread over
+       sessions 1 to 63, keep an ``ORDERS_REFUSED`` count pending in each
+       of them. With a host read every 8 cycles and a received frame
+       every 16 cycles, a round of the pending-count visit takes about 200
+       cycles (the counter contract allows 1,059). The next ``rto_valid``
+       of session 0 then finds its RTO bit still set, and the expiry is
+       lost or fails the bound checker. The contract relies on 50 us
+       being 16,113 cycles, which holds only at the reset tick, while the
+       interface specification says that no event is lost under any load.
+     - minor
+     - open
+     - open
+   * - V2
+     - Refusals of session 3 are taken while the visit is busy with other
+       sessions, so several hundred of them wait in its pending
+       ``ORDERS_REFUSED`` count, and the block is then reset. The
+       interface specification says that counters are not cleared by
+       reset and that no event is lost, and also that reset empties every
+       queue and buffer. The counter contract does not say what reset
+       does to the pending counts and the queues. A verifier cannot tell
+       whether a read after the reset returns the count with those
+       refusals, without them, or a value left from power-up.
+       ``test_reset_keeps_counters_and_clears_status`` resets only after
+       the counts have settled.
+     - minor
+     - open
+     - open
+   * - V3
+     - Sessions 1 to 16 have only their FIN outstanding and two duplicate
+       ACKs each. An RTO storm of sessions 17 to 63 gives the retransmit
+       resolver 47 events at four cycles each, and the third duplicate
+       ACKs of sessions 1 to 16 arrive meanwhile, one every 16 cycles.
+       Once the storm is resolved, up to 11 lone-FIN fast retransmits
+       reach the counters in 44 cycles, one every 4 cycles. The counter
+       contract sizes the fast retransmit queue for one entry every 14
+       cycles (4 in a host hold of 55 cycles) and counts the lone FIN at
+       one per received frame, so its queued load of 0.393 and the
+       5-entry bound do not follow for this queue. During the burst the
+       queued load is 0.643, and the pending-count bound with that backlog
+       is about 1,214 cycles, still within 11 bits. No overflow was found,
+       because the lists at a freeze stayed short in every case built,
+       but the sizing no longer proves the queue safe.
+     - minor
+     - open
+     - open
+   * - V4
+     - ``TICK_MODULUS`` is 20625 and ``TICK_INCREMENT`` 20000. A tick
+       leaves the phase at 19,999, and ``TICK_INCREMENT`` 64 applies in
+       the next cycle. The phase is below the modulus, so the new wrap
+       rule does not act, and the next advance of ``TIME_NOW`` comes 10
+       cycles after the last one (1 cycle with an old increment of 20624
+       and the phase at 20623). The interface specification says that,
+       apart from the one wrap, the advances after a change are at least
+       322 cycles apart. The tick checker compares only ticks under one
+       setting, so a model written from the specification rejects the
+       design.
+     - minor
+     - open
+     - open
+   * - V5
+     - The TIME_WAIT expiry of session 2 acts in cycle v + 3 and stops the
+       transmit timer, and control writes CLOSED from v + 7, later when
+       other expiries or parser events come first. An SND.NXT write in
+       between finds the timer stopped and no segment in flight that read
+       TIME_WAIT, so by the ``nxt_wr_*`` contract it arms the RTO and
+       starts an RTT sample while the session is still in TIME_WAIT. The
+       timer wheel contract says that an SND.NXT write never arms the RTO
+       of a session in TIME_WAIT. The CLOSED write stops the timer again
+       and nothing leaves, but a checker written from that sentence fails.
+     - minor
+     - open
+     - open
+   * - V6
+     - Session 1 has a full ring and the peer's ACKs were lost, so its
+       credit is zero. The strategy holds ``s_trig_valid`` high for
+       session 1. Each trigger is refused in cycle 2 and the next
+       handshake comes in cycle 3, so a trigger before its check holds
+       background frames back in every cycle. The go-back of session 1
+       never leaves, SND.UNA never moves, and every trigger is refused
+       for as long as the strategy retries. Every ACK, probe, FIN, RST,
+       SYN and resend of the other sessions waits as well, on a line that
+       carries no beat. The requirements have retransmissions, ACKs and
+       probes fill idle time, and the interface specification asks the
+       strategy to pace its retries without saying by how much.
+     - serious
+     - open
+     - open
+   * - V7
+     - A trigger that is refused has its handshake in cycle 0. The
+       interface specification holds background frames back until its
+       check (cycle 2), and the launch contract holds ``order_wait`` high
+       until the order is refused, which is caused in cycle 2 and issued
+       in cycle 3. Neither gives the first cycle in which a background
+       frame can start after the refusal, or whether a strategy that
+       triggers again in cycle 3, or in cycle 4 after seeing the result,
+       lets one through. The pacing that the specification asks for can
+       be neither followed nor tested.
+     - minor
+     - open
+     - open
+   * - V8
+     - Session 2 is being opened and its SYN, 16 beats long, is
+       requested. The strategy triggers the CLOSED session 5 every 16
+       cycles, and every trigger is refused. The gap between the holds of
+       two triggers is 13 cycles, so each SYN that starts is cut with
+       ``tuser`` by the next handshake and requested again. Session 2
+       stays in SYN_SENT until its retry limit gives up, although no order
+       uses the line. Any shorter period has the same effect.
+     - minor
+     - open
+     - open
+   * - V9
+     - The known issues in the README still describe the design before
+       these changes. Item 4 gives a burst of ``TIME_NOW`` advances after
+       a smaller ``TICK_MODULUS`` is written, and item 7 counter reads of
+       about 220 cycles, while the interface specification now gives one
+       wrap and an answer within 63 cycles.
+     - minor
+     - open
+     - open
