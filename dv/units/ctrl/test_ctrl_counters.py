@@ -516,6 +516,360 @@ async def test_sustained_load_with_reads(dut):
     dut._log.info("all counters of %d sessions exact after the load", len(sessions))
 
 
+class Timeline:
+    """Counted events by driven cycle, for the count of a counter up to any cycle."""
+
+    def __init__(self):
+        self.events = []
+        self.stamps = None
+
+    def count(self, cycle, session, index, amount=1):
+        self.events.append((cycle, session, index, amount))
+
+    def close(self, base):
+        """Turn plan cycles into bench cycles; plan entry i is driven in bench cycle base + 1 + i."""
+        self.stamps = {}
+        for cycle, session, index, amount in sorted(self.events):
+            cycles_seen, sums = self.stamps.setdefault((session, index), ([], [0]))
+            cycles_seen.append(base + 1 + cycle)
+            sums.append(sums[-1] + amount)
+
+    def total(self, session, index, last):
+        cycles_seen, sums = self.stamps.get((session, index), ([], [0]))
+        return sums[bisect.bisect_right(cycles_seen, last)] & 0xFFFFFFFF
+
+
+def plan_line_load(rng, plan, timeline, sessions, fast_every=16):
+    """Commits and resent frames every 14 cycles and a received frame every 16 cycles, the fastest line rates,
+    with a fast retransmit of the received frame's session every fast_every cycles."""
+    cycles = len(plan)
+    for cycle in range(0, cycles, 14):
+        length = rng.randint(1, 256)
+        session = rng.choice(sessions)
+        plan[cycle].update(result_valid=1, result_code=0, result_session=session, result_length=length)
+        timeline.count(cycle, session, ORDERS_LAUNCHED)
+        timeline.count(cycle, session, ORDERS_COMMITTED)
+        timeline.count(cycle, session, BYTES_COMMITTED, length)
+    for cycle in range(3, cycles, 16):
+        session = rng.choice(sessions)
+        delivered = rng.randint(1, 1460)
+        plan[cycle].update(seg_valid=1, seg_session=session, seg_dup=1, seg_delivered=delivered, drop_valid=1,
+                           drop_reason=10, drop_session_valid=1, drop_session=session)
+        timeline.count(cycle, session, SEGMENTS_RECEIVED)
+        timeline.count(cycle, session, DUP_ACKS)
+        timeline.count(cycle, session, BYTES_DELIVERED, delivered)
+        timeline.count(cycle, session, SEGMENTS_DROPPED)
+    for cycle in range(7, cycles, 14):
+        session = rng.choice(sessions)
+        plan[cycle].update(rtx_sent_valid=1, rtx_sent_session=session)
+        timeline.count(cycle, session, SEGMENTS_RETRANSMITTED)
+    for cycle in range(5, cycles, fast_every):
+        session = rng.choice(sessions)
+        plan[cycle].update(rtx_fast_valid=1, rtx_fast_session=session)
+        timeline.count(cycle, session, FAST_RETRANSMITS)
+
+
+def plan_other_results(rng, plan, timeline, sessions):
+    """Fill every cycle without a commit with a refused, forced or aborted result, so every pending count of
+    every session keeps rising."""
+    owing = {}
+    for cycle, entry in enumerate(plan):
+        if entry.get("result_valid"):
+            continue
+        session = rng.choice(sessions)
+        draw = rng.random()
+        if draw < 0.4:
+            code, forced = rng.randint(2, 6), 0
+            timeline.count(cycle, session, ORDERS_REFUSED)
+        elif draw < 0.7 or not owing.get(session):
+            code, forced = rng.randint(8, 14), 1
+            owing[session] = owing.get(session, 0) + 1
+            timeline.count(cycle, session, ORDERS_FORCED)
+        else:
+            code, forced = 1, int(rng.random() < 0.5)
+            owing[session] -= 1
+            timeline.count(cycle, session, ORDERS_LAUNCHED)
+            if not forced:
+                timeline.count(cycle, session, ORDERS_ABORTED)
+        entry.update(result_valid=1, result_code=code, result_session=session, result_order_forced=forced)
+
+
+async def read_back_to_back(bench, rng, timeline, sessions, until, reads):
+    """Read random counters back to back until the bench cycle given, recording each read."""
+    while bench.cycle < until:
+        session = rng.choice(sessions)
+        index = rng.randrange(13)
+        asked = bench.cycle
+        value = await bench.read(session, index)
+        reads.append((session, index, asked, bench.cycle, value))
+
+
+def check_reads(timeline, reads):
+    """Every read lies between the events before its request and those before its answer."""
+    for session, index, asked, answered, value in reads:
+        low = timeline.total(session, index, asked - 1)
+        high = timeline.total(session, index, answered + 1)
+        assert low <= value <= high, \
+            f"session {session} counter {index} read {value} between cycles {asked} and {answered}, " \
+            f"expected {low} to {high}"
+
+
+async def clear_all(bench, sessions):
+    for session in sessions:
+        for index in range(13):
+            await bench.clear(session, index)
+
+
+# Spacing of two RTO expiries of one session at the tick limit of the specification: RTO_MIN - 3 advances of
+# TIME_NOW at 24 cycles each. The bound is how long a pending count or RTO bit can wait before it is added.
+TICK_LIMIT_CYCLES = 24
+RTO_SPACING = (50 - 3) * TICK_LIMIT_CYCLES
+PENDING_BOUND = 1099
+
+
+@cocotb.test(**WATCHDOG)
+async def test_rto_at_tick_limit(dut):
+    """Session 0 times out every 1,128 cycles, the spacing at 24 cycles per microsecond and RTO_MIN 50 us, each
+    time just after the pending-count visit has left it. Results of the other sessions come in every cycle,
+    every line source runs at its fastest rate, every other session times out in storms and the host reads
+    back to back. No RTO bit waits past the pending-count bound and every count is exact."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(21)
+    sessions = list(range(bench.sessions))
+    others = sessions[1:]
+    await clear_all(bench, sessions)
+    dut._log.info("counters of %d sessions cleared", len(sessions))
+
+    cycles = 5 * RTO_SPACING + 200
+    plan = [{} for _ in range(cycles)]
+    timeline = Timeline()
+    plan_line_load(rng, plan, timeline, others)
+    plan_other_results(rng, plan, timeline, others)
+    for start in range(300, cycles - 400, 1400):
+        for index, session in enumerate(others):
+            cycle = start + index * max(1, 322 // bench.sessions)
+            plan[cycle].update(rto_valid=1, rto_session=session)
+            timeline.count(cycle, session, RTO_TIMEOUTS)
+
+    base = bench.cycle
+    bench.stimulus += plan
+    dut._log.info("%d cycles of load queued", cycles)
+
+    # Fire session 0 at the spacing, in the first free cycle after the visit leaves it
+    fired = []
+    waits = []
+
+    async def fire():
+        last = -RTO_SPACING
+        visited = 0
+        set_at = None
+        for _ in range(cycles - 2):
+            await RisingEdge(dut.clk)
+            visiting = int(dut.visit_session_reg.value)
+            passed = visiting != visited and (visiting < visited or visited == 0)
+            visited = visiting
+            pending = int(dut.rto_pending_reg.value) & 1
+            step = bench.cycle - base - 1
+            if pending and set_at is None:
+                set_at = bench.cycle
+            if not pending and set_at is not None:
+                waits.append(bench.cycle - set_at)
+                set_at = None
+            if passed and step + 1 - last >= RTO_SPACING and len(bench.stimulus) > 2:
+                # Entry 0 is driven at the next falling edge, as plan cycle step + 1
+                entry = bench.stimulus[0]
+                if not entry.get("rto_valid"):
+                    entry.update(rto_valid=1, rto_session=0)
+                    last = step + 1
+                    fired.append(last)
+                    timeline.count(last, 0, RTO_TIMEOUTS)
+        assert set_at is None or bench.cycle - set_at <= PENDING_BOUND
+
+    firing = cocotb.start_soon(fire())
+    reads = []
+    await read_back_to_back(bench, rng, timeline, sessions, base + cycles, reads)
+    await firing
+    timeline.close(base)
+    assert len(fired) >= 4, f"session 0 timed out only {len(fired)} times"
+    assert waits and max(waits) <= PENDING_BOUND, f"an RTO bit waited {max(waits)} cycles"
+    dut._log.info("session 0 timed out %d times, %d to %d cycles apart; its RTO bit waited at most %d cycles",
+                  len(fired), min(intervals(fired)), max(intervals(fired)), max(waits))
+    check_reads(timeline, reads)
+
+    await bench.idle(1500)
+    for session in sessions:
+        for index in range(13):
+            value = await bench.read(session, index)
+            expected = timeline.total(session, index, bench.cycle)
+            assert value == expected, f"session {session} counter {index}: {value}, expected {expected}"
+    dut._log.info("%d reads under load in range, all counters exact after it", len(reads))
+
+
+def intervals(values):
+    return [b - a for a, b in zip(values, values[1:])]
+
+
+@cocotb.test(**WATCHDOG)
+async def test_fast_retransmit_burst(dut):
+    """Fast retransmits of 16 sessions every 4 cycles, as the resolver reports lone FINs after an RTO storm, with
+    every other source at its fastest rate and host reads back to back. No queue fills and every count is
+    exact."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(22)
+    sessions = list(range(bench.sessions))
+    burst_sessions = [s % bench.sessions for s in range(1, 17)]
+    await clear_all(bench, sessions)
+
+    cycles = 4000
+    plan = [{} for _ in range(cycles)]
+    timeline = Timeline()
+    plan_line_load(rng, plan, timeline, sessions)
+    plan_other_results(rng, plan, timeline, sessions)
+
+    # Release 16 lone-FIN fast retransmits 4 cycles apart, again and again
+    bursts = 0
+    for start in range(200, cycles - 100, 300):
+        for index, session in enumerate(burst_sessions):
+            cycle = start + 4 * index
+            if plan[cycle].get("rtx_fast_valid"):
+                cycle += 1
+            plan[cycle].update(rtx_fast_valid=1, rtx_fast_session=session)
+            timeline.count(cycle, session, FAST_RETRANSMITS)
+        bursts += 1
+
+    base = bench.cycle
+    bench.stimulus += plan
+    dut._log.info("%d bursts of 16 fast retransmits queued over %d cycles", bursts, cycles)
+
+    deepest = [0] * 5
+    width = len(dut.level_reg.value) // 5
+
+    async def watch():
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            levels = int(dut.level_reg.value)
+            for queue in range(5):
+                deepest[queue] = max(deepest[queue], (levels >> (queue * width)) & ((1 << width) - 1))
+
+    watcher = cocotb.start_soon(watch())
+    reads = []
+    await read_back_to_back(bench, rng, timeline, sessions, base + cycles, reads)
+    await watcher
+    timeline.close(base)
+    check_reads(timeline, reads)
+    dut._log.info("deepest queues %s of 5 entries over %d host reads", deepest, len(reads))
+    assert max(deepest) <= 5
+
+    await bench.idle(1500)
+    for session in sessions:
+        for index in range(13):
+            value = await bench.read(session, index)
+            expected = timeline.total(session, index, bench.cycle)
+            assert value == expected, f"session {session} counter {index}: {value}, expected {expected}"
+    dut._log.info("all counters exact after the bursts")
+
+
+# Events taken this many cycles or more before a reset are always in their counters after it
+RESET_KEEPS = PENDING_BOUND + 1
+
+
+@cocotb.test(**WATCHDOG)
+async def test_reset_during_refusal_storm(dut):
+    """Session 3 is refused at the port rate while results of every session keep the pending-count visit busy,
+    and the block is reset in mid-storm. A read in the first cycle after reset and every counter after it hold
+    at least the last value read before the reset and every event taken 1,100 cycles before it, and at most
+    the events taken before it."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(23)
+    sessions = list(range(bench.sessions))
+    hot = 3 % bench.sessions
+    await clear_all(bench, sessions)
+
+    cycles = 3000
+    reset_at = 2200
+    plan = [{} for _ in range(cycles)]
+    timeline = Timeline()
+    plan_line_load(rng, plan, timeline, sessions)
+    for cycle in range(cycles):
+        if cycle % 3 != 2 and not plan[cycle].get("result_valid"):
+            plan[cycle].update(result_valid=1, result_code=rng.randint(2, 6), result_session=hot)
+            timeline.count(cycle, hot, ORDERS_REFUSED)
+    plan_other_results(rng, plan, timeline, sessions)
+    plan = plan[:reset_at]
+    timeline.events = [e for e in timeline.events if e[0] < reset_at]
+
+    base = bench.cycle
+    bench.stimulus += plan
+    dut._log.info("refusal storm of session %d queued, reset %d cycles in", hot, reset_at)
+
+    # Read while the storm runs, the hot counter every other time
+    reads = []
+    while bench.cycle < base + reset_at - 60:
+        session, index = (hot, ORDERS_REFUSED) if len(reads) % 2 else (rng.choice(sessions), rng.randrange(13))
+        asked = bench.cycle
+        value = await bench.read(session, index)
+        reads.append((session, index, asked, bench.cycle, value))
+    timeline.close(base)
+    check_reads(timeline, reads)
+    while bench.cycle < base + reset_at:
+        await RisingEdge(dut.clk)
+    pending = int(dut.pending_reg.value)
+    held = 0
+    while pending:
+        held += pending & 0x7FF
+        pending >>= 11
+    dut._log.info("%d reads in the storm, %d results held in pending counts at the reset", len(reads), held)
+
+    # Reset for 4 cycles with every source idle, then read in the first cycle after it
+    await FallingEdge(dut.clk)
+    dut.rst.value = 1
+    reset_cycle = bench.cycle
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    last_read = {}
+    for session, index, asked, answered, value in reads:
+        last_read[(session, index)] = value
+
+    def check(session, index, value):
+        low = max(last_read.get((session, index), 0), timeline.total(session, index, reset_cycle - RESET_KEEPS))
+        high = timeline.total(session, index, reset_cycle)
+        assert low <= value <= high, \
+            f"session {session} counter {index} reads {value} after the reset, expected {low} to {high}"
+        return high - value
+
+    dut.host_valid.value = 1
+    dut.host_write.value = 0
+    dut.host_addr.value = (COUNTER_BASE + 64 * hot + 4 * ORDERS_REFUSED) >> 2
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if int(dut.host_done.value):
+            break
+    assert int(dut.host_done.value), "read in the first cycle after reset not answered"
+    value = int(dut.host_rdata.value)
+    await RisingEdge(dut.clk)
+    dut.host_valid.value = 0
+    lost = check(hot, ORDERS_REFUSED, value)
+    dut._log.info("first read after reset: %d refusals of session %d, %d of the storm dropped", value, hot, lost)
+
+    dropped = 0
+    for session in sessions:
+        for index in range(13):
+            dropped += check(session, index, await bench.read(session, index))
+    dut._log.info("every counter within its reset range, %d events dropped by the reset", dropped)
+
+    # Counting goes on after the reset
+    before = await bench.read(hot, ORDERS_REFUSED)
+    bench.stimulus += [{"result_valid": 1, "result_code": 2, "result_session": hot}, {}] * 5
+    await bench.idle(20)
+    after = await bench.read(hot, ORDERS_REFUSED)
+    assert after == before + 5, f"{after - before} refusals counted after the reset, expected 5"
+
+
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_ctrl_counters_runner(build):
     from sim import LARGE, RTL, SMALL, run
