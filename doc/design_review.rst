@@ -558,8 +558,13 @@ alone.
        being 16,113 cycles, which holds only at the reset tick, while the
        interface specification says that no event is lost under any load.
      - minor
-     - open
-     - open
+     - The interface specification states as its limit that
+       ``RTO_TIMEOUTS`` is exact while (``RTO_MIN`` - 3) x
+       floor(``TICK_MODULUS / TICK_INCREMENT``) is at least 1,100 cycles,
+       24 cycles per microsecond at 50 us, and the counter contract gives
+       the arithmetic. The RTL is unchanged. The counter checker fails a
+       run in which an RTO or give-up meets its own pending bit.
+     - ``test_rto_at_tick_limit`` (counter unit, both builds)
    * - V2
      - Refusals of session 3 are taken while the visit is busy with other
        sessions, so several hundred of them wait in its pending
@@ -573,8 +578,13 @@ alone.
        ``test_reset_keeps_counters_and_clears_status`` resets only after
        the counts have settled.
      - minor
-     - open
-     - open
+     - The interface specification (Counters and Reset) states what the
+       RTL does. Reset drops the pending counts, queued increments and
+       unanswered operations and keeps the RAM, so a counter after reset
+       lies between its last answered read and the events before the
+       reset, with every event 1,100 cycles older kept. Global counters
+       are cleared.
+     - ``test_reset_during_refusal_storm`` (counter unit, both builds)
    * - V3
      - Sessions 1 to 16 have only their FIN outstanding and two duplicate
        ACKs each. An RTO storm of sessions 17 to 63 gives the retransmit
@@ -591,8 +601,12 @@ alone.
        because the lists at a freeze stayed short in every case built,
        but the sizing no longer proves the queue safe.
      - minor
-     - open
-     - open
+     - The counter contract bounds a burst at 16 lone-FIN fast
+       retransmits in 64 cycles, shows that host holds stay at 8 cycles
+       or less so the fast retransmit queue needs at most 4 entries, and
+       raises the pending-count bound to 1,099 cycles.
+     - ``test_fast_retransmit_burst`` (counter unit, both builds, queue
+       checker on)
    * - V4
      - ``TICK_MODULUS`` is 20625 and ``TICK_INCREMENT`` 20000. A tick
        leaves the phase at 19,999, and ``TICK_INCREMENT`` 64 applies in
@@ -605,8 +619,12 @@ alone.
        setting, so a model written from the specification rejects the
        design.
      - minor
-     - open
-     - open
+     - The interface specification now says that the phase is carried,
+       that the first advance under the new values comes when it reaches
+       the modulus, and that the spacing holds from that advance on. The
+       tick checker already compares only ticks under one setting.
+     - ``tick_rate_change`` (timer wheel unit) with the reviewer's case
+       and a check of the first advance against the carried phase
    * - V5
      - The TIME_WAIT expiry of session 2 acts in cycle v + 3 and stops the
        transmit timer, and control writes CLOSED from v + 7, later when
@@ -618,8 +636,12 @@ alone.
        of a session in TIME_WAIT. The CLOSED write stops the timer again
        and nothing leaves, but a checker written from that sentence fails.
      - minor
-     - open
-     - open
+     - The timer wheel contract is narrowed to a running TIME_WAIT
+       timer, and says that a write after the TIME_WAIT expiry arms the
+       RTO, which the CLOSED write stops. An expiry before CLOSED would
+       restart TIME_WAIT, not send. The RTL is unchanged.
+     - ``send_meets_time_wait`` (timer wheel unit), SND.NXT writes 1 to 5
+       cycles after the expiry acts
    * - V6
      - Session 1 has a full ring and the peer's ACKs were lost, so its
        credit is zero. The strategy holds ``s_trig_valid`` high for

@@ -783,12 +783,17 @@ timers can expire later, but none is lost. Every deadline is at least one
 microsecond after the time it is set.
 
 ``TICK_INCREMENT`` and ``TICK_MODULUS`` can be written while the engine
-runs, and the new rate applies from 2 cycles after the B response. A phase that is at or
-above a smaller modulus just written counts as one wrap: ``TIME_NOW``
-advances by one and the phase restarts from zero. Apart from that one
-wrap, the advances of ``TIME_NOW`` after a change are at least
-``TICK_MODULUS / TICK_INCREMENT`` cycles apart, rounded down, with the
-new values.
+runs, and the new rate applies from 2 cycles after the B response. The
+phase is carried into the new rate. A phase that is at or above a
+smaller modulus just written counts as one wrap: ``TIME_NOW`` advances by
+one and the phase restarts from zero. Otherwise the first advance under
+the new values comes when the carried phase reaches the new modulus,
+which can be sooner than a full period after the last advance. For
+example, an increment changed from 20000 to 64 just after an advance,
+with a modulus of 20625, leaves a phase near 20000, and the next advance
+comes about 10 cycles later. From the first advance under the new values
+on, advances are at least ``TICK_MODULUS / TICK_INCREMENT`` cycles apart,
+rounded down.
 
 An armed timer expires at most 2 us after its deadline (with at least
 160 cycles in a microsecond) whatever else happens to the session. Only arming the timer again, restarting it or
@@ -1020,7 +1025,14 @@ clears that counter.
 
 Counting never stops or loses an event, under any load that the ports
 allow, also in the worst burst (up to 64 timer expiries in one
-microsecond) and while counters are read or cleared back to back. A read
+microsecond) and while counters are read or cleared back to back. The
+``RTO_TIMEOUTS`` count is exact as long as (``RTO_MIN`` - 3) x
+floor(``TICK_MODULUS / TICK_INCREMENT``) is at least 1,100 cycles and the
+tick registers are written at most once in an interval of ``RTO_MIN``.
+At the smallest ``RTO_MIN`` of 50 us this takes a tick of at least 24
+cycles per microsecond. This is a limit of the specification. With a
+faster tick a session can time out again before its last timeout was
+counted, and one of the two counts is lost. A read
 or clear waits until the events before it are counted, and the read
 returns the count with them. The wait is bounded whatever the load, so
 a read or clear is answered within the number of cycles below, counted
@@ -1041,6 +1053,15 @@ A clear takes effect in one cycle between the write's address handshake
 and its response. Events up to that cycle are cleared with the counter,
 so a clear and an increment of the same counter in one cycle leave it at
 zero, and events after it are counted.
+
+A reset keeps the session counters but drops every event that has not
+been added to its counter yet, and a read or clear that has not been
+answered. After a reset a session counter holds at least the value of
+its last read answered before the reset (zero after a clear) and every
+event taken 1,100 or more cycles before the reset, and at most every
+event taken before the reset. Which of the later events are kept is not
+specified. A clear that was not answered before the reset may or may not
+have taken effect. The global counters are cleared by reset.
 
 .. list-table::
    :header-rows: 1
@@ -1247,7 +1268,7 @@ an undefined sequence number.
    * - ``0x000028``
      - ``TICK_MODULUS``
      - RW
-     - [15:0] phase of one microsecond (reset 20625); must be above ``TICK_INCREMENT``, and at most one microsecond passes per cycle
+     - [15:0] phase of one microsecond (reset 20625); must be above ``TICK_INCREMENT``, and at most one microsecond passes per cycle. ``RTO_TIMEOUTS`` is exact only at 24 or more cycles per microsecond with ``RTO_MIN`` at 50 us (see Counters)
    * - ``0x00002C``
      - ``RTO_MIN``
      - RW
@@ -1642,7 +1663,9 @@ treats as an underrun. A partly delivered host packet is cut the same
 way. Templates, descriptors and rings keep their memory contents, but
 every descriptor valid bit is cleared, so each descriptor must be written
 again. Configuration registers return to the reset values of the register
-map (zero where none is given).
+map (zero where none is given). Session counters keep their values, but
+the events still waiting to be added to them are dropped, and the global
+counters are cleared (see Counters).
 
 In the first cycle after reset every ready is still low. From the second
 cycle the block accepts transfers on every port. The first receive beat

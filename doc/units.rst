@@ -726,9 +726,13 @@ in a cycle, and none is ever raised for a session whose last state write
 was CLOSED. Once visits keep up with the tick (see Wheel slots), an
 armed timer is never more than 2 us past its deadline, whatever other
 writes reach its session. An SND.NXT write never arms the RTO of a
-session in TIME_WAIT, whether the transmit timer holds TIME_WAIT or a
-segment in flight read TIME_WAIT from the session table, so the
-TIME_WAIT deadline is kept.
+session while its TIME_WAIT timer runs, whether the transmit timer holds
+TIME_WAIT or a segment in flight read TIME_WAIT from the session table,
+so the TIME_WAIT deadline is kept. Once the TIME_WAIT expiry has acted
+the timer is stopped, and an SND.NXT write before control's CLOSED write
+arms the RTO. Nothing is sent for it. The CLOSED write stops the timer
+again, and an expiry before it would read TIME_WAIT from the table and
+start the timer in TIME_WAIT use instead, so no RTO expiry follows.
 
 Tick and delays
 ~~~~~~~~~~~~~~~
@@ -744,7 +748,9 @@ modulus. Only a smaller ``TICK_MODULUS`` written while the engine runs
 can leave the phase at or above it. Such a phase counts as one wrap,
 which advances ``TIME_NOW`` by one and restarts the phase from zero, so
 the next advance comes modulus / increment cycles later, rounded up, as
-after a reset.
+after a reset. A phase below the new modulus is carried, and the first
+advance comes when it reaches the modulus, so it can follow the last
+advance under the old values sooner than one period.
 
 The unit also registers the configuration as the other units use it: a
 delay of 0 is taken as 1 us, delays above 2^31 - 1 us are cut to that
@@ -873,8 +879,8 @@ specification. When it matches, the expiry acts:
 
 When the use has changed since the arm, the timer is started in the new
 use without an expiry. An RTO or a probe then runs for the RTO of the
-session, a keepalive for ``KEEPALIVE_IDLE``, and with no use the timer
-stops.
+session, a keepalive for ``KEEPALIVE_IDLE``, TIME_WAIT for
+``TIME_WAIT_TIME``, and with no use the timer stops.
 
 The refusal flag is cleared by a segment that finds the credit at or
 above the effective MSS, unless a refusal of the session comes after the
@@ -1387,10 +1393,32 @@ received frames start at least 16 cycles apart.
 
 The queues are served ahead of the pending counts, so the queued load
 of 0.393 never waits for them. Only a host operation holds back queue
-entries, those that arrive after its list is frozen (see below), and for
-at most 55 cycles. A source adds at most 4 entries in that time, one
-every 14 cycles, so with the entry in service a queue needs no more than
-its 5 entries.
+entries, those that arrive after its list is frozen (see below), until
+it issues.
+
+Lone-FIN fast retransmits can come faster than one per received frame
+for a while. A third duplicate ACK waits in the retransmit resolver
+while it works through an RTO storm at 4 cycles per event, and the
+waiting ones are then applied one every 4 cycles. A storm of every
+session takes 256 cycles, in which at most 16 received frames arrive,
+so a burst brings at most 16 fast retransmits in 64 cycles on top of the
+one per received frame in the table. During the burst the queued load is
+0.393 + 0.25 = 0.643, and 0.843 with host operations, so the queues still
+drain.
+
+A host operation holds back entries for one cycle per queued operation
+that it waits for at its freeze, because each cycle of the frozen wait
+serves one of them. From its issue to the next freeze the queues are
+served in at least 18 of 19 cycles (3 to the answer, 1 before the next
+request and its 15 renewals). In any window of L cycles the sources add
+at most 0.643 L + 8 operations, where 8 is the most that can come in one
+cycle (2 for a line frame, 5 for a received frame, 1 for a burst entry).
+A hold of H cycles is therefore followed by one of at most 0.643 (H + 20)
++ 8 - 18 = 0.643 H + 2.86 cycles, and from an empty start no hold exceeds
+2.86 / 0.357 = 8 cycles. The fast retransmit queue gains at most 3
+entries in a hold, one every 4 cycles, and every other queue at most 1,
+so no queue needs more than 4 of its 5 entries. The static bound of 55
+cycles below still limits the wait of every host operation.
 
 The other results carry no queue load, whatever their rate. One result
 comes per cycle at most, and launch refuses up to 2 triggers in 3
@@ -1398,12 +1426,32 @@ cycles, so a pending count grows by at most one per cycle. A visit
 takes at most 6 cycles that the pending counts can use (5 counts and one
 cycle to find that a session has none left), so every pending count is
 added within 64 visits, or 384 such cycles. With at least 0.407 of the
-cycles left over, and 47 operations more for the queues' backlog
-and the first frame of each source, that is at most 1,059 cycles. A
-count therefore stays below 1,060, within its 11 bits (2,047), and an
-RTO bit is added long before the session's next expiry, which is at
-least 50 us (16,113 cycles) later. The bound checker fails the run if a
-pending count would wrap or a push meets a full queue.
+cycles left over, 47 operations more for the queues' backlog and the
+first frame of each source, and 16 for a burst of lone-FIN fast
+retransmits, that is at most (384 + 47 + 16) / 0.407 = 1,099 cycles. A
+count therefore stays below 1,100, within its 11 bits (2,047).
+
+An RTO bit is added within the same 1,099 cycles, so it must be clear
+again before the session's next RTO expiry or give-up. The next deadline
+is set at least ``RTO_MIN`` after the expiry acts. The expiry can leave
+in the last cycle of its microsecond and a microsecond later than its
+action, and the first advance after a tick change can come early (see
+Timer wheel, Tick and delays), so two expiries are at least ``RTO_MIN`` -
+3 full advances of ``TIME_NOW`` apart, each floor(``TICK_MODULUS /
+TICK_INCREMENT``) cycles or more. At ``RTO_MIN`` 50 us that is 47 x 24 =
+1,128 cycles at 24 cycles per microsecond, the limit of the interface
+specification, and 47 x 322 = 15,134 cycles at the reset tick. At 23
+cycles per microsecond it would be 1,081 cycles, below the bound. The
+bound checker fails the run if a pending count would wrap, a push meets
+a full queue, or an RTO or give-up meets its own session's pending bit.
+
+A reset clears the pending counts, the RTO and give-up bits, the queues
+and the counter pipeline, and leaves the counter RAM as it is. An
+operation in the write stage in the first cycle of reset is still
+written, and every event and host operation behind it is dropped. A
+host operation is answered in the cycle of its write, so an answered
+read or clear is always in the RAM. The global counters and the status
+bits are flops with reset.
 
 The unit testbench drives every source for 6,000 cycles at or above
 these rates, with one result in every cycle (half of them refusals of
@@ -1413,7 +1461,13 @@ No queue holds more than its output register and the slowest host
 operation is answered 11 cycles after its request, on both builds. The
 largest pending count is 274 in the large build and 24 in the small one.
 ``test_worst_bursts`` adds the launch's result queue emptied in 4
-consecutive cycles.
+consecutive cycles. ``test_fast_retransmit_burst`` sends bursts of 16
+fast retransmits 4 cycles apart under the same load with host reads back
+to back, ``test_rto_at_tick_limit`` times out one session every 1,128
+cycles, each time just after the visit has left it, and
+``test_reset_during_refusal_storm`` resets the unit in a refusal storm
+and checks every counter against the reset rule of the interface
+specification.
 
 The event inputs must be low in the first cycle after reset, when the
 queues are not ready yet. Every source is reset in the same cycles and
