@@ -1411,8 +1411,9 @@ that it waits for at its freeze, because each cycle of the frozen wait
 serves one of them. From its issue to the next freeze the queues are
 served in at least 18 of 19 cycles (3 to the answer, 1 before the next
 request and its 15 renewals). In any window of L cycles the sources add
-at most 0.643 L + 8 operations, where 8 is the most that can come in one
-cycle (2 for a line frame, 5 for a received frame, 1 for a burst entry).
+at most 0.643 L + 8 operations, where 8 allows one event more of each
+source than its rate (2 for a line frame, 5 for a received frame with
+its drop and a fast retransmit, 1 for a burst entry).
 A hold of H cycles is therefore followed by one of at most 0.643 (H + 20)
 + 8 - 18 = 0.643 H + 2.86 cycles, and from an empty start no hold exceeds
 2.86 / 0.357 = 8 cycles. The fast retransmit queue gains at most 3
