@@ -344,13 +344,17 @@ async def advances(dut, cycles):
 
 @cocotb.test(**watchdog(200_000))
 async def tick_rate_change(dut):
-    """A TICK_MODULUS written below the phase counts as one wrap and the phase restarts from zero. Every
-    later advance comes at least TICK_MODULUS / TICK_INCREMENT cycles, rounded down, after the one before."""
+    """A TICK_MODULUS written below the phase counts as one wrap and the phase restarts from zero. Otherwise the
+    first advance under the new values comes when the carried phase reaches the new modulus. From the first
+    advance under the new values on, advances are at least TICK_MODULUS / TICK_INCREMENT cycles apart, rounded
+    down."""
     bench = Bench(dut)
     await bench.start()
     cases = (((64, 20625), (64, 1000), 200), ((64, 20625), (64, 1000), 5), ((64, 20625), (3, 400), 300),
              ((64, 20625), (128, 20625), 300), ((20, 2000), (1, 24), 90), ((1, 24), (64, 20625), 10),
-             ((3, 7), (2, 3), 1), ((999, 1000), (1, 2), 0))
+             ((3, 7), (2, 3), 1), ((999, 1000), (1, 2), 0), ((20000, 20625), (64, 20625), 0),
+             ((20624, 20625), (64, 20625), 0))
+    tick = dut.u_timer_wheel.u_tick
     for (increment, modulus), (new_increment, new_modulus), after in cases:
         bench.configure(tick_increment=increment, tick_modulus=modulus)
         await bench.reset(4)
@@ -365,7 +369,20 @@ async def tick_rate_change(dut):
         bench.configure(tick_increment=new_increment, tick_modulus=new_modulus)
         changed = int(dut.cycle_count.value)
         cycles = 40 * new_modulus // new_increment + 10
-        moves = await advances(dut, cycles)
+
+        # Take the phase carried into the first cycle under the new values. An advance from it comes one cycle
+        # after the phase reaches the modulus, and one under the old values can still follow in the next cycle.
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        carried = int(tick.phase_reg.value)
+        applied = int(dut.cycle_count.value)
+        await FallingEdge(dut.clk)
+        moves = await advances(dut, cycles - 1)
+        if carried < new_modulus:
+            first = applied + 1 + -(-(new_modulus - carried) // new_increment)
+            later = [m for m in moves if m >= applied + 2]
+            assert later and later[0] == first, \
+                f"phase {carried} of {new_modulus}: first advance in cycle {later[:1]}, expected {first}"
 
         # The new rate applies within 3 cycles
         settled = [m for m in moves if m > changed + 3]
@@ -382,8 +399,8 @@ async def tick_rate_change(dut):
             restart = -(-new_modulus // new_increment)
             assert len(wraps) == 1 and moves[1] - moves[0] == restart, \
                 f"{what}: advances {moves[:4]}, expected one wrap and the next {restart} cycles later"
-        dut._log.info("tick %s: %d advances in %d cycles, gaps %d to %d", what, len(moves), cycles, min(gaps),
-                      max(gaps))
+        dut._log.info("tick %s: %d advances in %d cycles, gaps %d to %d, first %d cycles after the change", what,
+                      len(moves), cycles, min(gaps), max(gaps), settled[0] - changed)
     assert not bench.outputs
 
 
@@ -1189,7 +1206,8 @@ async def refusal_meets_keepalive(dut):
 @cocotb.test(**watchdog(3_000_000))
 async def send_meets_time_wait(dut):
     """An SND.NXT write just after the session enters TIME_WAIT, with a segment of the session in flight,
-    never arms the RTO, and TIME_WAIT ends at its own deadline."""
+    never arms the RTO, and TIME_WAIT ends at its own deadline. One after the TIME_WAIT expiry has acted and
+    before the CLOSED write sends nothing."""
     bench = Bench(dut)
     await bench.start(**FAST_TICK, rto_min=50, rto_initial=100, time_wait=30)
     session = 1 % bench.sessions
@@ -1213,6 +1231,32 @@ async def send_meets_time_wait(dut):
             assert not expiries_in(bench, retransmit, session, entered)
             await bench.set_state(session, CLOSED)
         dut._log.info("TIME_WAIT %d cycles after the segment, sends 1 to 3 cycles later: kept", entry)
+
+    # Time the TIME_WAIT expiry of a session with nothing in flight
+    async def enter():
+        await bench.establish(session, 19, rtt=2)
+        await next_tick(bench)
+        await bench.set_state(session, TIME_WAIT)
+        return bench.drive_cycle
+
+    entered = await enter()
+    await bench.wait_for(lambda: expiries_in(bench, time_wait, session, entered), 40, chunk=8)
+    delay = expiries_in(bench, time_wait, session, entered)[0][4] - entered
+    await bench.set_state(session, CLOSED)
+
+    # Send 1 to 5 cycles after the expiry acts, before control writes CLOSED 7 cycles after the expiry. The
+    # write may arm the RTO, and the CLOSED write stops it again, so nothing follows.
+    for behind in range(1, 6):
+        entered = await enter()
+        expected = entered + delay
+        await meet(bench, expected - 1 + behind, lambda: bench.send(session, 10))
+        await meet(bench, expected + 7, lambda: bench.set_state(session, CLOSED))
+        assert [o[4] for o in expiries_in(bench, time_wait, session, entered)] == [expected]
+        closed = bench.drive_cycle
+        await bench.wait_us(3 * bench.config["rto_initial"], chunk=64)
+        later = [o for o in bench.outputs if o[1] == session and o[4] > closed]
+        assert not later, f"send {behind} cycles after the TIME_WAIT expiry: {later} after CLOSED"
+        dut._log.info("send %d cycles after the TIME_WAIT expiry acts, CLOSED after it: nothing follows", behind)
     bench.log("SND.NXT write meets TIME_WAIT")
 
 
