@@ -85,15 +85,16 @@ Software uses `sw/coa_toe_regs.h`.
 
 ## Building and testing
 
-The checks need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-eqy, tshark and the Python packages in `dv/requirements.txt`. The test
+The checks need Verilator 5.052, slang, Verible, Yosys with read_slang,
+SymbiYosys, eqy, tshark and the Python packages in `dv/requirements.txt`. The test
 command is
 
 ```
 make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make elab` has
+`make lint` runs Verilator `-Wall` and slang on both builds and checks that
+every RTL file is formatted with Verible, `make elab` has
 Yosys look for latches, combinational loops, undriven and multiply driven
 nets on both builds, `make test` runs the unit and top-level cocotb tests
 with pytest, `make coverage` checks the coverage that `make test`
