@@ -34,6 +34,7 @@ module coa_launch #(
     output wire                                        m_order_tlast,
     output wire                                        m_order_tuser,
     output wire                                        order_wait,
+    output wire                                        order_checked,
     output wire                                        desc_rd_en,
     output wire [    SESSION_WIDTH+TEMPLATE_WIDTH-1:0] desc_rd_addr,
     input  wire [                 `COA_DESC_WIDTH-1:0] desc_rd_data,
@@ -147,6 +148,7 @@ module coa_launch #(
     reg [SW-1:0] st_session_reg;
     reg st_for_fin_reg;
     reg started_reg;
+    reg refused_reg;
 
     // Loader and output register
     reg load_slot_reg;
@@ -565,12 +567,14 @@ module coa_launch #(
             early_valid_reg  <= 1'b0;
             st_for_fin_reg   <= 1'b0;
             started_reg      <= 1'b0;
+            refused_reg      <= 1'b0;
         end else begin
             stage1_valid_reg <= trig_fire;
             stage2_valid_reg <= stage1_valid_reg;
             early_valid_reg  <= trig_fire && field_active;
             st_for_fin_reg   <= !stage1_valid_reg && fin_busy_reg;
             started_reg      <= 1'b1;
+            refused_reg      <= check_refuse;
         end
         stage1_slot_reg  <= alloc_slot;
         stage2_slot_reg  <= stage1_slot_reg;
@@ -697,7 +701,13 @@ module coa_launch #(
     );
 
     // Report waiting and in-flight orders
-    assign order_wait = trig_fire || |(slot_valid_reg & ~slot_first_tx_reg);
+    // A handshake in the cycle after a refusal does not hold background frames, so triggers
+    // retried at the port rate still let one background frame start per refusal. The refusal is
+    // taken from a register to keep the check out of the arbiter's select path.
+    wire [1:0] wait_checked = slot_valid_reg & slot_checked_reg & ~slot_first_tx_reg;
+    wire [1:0] wait_unchecked = slot_valid_reg & ~slot_checked_reg;
+    assign order_wait = |wait_checked || |wait_unchecked || (trig_fire && !refused_reg);
+    assign order_checked = |wait_checked;
     assign use_valid = slot_valid_reg & ~slot_tx_done_reg;
     assign use_addr = {
         slot_session_reg[1], slot_template_reg[1], slot_session_reg[0], slot_template_reg[0]

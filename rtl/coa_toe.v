@@ -240,6 +240,7 @@ module coa_toe #(
     wire                     order_tlast;
     wire                     order_tuser;
     wire                     order_wait;
+    wire                     order_checked;
 
     // Retransmit stream
     wire [             31:0] rtx_tdata;
@@ -579,6 +580,7 @@ module coa_toe #(
         .m_order_tlast        (order_tlast),
         .m_order_tuser        (order_tuser),
         .order_wait           (order_wait),
+        .order_checked        (order_checked),
         .desc_rd_en           (desc_rd_en),
         .desc_rd_addr         (desc_rd_addr),
         .desc_rd_data         (desc_rd_data),
@@ -782,6 +784,7 @@ module coa_toe #(
         .s_order_tlast   (order_tlast),
         .s_order_tuser   (order_tuser),
         .order_wait      (order_wait),
+        .order_checked   (order_checked),
         .s_rtx_tdata     (rtx_tdata),
         .s_rtx_tkeep     (rtx_tkeep),
         .s_rtx_tvalid    (rtx_tvalid),

@@ -14,6 +14,7 @@ module coa_tx_arbiter #(
     input  wire        s_order_tlast,
     input  wire        s_order_tuser,
     input  wire        order_wait,
+    input  wire        order_checked,
 
     // Retransmit stream
     input  wire [31:0] s_rtx_tdata,
@@ -357,7 +358,7 @@ module coa_tx_arbiter #(
         .line_session_next(send_session_next),
         .requeue_syn      (requeue_syn),
         .requeue_session  (requeue_session),
-        .order_wait       (order_wait),
+        .order_checked    (order_checked),
         .reset_valid      (reset_valid),
         .reset_session    (reset_session),
         .m_ctrl_tdata     (ctrl_tdata),

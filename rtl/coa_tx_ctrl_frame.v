@@ -22,7 +22,7 @@ module coa_tx_ctrl_frame #(
     output wire [SESSION_WIDTH-1:0] line_session_next,
     output wire                     requeue_syn,
     output wire [SESSION_WIDTH-1:0] requeue_session,
-    input  wire                     order_wait,
+    input  wire                     order_checked,
     input  wire                     reset_valid,
     input  wire [SESSION_WIDTH-1:0] reset_session,
 
@@ -246,12 +246,14 @@ module coa_tx_ctrl_frame #(
     wire reset_hits_send = reset_valid && reset_session == send_session_reg;
     assign frame_ready = build_state_reg == BUILD_READY && !build_drop;
 
-    // Step the beats and cut a SYN when an order waits
+    // Step the beats and cut a SYN when a checked order waits
+    // A trigger before its check does not cut the SYN, because refused retries would otherwise
+    // cut every SYN. The later cut still ends the SYN within the bound of a capped frame.
     wire send_syn = send_kind_reg == KIND_SYN;
     wire [3:0] frame_last_beat = send_syn ? SYN_LAST_BEAT : LAST_BEAT;
     wire [3:0] beat_index = load_index_reg;
     wire beat_advance = send_active_reg && out_valid_reg && m_ctrl_tready;
-    wire beat_cut = beat_advance && send_syn && order_wait && beat_index != SYN_LAST_BEAT;
+    wire beat_cut = beat_advance && send_syn && order_checked && beat_index != SYN_LAST_BEAT;
     wire beat_final = beat_advance && (beat_index == frame_last_beat || beat_cut);
     assign requeue_syn = beat_cut && !send_cancel_reg && !reset_hits_send;
 

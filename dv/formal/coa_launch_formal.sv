@@ -90,6 +90,7 @@ module coa_launch_formal #(
         .m_order_tlast    (m_order_tlast),
         .m_order_tuser    (m_order_tuser),
         .order_wait       (),
+        .order_checked    (),
         .desc_rd_en       (),
         .desc_rd_addr     (),
         .desc_rd_data     (desc_rd_data),

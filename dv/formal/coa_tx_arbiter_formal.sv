@@ -12,6 +12,7 @@ module coa_tx_arbiter_formal #(
     input wire        s_order_tlast,
     input wire        s_order_tuser,
     input wire        order_wait,
+    input wire        order_checked,
 
     input wire [31:0] s_rtx_tdata,
     input wire [ 3:0] s_rtx_tkeep,
@@ -80,6 +81,7 @@ module coa_tx_arbiter_formal #(
         .s_order_tlast   (s_order_tlast),
         .s_order_tuser   (s_order_tuser),
         .order_wait      (order_wait),
+        .order_checked   (order_checked),
         .s_rtx_tdata     (s_rtx_tdata),
         .s_rtx_tkeep     (s_rtx_tkeep),
         .s_rtx_tvalid    (s_rtx_tvalid),
@@ -202,6 +204,7 @@ module coa_tx_arbiter_formal #(
 
             // Announce every order before its first beat
             assume (order_open_reg || !s_order_tvalid || order_wait);
+            assume (!order_checked || order_wait);
 
             // Send only the request types of each source
             assume (!tmr_req_valid || tmr_req_type == REQUEST_ACK ||

@@ -289,7 +289,7 @@ class Env:
                      "nxt_wr_session", "nxt_wr_value", "nxt_wr_fin", "tap_valid", "tap_session",
                      "tap_seq", "tap_data", "tap_keep", "tap_first", "tap_last", "tap_commit",
                      "field_drop", "decision_drop", "fin_done_valid", "fin_done_session",
-                     "fin_req_valid", "fin_req_ready", "fin_req_session", "order_wait",
+                     "fin_req_valid", "fin_req_ready", "fin_req_session", "order_wait", "order_checked",
                      "desc_rd_en", "desc_rd_addr", "hdr_rd_en", "hdr_rd_addr", "msg_rd_en",
                      "msg_rd_addr", "use_valid", "use_addr", "hold_valid", "hold_addr",
                      "ack_sent_valid", "ack_sent_session", "ack_sent_value"):
@@ -652,13 +652,20 @@ def evaluate(env):
             assert not busy, f"cycle {rec['cycle']}: FIN with an order of the session in flight"
     assert sum(r["fin_done_valid"] for r in records) == len(fins), "FIN done count"
 
-    # Order wait to first transfer or refusal
+    # Order wait to first transfer or refusal, and checked orders from cycle 3
+    # A handshake in the cycle after a refusal is not counted in its own cycle.
+    turns = {order.handshake + 3 for order in orders if not order.accepted}
     waiting = set()
+    checked = set()
     for order in orders:
         end = order.frame[0]["transfer"] if order.accepted else order.handshake + 2
-        waiting.update(range(order.handshake, end + 1))
+        start = order.handshake + 1 if order.handshake in turns else order.handshake
+        waiting.update(range(start, end + 1))
+        if order.accepted:
+            checked.update(range(order.handshake + 3, end + 1))
     for rec in records:
         assert rec["order_wait"] == int(rec["cycle"] in waiting), f"cycle {rec['cycle']}: order_wait"
+        assert rec["order_checked"] == int(rec["cycle"] in checked), f"cycle {rec['cycle']}: order_checked"
     log.info("checked %d orders, %d frames, %d results, %d SND.NXT writes, %d acknowledgments, %d tap beats",
              len(orders), len(frames), len(observed), len(observed_nxt), len(observed_ack), len(observed_tap))
     return orders

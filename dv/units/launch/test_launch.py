@@ -132,6 +132,46 @@ async def test_refusals(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def test_refused_retries(dut):
+    """Triggers retried at the port rate into a closed window release the line once per refusal."""
+    env = await setup(dut, 14)
+
+    def closed(session):
+        session.set_credit(0)
+
+    env.add(OrderScript(1, 0, gap=0, setup=closed))
+    for _ in range(11):
+        env.add(OrderScript(1, 0, gap=0))
+
+    # Follow the last refusal at once with an order of an open session, then a staged one
+    env.add(OrderScript(2, 0, decision=(1, "commit"), gap=0))
+    env.add(OrderScript(2, 0, decision=(0, "commit"), gap=0))
+    await env.run_until_idle()
+    orders = evaluate(env)
+    refused = [order.refused for order in orders]
+    assert refused == [REFUSED_CREDIT] * 12 + [None, None], refused
+    handshakes = [order.handshake for order in orders]
+    spacing = [b - a for a, b in zip(handshakes[:12], handshakes[1:13])]
+    assert spacing == [3] * 12, f"handshakes not at the port rate: {spacing}"
+
+    # Hold in cycles 1 and 2 of every refused trigger, and in cycle 0 only of the first
+    by_cycle = {rec["cycle"]: rec for rec in env.records}
+    for index, order in enumerate(orders[:12]):
+        held = [by_cycle[order.handshake + k]["order_wait"] for k in range(3)]
+        wanted = [1, 1, 1] if index == 0 else [0, 1, 1]
+        assert held == wanted, f"trigger {order.handshake}: order_wait {held} in cycles 0 to 2"
+        turn = by_cycle[order.handshake + 3]
+        assert turn["order_wait"] == 0 and turn["order_checked"] == 0, \
+            f"order_wait high in the cycle after the refusal of {order.handshake}"
+    first = orders[12]
+    held = [by_cycle[first.handshake + k]["order_wait"] for k in range(3)]
+    assert held == [0, 1, 1], f"accepted order after a refusal: order_wait {held} in cycles 0 to 2"
+    assert first.frame[0]["first"] == first.handshake + 3, "order after a refusal not sent in cycle 3"
+    dut._log.info("%d refusals at the port rate, order_wait low in each cycle 3, next order at 3 cycles",
+                  len(refused) - 2)
+
+
+@cocotb.test(**WATCHDOG)
 async def test_decisions(dut):
     """Commit, abort mid-frame, abort and commit on the last beat, late commit, early abort."""
     env = await setup(dut, 3)

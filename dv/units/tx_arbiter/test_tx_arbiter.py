@@ -192,6 +192,9 @@ class Bench:
         self.nxt_probability = 0.0
         self.nxt_on_order_end = 0.7
         self.force_trigger = False
+        self.retry_refused = False
+        self.pass_on_turn = False
+        self.passed_on_turn = None
         self.order_beats = (2, 30)
         self.rtx_beats = (1, 20)
         self.ctl_queue = []
@@ -203,6 +206,7 @@ class Bench:
         # Fake launch and retransmit sources
         self.orders = []
         self.order_id = 0
+        self.turns = set()
         self.rtx_frame = None
         self.rtx_index = 0
         self.rtx_id = 0
@@ -245,7 +249,7 @@ class Bench:
 
     def idle_inputs(self):
         d = self.dut
-        for name in ("s_order_tvalid", "s_order_tlast", "s_order_tuser", "order_wait", "s_rtx_tvalid",
+        for name in ("s_order_tvalid", "s_order_tlast", "s_order_tuser", "order_wait", "order_checked", "s_rtx_tvalid",
                      "s_rtx_tlast", "s_rtx_tuser", "ctl_req_valid", "rx_req_valid", "rx_req_seq_valid", "reset_valid",
                      "nxt_wr_valid", "hdr_rd_grant", "ctl_req_session", "ctl_req_type", "rx_req_session",
                      "rx_req_type", "reset_session", "nxt_wr_session", "tmr_req_valid", "tmr_req_session",
@@ -335,6 +339,10 @@ class Bench:
                 self.rtx_index += 1
                 if self.rtx_index == len(self.rtx_frame):
                     self.rtx_frame = None
+        # Drop refused orders after their check and note the cycle that follows it
+        for order in self.orders:
+            if order["refused"] and self.cycle >= order["avail"]:
+                self.turns.add(order["avail"])
         self.orders = [o for o in self.orders if not (o["refused"] and self.cycle >= o["avail"])]
 
         # Commit last cycle's SND.NXT write
@@ -358,12 +366,24 @@ class Bench:
         if self.force_trigger:
             assert self.trigger(), "fake launch could not take the trigger"
             self.force_trigger = False
+        elif self.retry_refused:
+            passing = self.pass_on_turn and self.cycle in self.turns
+            if self.trigger(not passing) and passing:
+                self.pass_on_turn = False
+                self.passed_on_turn = (self.cycle, self.order_id)
         elif rng.random() < self.trigger_probability:
             self.trigger(rng.random() < self.refuse_probability)
-        order_wait = any(not o["started"] for o in self.orders)
+
+        # Count orders as launch does: from the handshake, except a handshake in the cycle after a
+        # refusal, and as checked from cycle 3 unless refused
+        order_wait = any(not o["started"] and not (o["trigger"] == self.cycle and self.cycle in self.turns)
+                         for o in self.orders)
+        order_checked = any(not o["started"] and not o["refused"] and self.cycle >= o["avail"]
+                            for o in self.orders)
         head = self.orders[0] if self.orders else None
         order_valid = head is not None and not head["refused"] and head["avail"] <= self.cycle
         d.order_wait.value = int(order_wait)
+        d.order_checked.value = int(order_checked)
         d.s_order_tvalid.value = int(order_valid)
         if order_valid:
             last = head["index"] == len(head["data"]) - 1
@@ -376,7 +396,8 @@ class Bench:
             d.s_order_tlast.value = rng.getrandbits(1)
 
         # Offer a retransmitted frame
-        if self.rtx_frame is None and rng.random() < self.rtx_probability:
+        offer_on_turn = self.passed_on_turn is not None and self.passed_on_turn[0] == self.cycle
+        if self.rtx_frame is None and (offer_on_turn or rng.random() < self.rtx_probability):
             self.rtx_id += 1
             beats = rng.randint(*self.rtx_beats)
             self.rtx_frame = [((RTX_MARK << 24) | ((self.rtx_id & 0xFFF) << 12) | i) for i in range(beats)]
@@ -448,6 +469,7 @@ class Bench:
             "rtx_req": rtx_req,
             "reset": reset,
             "order_wait": order_wait,
+            "order_checked": order_checked,
             "order_valid": order_valid,
             "order_head": head["id"] if order_valid else None,
             "states": states,
@@ -455,6 +477,7 @@ class Bench:
             "requeue": None,
         }
         self.history.pop(self.cycle - 2000, None)
+        self.turns.discard(self.cycle - 2000)
 
     # Observation of one cycle
 
@@ -640,6 +663,7 @@ class Bench:
                     "user": int(d.m_axis_tx_tuser.value),
                     "cycle": self.cycle,
                     "order_wait": now["order_wait"],
+                    "order_checked": now["order_checked"],
                 }
                 if not self.frame["beats"] and self.frame["source"] == "ctrl":
                     self.expect_ack_report(self.frame)
@@ -757,7 +781,7 @@ class Bench:
         if build["kind"] == "SYN":
             cut_at = None
             for i, beat in enumerate(beats[:-1]):
-                if beat["order_wait"] and i + 1 < 15:
+                if beat["order_checked"] and i + 1 < 15:
                     cut_at = i + 1
                     break
             if cut_at is not None:
@@ -896,7 +920,7 @@ async def test_priority_round_robin(dut):
 
 @cocotb.test(**WATCHDOG)
 async def test_syn_cut(dut):
-    """An order arriving during a SYN cuts it at the next beat and the SYN is sent again."""
+    """An order that passes its check during a SYN cuts it at the next beat and the SYN is sent again."""
     bench = await setup(dut, 4)
     bench.ctl_queue.append((1 % bench.count, "SYN", None))
     while not (bench.frame is not None and len(bench.frame["beats"]) >= 5):
@@ -912,6 +936,57 @@ async def test_syn_cut(dut):
     follow = max(trigger_cycle + 3, bench.frames[0]["beats"][-1]["cycle"] + 1)
     assert kinds[1][0] == "order" and bench.frames[1]["first"] == follow, "order did not follow the cut"
     assert kinds[2] == ("ctrl", 16, 0), "SYN was not sent again whole"
+    bench.finish()
+
+
+@cocotb.test(**WATCHDOG)
+async def test_refused_retries(dut):
+    """Triggers refused at the port rate let background frames start in the cycle after each refusal."""
+    bench = await setup(dut, 13)
+    count = bench.count
+    bench.retry_refused = True
+    await bench.run(12)
+
+    # Queue a SYN, an ACK per session and a resend behind the retries
+    bench.ctl_queue.append((1 % count, "SYN", None))
+    for s in range(count):
+        bench.rx_queue.append((s, "ACK", None))
+    bench.rtx_beats = (15, 15)
+    bench.rtx_probability = 1.0
+    await bench.run(1)
+    bench.rtx_probability = 0.0
+    limit = bench.cycle + 20 * (count + 2) + 200
+    while (bench.pending or bench.rx_queue or bench.ctl_queue or bench.rtx_frame is not None or bench.frame
+           or int(dut.pending.value)):
+        assert bench.cycle < limit, f"background frames stalled under refused retries: {sorted(bench.pending)}"
+        await bench.run(1)
+    background = [f for f in bench.frames if f["source"] != "order"]
+    refusals = bench.order_id
+    dut._log.info(f"{len(background)} background frames under {refusals} refused triggers in {bench.cycle} cycles")
+    assert len(background) == count + 2, f"{len(background)} background frames for {count + 2} requests"
+    assert bench.cuts == 0, "a refused trigger cut the SYN"
+    syn = [f for b, f in bench.control_frames if b["kind"] == "SYN"]
+    assert len(syn) == 1 and len(syn[0]["beats"]) == 16, "SYN not sent whole"
+    late = [f["first"] for f in background if f["first"] - 1 not in bench.turns]
+    assert not late, f"background frames started outside the cycle after a refusal: {late}"
+    assert refusals * 3 >= bench.cycle - 12, "triggers were not retried at the port rate"
+
+    # Pass a trigger in a cycle after a refusal, as a resend becomes ready
+    bench.pass_on_turn = True
+    while bench.pass_on_turn or bench.orders and not bench.orders[0]["refused"]:
+        await bench.run(1)
+    bench.retry_refused = False
+    await bench.drain()
+    turn, ident = bench.passed_on_turn
+    order = next(f for f in bench.frames if f["source"] == "order")
+    resend = bench.frames[-2]
+    assert resend["source"] == "rtx" and resend["first"] == turn + 1, "resend did not start in the turn"
+    latency = order["first"] - turn
+    capped = 15
+    dut._log.info(f"order passed in the cycle after a refusal, first beat after {latency} cycles behind "
+                  f"a {len(resend['beats'])}-beat resend")
+    assert order["first"] == resend["beats"][-1]["cycle"] + 1, "order did not follow the resend"
+    assert latency <= capped + 3, f"order latency {latency} above one capped frame plus 3"
     bench.finish()
 
 
