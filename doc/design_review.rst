@@ -633,8 +633,19 @@ alone.
        probes fill idle time, and the interface specification asks the
        strategy to pace its retries without saying by how much.
      - serious
-     - open
-     - open
+     - Fixed. Launch masks a trigger handshake in the cycle after a
+       refusal (cycle 3 of the refused trigger) out of ``order_wait``,
+       using the refusal registered in cycle 2, so a ready background
+       frame can start there and offers its first beat in cycle 4. Retries
+       at the port rate let one background frame through per refusal. An
+       order whose handshake took that cycle waits behind at most that one
+       frame, at most one capped frame plus 1 cycle. Holding background
+       frames only for checked triggers was rejected, because the check
+       ends in cycle 2 and a frame started in cycle 0 or 1 would delay an
+       order on an idle line by a whole frame.
+     - ``refused_retries_during_go_back`` (small and large),
+       ``test_refused_retries`` of the launch and arbiter unit tests,
+       ``make formal-coa_tx_arbiter``
    * - V7
      - A trigger that is refused has its handshake in cycle 0. The
        interface specification holds background frames back until its
@@ -646,8 +657,15 @@ alone.
        lets one through. The pacing that the specification asks for can
        be neither followed nor tested.
      - minor
-     - open
-     - open
+     - The transmit arbiter section of the interface specification now
+       gives the cycles in which a trigger holds background frames
+       (accepted: cycle 0 to its first transfer, refused: cycles 0 to 2,
+       not in a handshake cycle that follows a refusal) and that a
+       background frame chosen at a boundary in cycle c offers its first
+       beat in c + 1.
+     - ``test_refused_retries`` of the launch unit test (``order_wait``
+       per cycle against that rule) and of the arbiter unit test
+       (background starts only in cycle 4 of a refused trigger)
    * - V8
      - Session 2 is being opened and its SYN, 16 beats long, is
        requested. The strategy triggers the CLOSED session 5 every 16
@@ -657,8 +675,13 @@ alone.
        stays in SYN_SENT until its retry limit gives up, although no order
        uses the line. Any shorter period has the same effect.
      - minor
-     - open
-     - open
+     - Fixed by the same change. A SYN is cut only while an order that
+       passed its check waits (launch's ``order_checked``, from cycle 3).
+       A cut from cycle 3 still ends the SYN within one capped frame of the
+       trigger, and refused triggers never cut it.
+     - ``open_during_refused_triggers`` (small and large),
+       ``test_refused_retries`` and ``test_syn_cut`` of the arbiter unit
+       test
    * - V9
      - The known issues in the README still describe the design before
        these changes. Item 4 gives a burst of ``TIME_NOW`` advances after

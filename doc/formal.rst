@@ -175,7 +175,8 @@ resets the unit in the first cycle.
   widens the behaviours proved.
 - ``coa_tx_arbiter``: the order and retransmit streams hold a stalled beat
   with its tuser and keep tvalid up inside a frame, an order's first beat
-  comes with ``order_wait`` high, and each background source sends only
+  comes with ``order_wait`` high, ``order_checked`` is high only with
+  ``order_wait``, and each background source sends only
   its own request types. The retransmit stream's tuser is otherwise free
   on every beat.
 - ``coa_ctrl_counters``: no push meets a full queue, no pending result

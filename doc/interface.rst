@@ -495,14 +495,38 @@ A staged order always goes next. Otherwise the arbiter takes control
 frames (RST, then SYN and FIN, then ACK, probe and keepalive) before
 retransmitted data, round-robin across sessions within each class.
 Requests are per-session pending bits, so repeated requests merge. A
-background frame is started only when it is complete and never while an
-accepted order waits for the line. A trigger counts as a waiting order
-from its handshake until its check, so triggers at the full port rate
-keep background frames off the line even when they are all refused. A
-strategy should therefore pace its retries into a closed window, because
-the resends and ACKs that open it wait behind them. A SYN on the line is cut with
-``tuser`` at the next beat when an order is waiting, and is requested
-again.
+background frame is started only when it is complete, at a frame
+boundary (a cycle in which a last beat is transferred or the line is
+idle), and only in a cycle in which no order waits. Its first beat is
+offered in the next cycle.
+
+A trigger waits in these cycles, counted from its handshake in cycle 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trigger
+     - Waits in
+   * - accepted
+     - cycle 0 up to and including the cycle in which its first beat is
+       transferred
+   * - refused
+     - cycles 0, 1 and 2
+   * - handshake in cycle 3 of a refused trigger
+     - as above, but not in its own handshake cycle
+
+The exception in the last row gives background frames one start after
+every refusal. When the strategy retries a refused trigger at once, a
+ready background frame is chosen at an idle boundary in cycle 3 of the
+refused trigger and offers its first beat in cycle 4. The new trigger
+then waits behind that one frame, so its first beat comes at most the
+frame's length plus 1 cycle after its handshake, within the bound of one
+capped frame plus 3 cycles. With no background frame ready it starts in
+cycle 3 as on an idle line.
+
+A SYN on the line is cut with ``tuser`` at the next beat when an order
+that passed its check waits (from cycle 3 of its trigger), and the SYN is
+requested again. A refused trigger never cuts a SYN.
 
 .. list-table::
    :header-rows: 1
@@ -1516,8 +1540,13 @@ counter or port.
      - One probe is sent and serves both. An ACK picked before the probe
        request arrives is sent, and the probe follows it.
    * - order and background frame
-     - The order goes first. A background frame never starts while an
-       accepted order waits.
+     - The order goes first. A background frame starts only in a cycle
+       in which no trigger waits, as the transmit arbiter section counts
+       them.
+   * - refused trigger, the next trigger and a background frame
+     - A trigger whose handshake is in cycle 3 of a refused trigger does
+       not hold background frames in that cycle, so a ready background
+       frame is chosen first and the order follows its last beat.
    * - session reset or CLOSED and a retransmitted frame of the session
      - A frame not yet offered is dropped. An offered one ends with
        ``tlast`` and ``tuser`` on the next beat loaded, unless its last

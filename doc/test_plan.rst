@@ -58,7 +58,12 @@ Top level
        across an order, the last-beat transfer included)
    * - Refusals
      - ``refusal_reasons``, ``refusal_closing``,
-       ``test_close_meets_trigger`` (closes swept across a trigger)
+       ``test_close_meets_trigger`` (closes swept across a trigger),
+       ``open_during_refused_triggers`` (a session opened to ESTABLISHED
+       while a CLOSED session is triggered every 16 cycles),
+       ``refused_retries_during_go_back`` (retries at the port rate into a
+       full ring, the resend leaves, the credit returns and every accepted
+       order starts within one capped frame plus 3 cycles)
    * - Connection states and commands
      - ``test_active_close`` (TIME_WAIT timed against
        ``TIME_WAIT_TIME``), ``test_passive_close``,

@@ -257,8 +257,13 @@ ports follow those of launch.
        arbiter passes them to the MAC through a mux
    * - ``order_wait``
      - high from a trigger handshake (combinational in that cycle) until
-       the first beat of that order has been transferred or the order is
-       refused, and while a staged order waits
+       the first beat of that order has been transferred, or through
+       cycle 2 when the order is refused. A handshake in the cycle after
+       a refusal does not raise it, because ``order_wait`` masks the
+       trigger with the refusal registered in cycle 2
+   * - ``order_checked``
+     - high from cycle 3 of an order that passed its check until its
+       first beat has been transferred
    * - ``st_rd_session``, ``st_*``
      - session table read port ``launch_rd_*`` (state, closing, credit,
        effective MSS, SND.NXT, RCV.NXT, WS_OK, advertised windows and
@@ -1030,7 +1035,9 @@ an ACK of its session is built or sent still goes out afterwards.
 Within each class the sessions are served round-robin. The pointer of
 a class moves to the session after the one last picked in that class.
 A retransmitted frame waits while any control frame is ready, and every
-background frame waits while ``order_wait`` is high.
+background frame waits while ``order_wait`` is high. A SYN being sent is
+cut at its next beat while ``order_checked`` is high, so a trigger that
+is later refused never cuts it.
 
 Receive parser
 --------------
