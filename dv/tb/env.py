@@ -223,6 +223,7 @@ class Strategy:
         self.wait = 0
         self.raw_items = {}
         self.handshakes = []
+        self.retry_at_once = False
 
     def queue(self, order):
         order.done = Event()
@@ -262,6 +263,10 @@ class Strategy:
         trig = (0, 0, 0)
         fields = []
         decision = None
+
+        # Retry in the cycle of a refusal when asked, which is the port rate
+        if self.retry_at_once and self.open is not None and self.open.refused:
+            self.open = None
 
         # Trigger the next order
         candidate = None
@@ -1025,8 +1030,12 @@ class TopEnv:
         if frame is None or isinstance(frame, str):
             return faults + [f"{name}: accepted but no frame finished on the line"]
 
-        # No background frame may start while the order waits
+        # No background frame may start while the order waits, except in the cycle after a refusal
+        # issued in the order's handshake cycle
+        turn = any(o.refused and o.t0 + 3 == order.t0 for o in self.strategy.handshakes)
         for other in self.background:
+            if turn and other.start_cycle == order.t0 + 1:
+                continue
             if order.t0 < other.start_cycle < frame.start_cycle:
                 faults.append(f"{name}: background frame started in cycle {other.start_cycle} while the order waited")
 

@@ -385,6 +385,47 @@ async def refusal_reasons(dut):
 
 
 @cocotb.test()
+async def open_during_refused_triggers(dut):
+    """A session opens while the strategy triggers a CLOSED session every 16 cycles and is refused each time."""
+    env = await setup(dut, sessions=(0,))
+    closed = (1 << len(dut.s_trig_session)) - 1
+    triggers = []
+    triggering = [True]
+
+    def keep_triggering(cycle):
+        while triggering[0] and len(env.strategy.pending) < 2:
+            triggers.append(env.order(closed, 0, decision=COMMIT, decision_cycle=4, delay=12))
+
+    env.monitors.append(keep_triggering)
+    await env.cycles(100)
+    start = env.cycle
+    faults = []
+    try:
+        await env.open_session(1, timeout=20000)
+    except AssertionError as error:
+        faults.append(f"open under refused triggers: {error}")
+    finally:
+        triggering[0] = False
+        env.monitors.remove(keep_triggering)
+    opened = env.cycle
+    await env.drain()
+
+    # Check the trigger period and that every trigger was refused
+    during = [o for o in triggers if o.t0 is not None and start <= o.t0 <= opened]
+    spacing = sorted({b.t0 - a.t0 for a, b in zip(during, during[1:])})
+    env.log(f"session 1 open took {opened - start} cycles under {len(during)} refused triggers"
+            f" {spacing} cycles apart")
+    if spacing != [16]:
+        faults.append(f"triggers {spacing} cycles apart, not every 16")
+    # Check the refusals here, because the model knows only opened sessions
+    for order in (o for o in triggers if o.t0 is not None):
+        final = order.final
+        if final is None or final.code != m.REFUSED_STATE or final.cycle != order.t0 + 3:
+            faults.append(f"trigger at t0 {order.t0} on the CLOSED session: {final}, expected REFUSED_STATE in cycle 3")
+    settle(env, faults, "open_during_refused_triggers")
+
+
+@cocotb.test()
 async def refusal_closing(dut):
     """A trigger while a close waits for an order in flight is refused with REFUSED_CLOSING."""
     env = await setup(dut)

@@ -382,6 +382,88 @@ async def latency_under_retransmission(dut, cap):
         (env.check_stream(s, sm.max_payload(1460, cap)) for s in sessions), []), allowed=LOSS_WARNINGS)
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def refused_retries_during_go_back(dut):
+    """Triggers retried at the port rate into a full ring let the go-back that frees it leave.
+
+    The peer's ACKs are lost while session 0 fills its ring, and the strategy then retries a trigger
+    on it in every cycle it can. The RTO's resend must leave between the refusals, its ACK must
+    return the credit so that a later trigger is accepted, and every accepted order must start
+    within the remainder of one capped frame plus 3 cycles.
+    """
+    cap = 128
+    length = 256
+    rng = random.Random(SEED + 40)
+    env = await setup(dut, SEED + 40, bg_cap=cap, pacing=False)
+    await env.write_template(0, 0, message(rng, length))
+    ring = env.build.ring_bytes
+    env.peer.to_engine.loss = 1.0
+    filled = queue_orders(env, 0, 0, ring // length)
+    await wait_orders(env, filled)
+    env.log(f"ring of {ring} bytes filled by {sum(not o.refused for o in filled)} orders, ACKs lost")
+
+    # Retry at the port rate until four orders are accepted
+    env.peer.to_engine.loss = 0.0
+    retries = []
+    retrying = [True]
+
+    def keep_retrying(cycle):
+        while retrying[0] and len(env.strategy.pending) < 4:
+            retries.append(env.order(0, 0, decision=COMMIT, decision_cycle=4))
+
+    def accepted():
+        return [o for o in retries if o.final is not None and not o.refused]
+
+    start = env.cycle
+    env.strategy.retry_at_once = True
+    env.monitors.append(keep_retrying)
+    try:
+        await env.wait_until(lambda: len(accepted()) >= 4, env.tick.cycles(400),
+                             "accepted orders after the go-back", step=64)
+    finally:
+        retrying[0] = False
+        env.monitors.remove(keep_retrying)
+    await env.drain(timeout=400000)
+    faults = env.check_orders()
+
+    # Check the retry rate, the resend and the recovery
+    refused = [o for o in retries if o.refused]
+    spacing = sorted({b.t0 - a.t0 for a, b in zip(retries, retries[1:]) if a.refused and b.refused})
+    resent = env.engine_segments(0, ("retransmit",), start)
+    first_accepted = min(o.t0 for o in accepted())
+    env.log(f"{len(refused)} refused retries {spacing} cycles apart, first resend in cycle"
+            f" {resent[0].cycle - start if resent else None} and first accepted trigger in cycle"
+            f" {first_accepted - start} after the retries began")
+    if spacing != [3]:
+        faults.append(f"refused retries {spacing} cycles apart, not at the port rate of 3")
+    if not resent or resent[0].cycle > first_accepted:
+        faults.append("no resend left before the credit returned")
+
+    # Bound each accepted order by the frame before it, and by one capped frame behind a background frame
+    frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
+    position = {id(f): i for i, f in enumerate(frames)}
+    background_ids = {id(f) for f in env.background}
+    remainder = (cap - 4 + 3) // 4
+    worst_behind_background = 0
+    for order in accepted():
+        frame = order.frame
+        allowed = order.t0 + 3
+        index = position[id(frame)]
+        before = frames[index - 1] if index > 0 else None
+        if before is not None and before.end_cycle + 1 > allowed:
+            allowed = before.end_cycle + 1
+            if id(before) in background_ids:
+                allowed = min(allowed, order.t0 + 3 + remainder)
+                worst_behind_background = max(worst_behind_background, frame.first_valid[0] - order.t0)
+        if frame.first_valid[0] > allowed:
+            faults.append(f"order at t0 {order.t0}: first beat in cycle {frame.first_valid[0] - order.t0},"
+                          f" allowed {allowed - order.t0}")
+    env.log(f"{len(accepted())} accepted retries, worst trigger to first beat behind a background frame"
+            f" {worst_behind_background} cycles (bound 3 + {remainder})")
+    env.finish("refused_retries_during_go_back", extra=faults + env.check_stream(0, sm.max_payload(1460, cap)),
+               allowed=LOSS_WARNINGS)
+
+
 def expert_messages(env, name):
     """Write the capture and return every tshark expert message of it as {message: [frame numbers]}."""
     path = env.capture.write(Path(os.environ.get("COA_PCAP_DIR", Path.cwd())) / f"{name}_expert.pcap")
