@@ -711,5 +711,5 @@ alone.
        about 220 cycles, while the interface specification now gives one
        wrap and an answer within 63 cycles.
      - minor
-     - open
-     - open
+     - Both items were removed from the known issues.
+     - The README known issues, read against the specification.
