@@ -1,8 +1,8 @@
 Mutants
 =======
 
-Each mutant changes one RTL line on a copy of ``rtl/``, never in the
-product, to show that the line's test can fail. ``dv/mutants/draw.py``
+Each mutant is a deliberate test bug. It changes one RTL line on a copy
+of ``rtl/``, never in the product, to show that the line's test can fail. ``dv/mutants/draw.py``
 drew the lines once with ``shuf`` from a fixed random source, for each unit
 in proportion to its lines, with the table kept half in control logic
 (conditions, enables, handshakes and state) and half in datapath logic.
@@ -51,6 +51,6 @@ into ``>=>``, which is not a Verilog operator.
        the lowest-numbered session takes the segment, and the test checks
        it.
 
-.. csv-table:: Mutant table
+.. csv-table:: Mutant table, deliberate test bugs applied to copies only
    :file: ../dv/mutants/table.csv
    :header-rows: 1
