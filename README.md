@@ -7,6 +7,9 @@ being written as late fields, and the frame can be withdrawn up to its last
 beat. An aborted frame ends with the AXI4-Stream error flag set, so the MAC
 poisons its FCS, and it never consumes sequence space.
 
+This is release 1.0. Every feature below is built, wired into the top level
+and tested there, and the known issues at the end list what is left.
+
 ```
                       +-------------------+
    AXI4-Lite -------->|     coa_ctrl      |---- irq
@@ -66,13 +69,19 @@ poisons its FCS, and it never consumes sequence space.
 - A timer wheel with a fractional 1 us tick: RTO after RFC 6298 with Karn's
   rule, backoff and a retry limit, delayed ACK, zero-window probe,
   keepalive and TIME_WAIT (restarted by a FIN the peer sends again), all
-  configurable. An armed timer expires at most 2 us after its deadline,
-  whatever else the session does.
+  configurable, with a tick rate that can be changed while the engine
+  runs. An armed timer expires at most 2 us after its deadline, whatever
+  else the session does.
 - Background frames after orders in classes (RST, SYN and FIN, ACK and
   probes, retransmitted data), round robin across sessions within a class.
-- Per-session counters in a register file with one increment per cycle,
-  global drop counters by reason, sticky error and session event bits and a
-  level interrupt.
+  One background frame can start in the cycle after each refused trigger,
+  so retries at the full trigger rate do not hold the line idle.
+- Per-session counters in a register file with one operation per cycle.
+  Order results, which can come every cycle, build up per session and are
+  added in the cycles left over, so no increment is lost at any rate the
+  ports allow, and a read or clear is answered within 63 cycles. Global
+  drop counters by reason, sticky error and session event bits and a level
+  interrupt.
 - ASAP7 fakeram macros behind the RAM wrappers for every array over 4,096
   bits.
 
@@ -135,7 +144,9 @@ Outside CI:
   layout run is sized for. `syn/pnr_report.py` then prints each unit's
   cells, area, DRC count, unrouted nets and setup and hold WNS and TNS at
   both corners, and fails on a missing report, an unparsed line, a
-  violation or negative slack.
+  violation or negative slack. Units are independent, so `make -C syn -jN
+  pnr` lays several out at once (`NUM_CORES` threads each), but the
+  detailed router takes 3 to 11 GB per unit, so N must fit the memory.
 - `make gate` synthesizes the small build and simulates its netlist in
   Icarus Verilog with the ASAP7 RVT cell models of the OpenROAD flow
   (`FLOW_HOME`) and the macro models in `dv/models`. It runs a reset from
@@ -152,18 +163,21 @@ the requirements.
 |---|---|---|---|
 | Trigger to first valid beat, idle line | 3 cycles | 3 cycles, beat k in cycle 3 + k (`trigger_latency`, large and small) | `make test` |
 | 64-byte orders across all sessions | every beat the MAC accepts | large: 256 orders, 7,680 beats in 9,585 cycles with no MAC-ready cycle idle while an order waited; small: 96 orders, 2,880 beats, 0 such cycles (`all_sessions_line_rate`) | `make test` |
-| Late field at byte offset B | accepted up to cycle B/4 - 2 | accepted at B/4 - 2 and forced abort at B/4 - 1, both modes, even and odd B (`late_field_deadline`) | `make test` |
+| Late field at byte offset B | accepted up to cycle B/4 - 2 | pad mode: accepted at B/4 - 2 and forced abort at B/4 - 1, even and odd B; in-order mode, whose fields must come before the checksum beat: accepted in cycle 10 and forced abort in cycle 11; both deadlines move with a held beat or a busy line (`late_field_deadline`, `late_field_deadline_moved`) | `make test` |
 | First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 375 cycles behind a retransmitted frame against a bound of 382 (large), 337 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
-| Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`) | `make test` |
+| Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`); after a smaller and a larger `TICK_MODULUS` written while running, 53 us in 10,607 cycles against 53.0 and 43 us in 42,492 cycles against 42.5 (`tick_change_while_running`, `tick_change_no_burst`) | `make test` |
+| Counter read under the heaviest load | answered, no increment lost (interface specification, 63 cycles) | every RTO due in one microsecond, refusals at the trigger rate, a peer segment every 16 cycles and go-backs: worst read 11 cycles over 1,848 reads (large) and 1,605 (small), every read equal to its events (`test_counter_read_under_load`) | `make test` |
+| Background frames under refused retries | retransmissions, ACKs and probes fill idle time | triggers retried at the port rate into a full ring: the go-back leaves and the session recovers, and an accepted order waits at most 8 cycles behind a background frame against a bound of 34 (`refused_retries_during_go_back`, both builds) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
-| Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +418.6 ps in the timer wheel alone and +516.8 ps with the units joined (table below) | `make synth` |
-| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | one unit of eight finished: `coa_tx_arbiter` routed with 0 DRC violations and 0 unrouted nets, setup WNS +1,668 ps (WC) and +1,773 ps (BC), hold WNS +33 ps and +34 ps, TNS 0; the others are in the layout table below and known issue 1 | `make pnr` |
-| Netlist started from X | every control output known after reset, one top-level test passes | small build, 114,358 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 289 s after synthesis | `make gate` |
-| Coverage of `rtl/` | 90% of lines and branches, every cover point of the test plan | large: lines 792/797 (99.4%), branches 1,336/1,348 (99.1%); small: lines 794/797 (99.6%), branches 1,337/1,348 (99.2%); 75 of 75 cover points in each build; no exclusion | `make test`, `make coverage` |
-| Formal proofs | properties proved at small sizes, bounded ones with their depth | 37 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it); one failing case kept outside CI (known issue 3); see `doc/formal.rst` | `make formal` |
+| Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +355.6 ps in the timer wheel alone and +532.5 ps with the units joined (table below) | `make synth` |
+| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | six of eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC (worst setup +667 ps in launch at WC, worst hold +0.1 ps in the receive parser at BC); control and the template store did not finish detailed routing (known issue 1, table below) | `make pnr` |
+| Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,799 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 159 s of simulation after synthesis, 5 min 11 s in all | `make gate` |
+| Coverage of `rtl/` | 90% of lines and branches, every cover point of the test plan | large: lines 814/818 (99.5%), branches 1,359/1,370 (99.2%); small: lines 815/818 (99.6%), branches 1,359/1,370 (99.2%); 75 of 75 cover points in each build; no exclusion | `make test`, `make coverage` |
+| Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived | `make mutants` |
-| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | passed in 1,086 s (18 min 6 s) on a clean clone of this commit's code with an empty HOME, 8 cores: lint and elab of both builds, 361 test items in 12 min 48 s, coverage, 37 formal tasks and 30 mutants | `bash .ci/run` |
+| Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`) and both `rto_one_second` runs passed in 22 min 30 s | `make test-long` |
+| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | passed in 2,585 s (43 min) on a clean clone of this version's code with an empty HOME, on 8 cores shared with the layout runs (load average about 20): lint and elab of both builds, 392 test items in 32 min 16 s, coverage, 38 formal tasks and 30 mutants. The 30-minute aim was not shown on this shared machine; the previous version, with 361 items, took 18 min on a quieter one | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
 back to back behind the MAC model's pause between frames: no MAC-ready
@@ -182,105 +196,139 @@ clock, after pre-placement buffering. Cells are before buffering.
 |---|---|---|---|---|---|---|
 | `coa_session_table` | 216,889 | 259,317 | 21,824 | 0 | +899.4 | right edge of a session (`re_reg`) |
 | `coa_rtx` | 63,679 | 74,738 | 11,112 | 67 | +1,300.3 | resend pointer (`u_sched.resend_reg`) |
-| `coa_ctrl` | 18,636 | 22,741 | 3,161 | 4 | +622.6 | counter owed bits (`u_counters.rto_owed_reg`) |
-| `coa_launch` | 16,439 | 19,074 | 3,069 | 0 | +855.8 | trigger to descriptor address (`desc_rd_addr`) |
+| `coa_ctrl` | 41,017 | 49,947 | 5,810 | 4 | +678.5 | pending-count visit (`u_counters.visit_session_reg`) |
+| `coa_launch` | 16,218 | 18,788 | 3,070 | 0 | +857.6 | trigger to descriptor address (`desc_rd_addr`) |
 | `coa_template_store` | 22,286 | 27,441 | 2,369 | 69 | +1,550.6 | template valid bits (`valid_reg`) |
-| `coa_timer_wheel` | 144,447 | 164,408 | 23,092 | 0 | +418.6 | slot bitmap (`u_slots.bits_reg`) |
+| `coa_timer_wheel` | 144,408 | 164,217 | 23,124 | 0 | +355.6 | slot bitmap (`u_slots.bits_reg`) |
 | `coa_rx_parser` | 36,550 | 42,578 | 7,836 | 4 | +979.3 | window scale option (`opt_ws`) |
-| `coa_tx_arbiter` | 18,989 | 21,980 | 3,339 | 0 | +552.1 | control frame kind (`u_ctrl_frame.build_kind_reg`) |
-| `coa_toe`, units joined | 632,277 (buffered) | | 75,802 | 144 | +516.8 | the timer wheel's slot bitmap |
+| `coa_tx_arbiter` | 18,954 | 21,956 | 3,343 | 0 | +532.5 | control frame kind (`u_ctrl_frame.build_kind_reg`) |
+| `coa_toe`, units joined | 658,982 (buffered) | | 78,488 | 144 | +532.5 | the arbiter's control frame kind |
 
-The run took 27 minutes on 8 cores shared with other builds.
+The run took about 85 minutes on 8 cores shared with the layout runs.
+`coa_launch`, `coa_tx_arbiter` and the joined top were run again after the
+refusal turn was added to the launch and the arbiter, from the same
+synthesis script and SDC, and the other units' results were kept because
+their RTL did not change.
 
 ### Layout per unit
 
-`make pnr` on the small build. The units were laid out from the RTL as it
-stood before the fixes, splits and resets of this version, and the runs
-that had not finished were stopped. Slack before detailed routing is OpenROAD's
-estimate after global routing, the worse of the two corners.
+`make pnr` on the small build, each unit from `syn/pnr/config.mk` and
+`syn/pnr/constraint.sdc`, on this version's RTL. The session table and the
+receive parser were laid out from the commit before the receive side's
+constants were named, a change that Yosys proves equivalent. Cells and
+area are after routing, and WNS and TNS come from `syn/pnr/corners.tcl` on
+the routed layout with its extracted parasitics; every finished unit has 0
+unrouted nets and TNS 0 at both corners. For a unit that did not finish,
+the slack is OpenROAD's estimate after global routing, and the DRC column
+gives the detailed router's count where it got that far.
 
 | Unit | Stage reached | Cells | Area (um2) | Setup WNS (ps) | Hold WNS (ps) | DRC |
 |---|---|---|---|---|---|---|
-| `coa_tx_arbiter` | finished | 6,811 | 884 | +1,668 WC, +1,773 BC | +33 WC, +34 BC | 0 |
-| `coa_template_store` | global route | 20,756 and 1 macro | 6,127 | +1,188 | +24 | not routed |
-| `coa_launch` | global route | 20,160 | 2,820 | +763 | +37 | not routed |
-| `coa_session_table` | detailed route, stopped in its second pass | 17,968 | 1,920 | +1,084 | +33 | 2,377 after the first pass |
-| `coa_ctrl` | detailed route, stopped in its second pass | 25,707 | 3,491 | +1,263 | +23 | 4,908 after the first pass |
-| `coa_rtx`, `coa_rx_parser`, `coa_timer_wheel` | not started | | | | | |
+| `coa_session_table` | finished | 16,285 | 1,794 | +993 WC, +1,454 BC | +104 WC, +24 BC | 0 |
+| `coa_rx_parser` | finished | 18,998 and 4 macros | 3,912 | +1,189 WC, +1,695 BC | +58 WC, +0.1 BC | 0 |
+| `coa_tx_arbiter` | finished | 6,731 | 876 | +1,668 WC, +1,777 BC | +77 WC, +20 BC | 0 |
+| `coa_launch` | finished | 19,365 | 2,753 | +667 WC, +894 BC | +60 WC, +20 BC | 0 |
+| `coa_timer_wheel` | finished | 18,540 | 2,553 | +1,175 WC, +1,870 BC | +50 WC, +13 BC | 0 |
+| `coa_rtx` | finished | 24,995 and 5 macros | 10,613 | +1,283 WC, +1,696 BC | +66 WC, +13 BC | 0 |
+| `coa_ctrl` | detailed route, not finished when these figures were taken | 25,419 | 3,658 | +1,145 | +26 | 5,784 after the first pass, 607 after the second |
+| `coa_template_store` | detailed route, stopped in its second pass | 15,959 and 1 macro | 6,051 | +1,244 | +20 | 4,514 after the first pass, 3,549 at 30% of the second |
 
 ## Known issues
 
 Each line is a target not met or not measured, or a weakness found by a
-test, a probe or by reading the design.
+test, a probe or by reading the design. None of them corrupts data or
+stops the engine. Item 19 gives what a reset drops from the counters,
+as the specification does.
 
-1. The layout is not finished. One attempt per unit was made from the same
-   config and SDC. `coa_tx_arbiter` passed every check. Detailed routing
-   of the session table and control ran for about two hours each on a
-   shared 8-core machine without converging, the template store and launch
-   reached global routing, and the retransmit unit, the receive parser and
-   the timer wheel were not started. The layout was also run on the RTL
-   before this version's fixes, not on this commit.
+1. The layout target is missed for `coa_ctrl` and `coa_template_store`.
+   Six of the eight units pass every check. Two attempts were made from
+   the same config and SDC. In the second, on this version's RTL, the
+   detailed router was stopped by the kernel when the machine's 24 GB ran
+   out with several units routing at once (control at 8.1 GB, the template
+   store at 10.8 GB and the retransmit unit at 8.6 GB). The retransmit unit
+   was run again and finished. Control was run again too, and had 607
+   violations left after its second pass when these figures were taken.
+   The template store had 3,549 left when it was stopped in its second
+   pass. Neither has negative slack estimated after global routing at
+   either corner. The first attempt, at a higher placement density, left
+   2,377 and 4,908 violations in the session table and control after two
+   hours, which is why the cells are now spread further.
 2. `make synth` times each unit before placement with ideal wires and
    clocks, and hold is not checked there. Units are timed alone with the
    SDC's port budgets, and only the joined run times paths across units
    whole. The timer wheel is synthesized without resource sharing
    (`-noshare`) to finish in time, so its cell count is high.
 3. The byte counters are proved modulo 16 only, and the timer proofs keep
-   the tick configuration constant.
-4. Writing a smaller `TICK_MODULUS` while the engine runs lets `TIME_NOW`
-   advance every cycle for a burst of about old modulus / new modulus
-   microseconds.
-5. The session table still has 64-way read muxes for six readers (216,889
-   cells alone in the large build); a register-file wrapper for the
-   pipelined readers was not tried.
-6. The Murphi models do not model the timers as time, the message model was
+   the tick configuration constant, so the single early wrap after a
+   smaller `TICK_MODULUS` is checked in simulation only. That wrap makes
+   `TIME_NOW` up to 1 us early, so a timer armed before the write can
+   expire up to 1 us early in real time.
+4. The session table still has 64-way read muxes for six readers (large
+   build); a register-file wrapper for the pipelined readers was not
+   tried. The counters' pending counts are flops too (about 2,900 in the
+   large build), which doubles the cells of `coa_ctrl`.
+5. The Murphi models do not model the timers as time, the message model was
    cut down to run within five minutes, and it keeps segments only up to 2
    bytes behind SND.UNA, so older delayed duplicates are not checked (see
    `doc/models.rst`).
-7. A counter read or clear waits behind the increments already queued, so
-   under the heaviest load a read can take about 220 cycles (large build,
-   estimated from the queue bound, not measured).
-8. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
+6. RTT saturation at 2^20 - 1 us is not tested, because it needs a wait of
    over 1 s.
-9. A held template write waits for the orders in flight on its template,
-    up to two frame times with an order staged behind the active one, not
-    one frame time.
-10. The top-level test of an ACK that lands while a go-back segment is read
-    from the ring (`ack_during_go_back`) reaches the case statistically,
-    because the read position cannot be seen at the ports; the unit test
-    `ack_during_read` drives it exactly and counts its cover point in every
-    run.
-11. The loss and latency tests do not saturate the line (about 8,000 to
-    19,000 background beats per run).
-12. When the go-backs of several sessions take turns, a few MAC-ready cycles
-    can pass idle after one session's short last segment (3 to 4 in 188
-    segments in the unit test), and on a line with no pause between frames
-    3 cycles pass idle between resent frames.
-13. A resent segment takes RCV.NXT and the window when it is planned, up to
+7. A held template write waits for the orders in flight on its template,
+   up to two frame times with an order staged behind the active one, not
+   one frame time.
+8. The loss and latency tests do not saturate the line (about 8,000 to
+   19,000 background beats per run).
+9. When the go-backs of several sessions take turns, a few MAC-ready cycles
+   can pass idle after one session's short last segment (3 to 4 in 188
+   segments in the unit test), and on a line with no pause between frames
+   3 cycles pass idle between resent frames.
+10. A resent segment takes RCV.NXT and the window when it is planned, up to
     a frame time before it is built, and it is bounded by the window read
     then, so it can pass a window that the peer shrank since (RFC 9293
-    allows this). tshark was not run against a peer that shrinks its window
-    under resends.
-14. A reopen after an abort that cut a resend waiting behind other
-    sessions' orders is tested at the unit level only.
-15. A FIN that arrives after the TIME_WAIT expiry has acted but before
+    allows this). tshark flags nothing in `go_back_into_shrunk_window`, and
+    the pcap check measures data against the highest edge the peer ever
+    advertised, so only the peer model counts such segments. While the
+    window stays small, a go-back sends one window per RTO, because an ACK
+    does not continue it.
+11. A FIN that arrives after the TIME_WAIT expiry has acted but before
     control writes CLOSED (10 cycles with control idle) is acknowledged, and
     the session closes without restarting TIME_WAIT.
-16. A lone FIN into a zero window is resent by a fast retransmit but waits
+12. A lone FIN into a zero window is resent by a fast retransmit but waits
     for the window after an RTO, which sends a probe instead.
-17. A change of `LOCAL_MAC` or `LOCAL_IP` while sessions are open is
+13. A change of `LOCAL_MAC` or `LOCAL_IP` while sessions are open is
     documented as not allowed but not enforced.
-18. The gate-level run covers its two tests only. Retransmission, timers,
+14. The gate-level run covers its two tests only. Retransmission, timers,
     received payload and counters are not simulated at gate level, and
     `tdata` and `tkeep` of both streams are X while their valid is low.
-19. The go-back cut by the peer's window is reached only by the retransmit
-    unit testbench, and the in-order late field one cycle past its deadline
-    only by the random order test.
-20. Mutant M08 was removed because it did not build. The old text of M23
+15. Mutant M08 was removed because it did not build. The old text of M23
     stands more than once in its file, so the runner finds it by its line
     number only. Mutant results are in `doc/mutants.rst`.
-21. `rtl/coa_toe.v` has about 970 non-blank lines, nearly all port
+16. `rtl/coa_toe.v` has about 970 non-blank lines, nearly all port
     declarations and named connections, and is not split.
-22. `coa_fifo` needs a power-of-two depth; the design uses 2 and 4.
-23. `make test-long` was not run on this commit, so its runs are not shown
-    to pass with every change of this version.
+17. `coa_fifo` needs a power-of-two depth; the design uses 2 and 4.
+18. Some ports break the naming rules. Registered outputs of several units
+    (for example the launch's `nxt_wr_*` and the receive segment's
+    `rx_wr_*`) are not named with `_reg`, and a few handshakes between
+    units (`fin_req_*`, `host_*`, `hdr_wr_*`) have no `s_` or `m_` prefix.
+    Renaming them touches the top level, the testbenches and mutant texts,
+    so it was left for a later version.
+19. `RTO_TIMEOUTS` is exact only while RTO_MIN and the tick leave at least
+    1,100 cycles between two RTOs of one session (24 cycles per microsecond
+    at an RTO_MIN of 50 us), a limit that the specification states and the
+    counter checker asserts. A reset drops the pending counts and queued
+    increments, so events taken in the last 1,100 cycles before it can be
+    missing from the counters, as the specification also states. The sizing
+    of the fast retransmit queue for a burst after an RTO storm is argued in
+    `doc/units.rst` and asserted in simulation, not proved.
+20. The turn that a refused trigger gives background frames lasts one
+    cycle, so it is lost when no background frame is ready in that cycle.
+    An order whose handshake falls in that cycle can wait behind one whole
+    background frame even on a line that was idle at its trigger (at most
+    one capped frame plus 1 cycle, inside the bound under retransmission),
+    and a SYN is cut only from cycle 3 of an order that passed its check.
+21. The connection states of an active open and close are tested without
+    loss. Under loss, reordering and duplication only the data transfer
+    is tested, as the test plan lists under "Not yet covered".
+22. `bash .ci/run` took 43 minutes on this version, on a machine shared
+    with four layout runs. Its time on an idle machine was not measured,
+    so the 30-minute aim is not shown.
