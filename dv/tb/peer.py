@@ -211,11 +211,15 @@ class Peer:
             self.on_output()
         return frame
 
+    def frame(self, conn, flags, seq=None, ack=None, window=None, payload=b""):
+        """Build a frame of one connection from its state, with any field chosen instead."""
+        return build_frame(conn.engine_mac, self.mac, self.ip, conn.engine_ip, conn.port, conn.engine_port,
+                           conn.snd_nxt if seq is None else seq, conn.rcv_nxt if ack is None else ack, flags,
+                           conn.window_field() if window is None else window, payload=payload)
+
     def send_raw(self, conn, flags, ack=None, window=None, cycle=0):
         """Send one frame past the link faults, with a chosen acknowledgment and window field."""
-        field = conn.window_field() if window is None else window
-        frame = build_frame(conn.engine_mac, self.mac, self.ip, conn.engine_ip, conn.port, conn.engine_port,
-                            conn.snd_nxt, conn.rcv_nxt if ack is None else ack, flags, field)
+        frame = self.frame(conn, flags, ack=ack, window=window)
         conn.log.append(("tx", cycle, conn.snd_nxt, flags, 0))
         self.outbox.append((cycle, frame))
         if self.on_output is not None:

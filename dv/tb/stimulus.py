@@ -1,6 +1,5 @@
 # Exact-cycle stimulus at the top level
 
-from . import model as m
 from .mac import pad_frame
 
 
@@ -47,9 +46,7 @@ class Schedule:
 
 def peer_frame(env, conn, flags, seq=None, ack=None, window=None, payload=b""):
     """Build a frame of the peer on one connection from its own state."""
-    return m.build_frame(conn.engine_mac, env.peer.mac, env.peer.ip, conn.engine_ip, conn.port, conn.engine_port,
-                         conn.snd_nxt if seq is None else seq, conn.rcv_nxt if ack is None else ack, flags,
-                         conn.window_field() if window is None else window, payload=payload)
+    return env.peer.frame(conn, flags, seq=seq, ack=ack, window=window, payload=payload)
 
 
 def inject(env, frame, note=""):

@@ -486,9 +486,8 @@ async def test_counter_read_under_load(dut):
         session = sessions[turn[0] % len(sessions)]
         conn = env.peer.connection(env.sessions[session].remote_port)
         if turn[0] % 8 == 7:
-            frame = m.build_frame(conn.engine_mac, env.peer.mac, env.peer.ip, conn.engine_ip, conn.port,
-                                  conn.engine_port, m.seq_add(conn.snd_nxt, 1000), conn.rcv_nxt, m.ACK | m.PSH,
-                                  conn.window_field(), payload=message(4, turn[0]))
+            frame = env.peer.frame(conn, m.ACK | m.PSH, seq=m.seq_add(conn.snd_nxt, 1000),
+                                   payload=message(4, turn[0]))
             env.peer.outbox.append((cycle, frame))
         else:
             env.peer.send_raw(conn, m.ACK, cycle=cycle)
