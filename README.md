@@ -177,7 +177,7 @@ the requirements.
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived | `make mutants` |
 | Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`) and both `rto_one_second` runs passed in 22 min 30 s | `make test-long` |
-| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | passed in 2,585 s (43 min) on a clean clone of this version's code with an empty HOME, on 8 cores shared with the layout runs (load average about 20): lint and elab of both builds, 392 test items in 32 min 16 s, coverage, 38 formal tasks and 30 mutants. The 30-minute aim was not shown on this shared machine; the previous version, with 361 items, took 18 min on a quieter one | `bash .ci/run` |
+| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | passed in 2,585 s (43 min) on a clean clone with an empty HOME, of this version's code except a last testbench change that builds peer frames in one place (the 55 small-build test items that use it were run again and pass), on 8 cores shared with the layout runs (load average about 20): lint and elab of both builds, 392 test items in 32 min 16 s, coverage, 38 formal tasks and 30 mutants. The 30-minute aim was not shown on this shared machine; the previous version, with 361 items, took 18 min on a quieter one | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
 back to back behind the MAC model's pause between frames: no MAC-ready
