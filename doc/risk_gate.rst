@@ -486,9 +486,10 @@ every order is aborted in cycle 4 with ``DISABLED``, no commit is
 forwarded and no undo arises, so a result matched to the wrong record
 changes only the counters, and every record is freed by the time the
 count ends. The rule holds when every order finishes within
-``SETTLE_TIME`` cycles of its decision. The Coari-TOE sends its longest
-frame, 78 beats, in 78 cycles while the MAC is ready, so the reset value
-of 1,024 leaves over 900 cycles for MAC backpressure. After a reset of
+``SETTLE_TIME`` cycles of its decision. A Coari-TOE order can wait behind
+one background frame of up to 380 beats and then send its own of up to
+78, about 460 cycles while the MAC is ready, so the reset value of 1,024
+leaves over 500 cycles for MAC backpressure. After a reset of
 the gate alone, pause the strategy's triggers, wait for ``SETTLED``, and
 then enable the gate.
 
