@@ -135,8 +135,10 @@ after its flop:
   gate's reset, the inverse of ``s_trig_ready``. It depends
   combinationally on ``s_trig_ready``.
 
-These two paths are timed with the same input and output delays as every
-other port, 20% of the period each. The engine must take its decision
+Both decision outputs are also held low combinationally in every cycle
+in which ``rst`` or ``engine_rst`` is high. These paths are timed with
+the same input and output delays as every other port, 20% of the period
+each. The engine must take its decision
 inputs into flops, and its trigger ready must not depend combinationally
 on its decision inputs.
 
@@ -350,15 +352,16 @@ the decision forwarded to the engine is:
      - ``PASS``
    * - strategy commit, current verdict fails
      - abort
-     - the first cycle t >= max(c + 1, 4) after a current failing
-       verdict
+     - the first cycle t >= max(c + 1, 4) in which the abort flop for a
+       failing check is set
      - the failing check
 
 The commit flop is set at the end of cycle t - 1 when the strategy has
 committed (in cycle t - 1 or earlier), the order is open, the verdict of
 cycle t - 1 is current and passes, and no field in cycle t - 1 touches a
 checked value. The abort flop for a failing check is set in the same way
-with a current failing verdict. A field in cycle t that touches a
+with a current failing verdict, so a field in cycle t - 1 that touches a
+checked value also keeps it from being set. A field in cycle t that touches a
 checked value masks the commit on the port in cycle t (the engine would
 apply that field first) and changes the version, so the commit waits for
 the new version's verdict. When the strategy commits after a current

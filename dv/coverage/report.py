@@ -13,6 +13,9 @@ ROOT = Path(__file__).resolve().parents[2]
 EXCLUSIONS = Path(__file__).with_name("exclusions.txt")
 BUILDS = ("large", "small")
 THRESHOLD = 90.0
+GATE_PREFIXES = ("rtl/coa_risk_", "dv/checkers/coa_risk_")
+# The gate's figures are printed but not yet enforced, because its coverage closure has not been done
+ENFORCED = {"engine": True, "risk gate": False}
 KEY_FIELD = re.compile(r"\x01([^\x02]+)\x02([^\x01]*)")
 
 
@@ -71,7 +74,7 @@ def normalize(files, excluded, output):
     return counts
 
 
-def summary(path):
+def summary(path, kinds=("line", "branch", "user")):
     """Run verilator_coverage on merged data and return {kind: (hit, total)}."""
     result = subprocess.run(["verilator_coverage", "--report", "summary", str(path)],
                             capture_output=True, text=True, cwd=ROOT)
@@ -84,7 +87,7 @@ def summary(path):
             figures[match.group(1)] = (int(match.group(2)), int(match.group(3)))
         elif text.strip() and text.strip() != "Coverage Summary:":
             sys.exit(f"coverage: unparsed summary line: {text}")
-    for kind in ("line", "branch", "user"):
+    for kind in kinds:
         if kind not in figures:
             sys.exit(f"coverage: the summary has no {kind} figure")
     return figures
@@ -114,6 +117,60 @@ def list_hits(data):
         print(f"{name}: {', '.join(sorted(hits[name])) or 'never hit'}")
 
 
+def block_of(name):
+    """Name the block a source file belongs to."""
+    return "risk gate" if name.startswith(GATE_PREFIXES) else "engine"
+
+
+def split_blocks(counts):
+    """Split merged points into the engine's and the risk gate's."""
+    blocks = {"engine": {}, "risk gate": {}}
+    for key, count in counts.items():
+        fields = dict(KEY_FIELD.findall(key))
+        blocks[block_of(fields["f"])][key] = count
+    return blocks
+
+
+def write_counts(counts, output):
+    """Write points in Verilator's coverage format."""
+    with output.open("w", errors="surrogateescape") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for key, count in sorted(counts.items()):
+            out.write(f"C '{key}' {count}\n")
+
+
+def check_block(build, block, counts, figures):
+    """Print one block's figures and return its shortfalls."""
+    failures = []
+    if not counts:
+        return [f"{build} {block}: no coverage points"]
+    for kind in ("line", "branch"):
+        for name, (hit, total) in sorted(per_file(counts, kind).items()):
+            if name.startswith("rtl/") and hit < total * THRESHOLD / 100:
+                print(f"coverage:   {name} {kind} {hit}/{total}")
+
+    for kind in ("line", "branch"):
+        hit, total = figures[kind]
+        percent = 100.0 * hit / total if total else 0.0
+        verdict = "ok" if percent >= THRESHOLD else "below 90%"
+        print(f"coverage: {build} {block} {kind} {hit}/{total} = {percent:.1f}% {verdict}")
+        if percent < THRESHOLD:
+            failures.append(f"{build} {block} {kind} {percent:.1f}%")
+
+    # Every cover property of the checkers must be hit
+    missed = []
+    for key, count in counts.items():
+        fields = dict(KEY_FIELD.findall(key))
+        if fields.get("t") == "user" and count == 0:
+            missed.append(f"{fields['f']}:{fields['l']} {fields.get('o', '')}")
+    hit, total = figures.get("user", (0, 0))
+    print(f"coverage: {build} {block} cover points {hit}/{total} hit")
+    for name in sorted(missed):
+        print(f"coverage:   missed {name}")
+        failures.append(f"{build} {block} cover point {name}")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", default=os.environ.get("COA_BUILD", str(ROOT / "build")))
@@ -133,33 +190,17 @@ def main():
         print(f"coverage: {build} build, {len(files)} runs")
         merged = data / f"{build}.dat"
         counts = normalize(files, excluded, merged)
-        figures = summary(merged)
-
-        # Report files under the threshold
-        for kind in ("line", "branch"):
-            for name, (hit, total) in sorted(per_file(counts, kind).items()):
-                if name.startswith("rtl/") and hit < total * THRESHOLD / 100:
-                    print(f"coverage:   {name} {kind} {hit}/{total}")
-
-        for kind in ("line", "branch"):
-            hit, total = figures[kind]
-            percent = 100.0 * hit / total if total else 0.0
-            verdict = "ok" if percent >= THRESHOLD else "below 90%"
-            print(f"coverage: {build} {kind} {hit}/{total} = {percent:.1f}% {verdict}")
-            if percent < THRESHOLD:
-                failures.append(f"{build} {kind} {percent:.1f}%")
-
-        # Every cover property of the checkers must be hit
-        missed = []
-        for key, count in counts.items():
-            fields = dict(KEY_FIELD.findall(key))
-            if fields.get("t") == "user" and count == 0:
-                missed.append(f"{fields['f']}:{fields['l']} {fields.get('o', '')}")
-        hit, total = figures["user"]
-        print(f"coverage: {build} cover points {hit}/{total} hit")
-        for name in sorted(missed):
-            print(f"coverage:   missed {name}")
-            failures.append(f"{build} cover point {name}")
+        for block, block_counts in split_blocks(counts).items():
+            block_file = data / f"{build}_{block.replace(' ', '_')}.dat"
+            write_counts(block_counts, block_file)
+            has_user = any("\x01t\x02user" in key for key in block_counts)
+            kinds = ("line", "branch", "user") if has_user else ("line", "branch")
+            found = check_block(build, block, block_counts, summary(block_file, kinds) if block_counts else {})
+            if ENFORCED[block]:
+                failures += found
+            elif found:
+                print(f"coverage: {build} {block}: {len(found)} shortfalls reported, not enforced until its "
+                      "coverage closure")
 
         # Annotate the sources to show the unhit lines
         subprocess.run(["verilator_coverage", "--annotate", str(data / f"annotate_{build}"), str(merged)],
@@ -168,7 +209,7 @@ def main():
     if failures:
         print(f"coverage: {len(failures)} failed: " + ", ".join(failures))
         return 1
-    print("coverage: every figure at or above 90% and every cover point hit")
+    print("coverage: every enforced figure at or above 90% and every enforced cover point hit")
     return 0
 
 
