@@ -425,7 +425,11 @@ a cycle in which the sum reaches ``TICK_MODULUS`` is a tick cycle, in
 which the modulus is subtracted. After a tick in cycle T, a refill pass
 visits session s in cycle T + 1 + s and adds its rate, capped at 256 x
 burst. A give is also capped at 256 x burst. A take, a give and a
-visit of one session in one cycle are all applied. A tick needs at least
+visit of one session in one cycle are all applied: the visit's rate and
+the give are added and capped at 256 x burst, and then the take
+subtracts 256, never below zero. A rate or burst write is used by gives
+from the cycle after it lands and by refill visits from the second
+cycle after it. A tick needs at least
 2^SESSION_WIDTH cycles per microsecond. With fewer, a tick during a pass
 starts a new pass when the current one ends, and further ticks in that
 pass are lost, so refill is slower than the rates say, never faster.
@@ -721,7 +725,9 @@ word, and the next read of that high word returns the captured half.
      - high word of the open exposure
 
 Writing ``DESC_CONTROL`` sets or clears the valid bit with bit 31, so
-write both words of a descriptor before its control word. Counters are
+write both words of a descriptor before its control word. A
+``DESC_CONTROL`` write whose instrument field names an instrument that
+the build does not have is answered ``SLVERR`` and has no effect. Counters are
 32 bits and wrap. Credits, rates and bursts keep their contents across
 a reset, and the valid and enable bits do not, so the gate fails
 closed until you write them again.
