@@ -139,8 +139,10 @@ Both decision outputs are also held low combinationally in every cycle
 in which ``rst`` or ``engine_rst`` is high. These paths are timed with
 the same input and output delays as every other port, 20% of the period
 each. The engine must take its decision
-inputs into flops, and its trigger ready must not depend combinationally
-on its decision inputs.
+inputs into flops, and its trigger ready must come from flops through at
+most a few gates and must not depend combinationally on its decision
+inputs. The loop from the engine's ready through the gate's drain abort
+back into the engine is timed only when both blocks are timed together.
 
 Engine contract
 ---------------
@@ -299,8 +301,12 @@ Each field that touches a price or quantity byte increments the order's
 field version. Evaluation E(t) starts in cycle t (t >= 2) from the
 values, version and limits held in cycle t, reads the open exposure and
 used notional in cycle t + 3, and gives its verdict in cycle t + 6. A
-verdict is current in cycle R when its version equals the version held
-in cycle R.
+verdict is current in cycle R when it comes from an evaluation of the
+same order and its version equals the version held in cycle R. No
+verdict of an order is ready before its cycle 8, so a verdict of the
+previous order is never current. The version is 4 bits and wraps. At
+most 6 fields can land between the start of an evaluation and its
+verdict, so a wrapped version is never taken for the current one.
 
 The verdict for a field presented in cycle F >= 2 is therefore ready in
 cycle F + 7, and the verdict for fields in cycles 0 and 1, or for an
@@ -323,7 +329,8 @@ its decision, or until cycle 3 shows that it was refused. A strategy
 decision applies to the newest order, if that order is open and the
 strategy has not yet decided it. A decision in a handshake cycle applies
 to the new order. Any other strategy decision is dropped and counted
-(``DECISION_DROPS``). Late fields apply to the open order in the same
+(``DECISION_DROPS``). A decision given in cycles 0 to 2 of an order that
+turns out refused is discarded without a count, as the engine does. Late fields apply to the open order in the same
 way, and fields with no open order are ignored. A field in cycle 3 of a
 refused order, with no handshake in that cycle, is ignored.
 
@@ -355,13 +362,25 @@ the decision forwarded to the engine is:
      - the first cycle t >= max(c + 1, 4) in which the abort flop for a
        failing check is set
      - the failing check
+   * - strategy commit, gate disabled or killed before the commit is
+       forwarded
+     - abort
+     - the first cycle t >= max(c + 1, 4) after a cycle in which the
+       gate is disabled or killed for the order's session
+     - ``DISABLED`` or ``SESSION_KILLED``
 
 The commit flop is set at the end of cycle t - 1 when the strategy has
-committed (in cycle t - 1 or earlier), the order is open, the verdict of
-cycle t - 1 is current and passes, and no field in cycle t - 1 touches a
-checked value. The abort flop for a failing check is set in the same way
-with a current failing verdict, so a field in cycle t - 1 that touches a
-checked value also keeps it from being set. A field in cycle t that touches a
+committed (in cycle t - 1 or earlier), the order is open and no decision
+of it is forwarded in cycle t - 1, the verdict of cycle t - 1 is current
+and passes, no field in cycle t - 1 touches a checked value, and the
+gate is enabled with neither the global kill nor the order's session
+kill set in cycle t - 1. The abort flop for a failing check is set in
+the same way with a current failing verdict, so a field in cycle t - 1
+that touches a checked value also keeps it from being set. A kill or a
+disable also stops a commit that the gate still holds: when the
+strategy has committed and the gate is disabled or killed for the
+order's session in cycle t - 1, the abort flop is set instead, with the
+code ``DISABLED`` or ``SESSION_KILLED``, whatever the verdict. A field in cycle t that touches a
 checked value masks the commit on the port in cycle t (the engine would
 apply that field first) and changes the version, so the commit waits for
 the new version's verdict. When the strategy commits after a current
@@ -369,8 +388,14 @@ verdict is already ready, the commit is forwarded in cycle c + 1.
 
 A commit is therefore forwarded no later than cycle max(c + 1, F + 8, 9)
 for a last checked field in cycle F, when the verdict passes and stays
-current. It is in time for the engine whenever the last checked field
-comes at least 9 cycles before the order's last beat is loaded.
+current. It is in time for the engine when the strategy commits by cycle
+L - 1, the last checked field comes by cycle L - 8 and L >= 9, where L
+is the cycle in which the order's last beat is loaded. Note that the
+bare engine also takes a commit in cycle L, which the gate forwards one
+cycle late. The next trigger can come only after the forwarded decision,
+so orders fill the line back to back when each frame is longer than the
+time from its trigger to its forwarded decision (9 cycles with early
+commits, 30 beats for a 64-byte order).
 
 ``m_verdict_*`` gives the order's verdict in the cycle after its decision
 is forwarded: the code, the order's session and its template. Refused
@@ -389,8 +414,9 @@ undoes all three: the quantity and notional are subtracted and the token
 is given back. Software adjusts either value by a signed delta through
 the adjustment registers, so that it can apply fills, cancels and
 end-of-day resets without a lost update. Every update saturates at
--2^63 and 2^63 - 1. A session's credit is at most 2^63 - 1, so a
-commit never saturates the used notional.
+-2^63 and 2^63 - 1. An update that saturates is not restored exactly by
+its undo, which can only happen when adjustments have driven a value
+near those limits.
 
 Update order
 ~~~~~~~~~~~~
@@ -439,37 +465,46 @@ Tracker
 
 The gate keeps a record of every order whose final result has not come:
 the open order and the decided ones. A final ``COMMITTED`` or
-``ABORTED`` result is matched to the oldest record of an accepted order.
+``ABORTED`` result is matched to the oldest record of an accepted order
+whose decision the gate has forwarded. When the oldest accepted record
+is still undecided, the result cannot be its own, so it is dropped,
+counted in ``RESULT_DROPS`` and sets the ``MISMATCH`` event, and the
+open order keeps its record and still gets its decision.
 A refusal is matched to the oldest record marked refused, which can be
 an order marked in the same cycle. A result with no record to match is
 dropped and counted (``RESULT_DROPS``), and forced-abort results and
 unknown codes are only counted. A ``COMMITTED`` result for an order
-whose commit was not forwarded, a final result of an accepted order
-that the gate has not yet decided, or a final result whose session is
-not its record's, is matched and sets the ``MISMATCH`` event. The
+whose commit was not forwarded, or a final result whose session is not
+its record's, is matched and sets the ``MISMATCH`` event. The
 sequence number and length of a result are not used.
 
 The tracker holds four records. The bound follows from the engine
-contract. At most one finished accepted order awaits its result, because
-two orders' last beats are at least 14 cycles apart and a result comes
-within 5. The engine holds at most one more accepted order on the line
-and at most one staged. With a staged order it takes no trigger, so
-refused orders appear only with the staging slot free, and a refusal
-comes within cycle 6 of its order while the next trigger comes in cycle
-3 at the earliest, so at most two refused orders await their results,
-one of them the newest. Four records are reached only when a result
-queue in the engine delays a result by two cycles or more, and a
-record freed by a result in a cycle can take a new order in the same
-cycle. With 64-byte orders at line rate three records are in use.
+contract. The engine holds at most two accepted orders in flight, one on
+the line and one staged, and with a staged order it takes no trigger.
+An order aborted before its second beat sends one beat, so two finished
+accepted orders can await their results together (an order on the line
+held by MAC backpressure, and the staged one aborted behind it, whose
+single beat follows in the next cycle). Their results come within 5
+cycles of those beats, and a new order can be taken only when the
+staging slot is free. Refused orders appear only with the slot free, a
+refusal comes within cycle 6 of its order, and the next trigger comes in
+cycle 3 at the earliest, so at most two refused orders await their
+results. Working these together, four records are reached (two finished
+accepted orders, two refused ones) and a fifth trigger cannot come
+before one of them has its result. A record freed by a result in a
+cycle can take a new order in the same cycle. With 64-byte orders at
+line rate three records are in use.
 
 Reset and the drain
 -------------------
 
 A reset of the gate clears the enable and kill bits, every descriptor
 valid bit, every instrument enable bit, the tokens, the counters and the
-records. The exposure store clears every exposure and used notional in
-2 x 2^INSTRUMENT_WIDTH cycles after the reset, and adjustments and host
-reads of the store wait for that. Descriptor words, instrument limits,
+records at once. The exposure store clears every exposure and used
+notional in the 2 x 2^INSTRUMENT_WIDTH cycles that follow the reset, one
+entry per cycle, and adjustments and host reads of the store wait for
+that. An AXI4-Lite transfer in progress when the reset comes is
+dropped without its response. Descriptor words, instrument limits,
 credits, rates and bursts keep their memory contents. While ``rst`` is
 high the AXI4-Lite readies are low and both decision outputs are low,
 and in the first cycle after it every ready is still low.
@@ -492,18 +527,27 @@ enable bit takes effect only while ``SETTLED`` is set. Before ``SETTLED``
 every order is aborted in cycle 4 with ``DISABLED``, no commit is
 forwarded and no undo arises, so a result matched to the wrong record
 changes only the counters, and every record is freed by the time the
-count ends. The rule holds when every order finishes within
-``SETTLE_TIME`` cycles of its decision. A Coari-TOE order can wait behind
-one background frame of up to 380 beats and then send its own of up to
-78, about 460 cycles while the MAC is ready, so the reset value of 1,024
-leaves over 500 cycles for MAC backpressure. After a reset of
+count ends. Once set, ``SETTLED`` stays set until the next reset. The rule holds
+when every order has its result within ``SETTLE_TIME`` cycles of its
+handshake, and every order from before the reset within ``SETTLE_TIME``
+cycles of the drain's end. A Coari-TOE order can wait behind one
+background frame of up to 380 beats and then send its own of up to 78,
+about 460 cycles while the MAC is ready, so the reset value of 1,024
+leaves over 500 cycles for MAC backpressure. A MAC that pauses longer
+breaks the rule, and a result of an old order could then be matched to a
+new order's record. Set ``SETTLE_TIME`` above the longest pause your MAC
+can apply (a full 802.3 pause of 65,535 quanta is about 1.1 million
+cycles), or make sure by other means, such as the engine's own counters,
+that the engine has no order in flight before you enable the gate. After a reset of
 the gate alone, pause the strategy's triggers, wait for ``SETTLED``, and
 then enable the gate.
 
 When the engine resets, its orders in flight send nothing and yield no
 result. In every cycle in which ``engine_rst`` is high the gate drops
 every record and the open order, forwards nothing, drops a strategy
-decision (counted) and sets the ``ENGINE_RESET`` event. The exposure,
+decision (counted) and sets the ``ENGINE_RESET`` event. Updates that are
+already caused are still applied: the commit add of a commit forwarded
+in the cycle before, and undos that wait in the store. The exposure,
 used notional and tokens that dropped orders added are kept, which can
 only overstate them, and you correct them with adjustments.
 
@@ -528,7 +572,9 @@ so a table access waits at most 2 cycles, and an access of the
 exposure store at most 16 cycles, outside the clear after reset. The
 write response follows the write.
 
-A 64-bit register is written low word first. The low word is held and
+``ADJUST_DELTA_LO`` and ``ADJUST_DELTA_HI`` are plain registers, and
+``ADJUST_COMMAND`` uses both as they are. Every other 64-bit register is
+written low word first. The low word is held and
 written together with the high word, so an order never sees half of a
 new value. Reading the low word of a 64-bit value captures its high
 word, and the next read of that high word returns the captured half.
@@ -561,7 +607,7 @@ word, and the next read of that high word returns the captured half.
    * - ``0x00018``
      - ``SETTLE_TIME``
      - RW
-     - [15:0] quiet cycles before ``SETTLED`` (reset 1024)
+     - [23:0] quiet cycles before ``SETTLED`` (reset 1024)
    * - ``0x0001C``
      - ``TICK_INCREMENT``
      - RW
@@ -728,7 +774,8 @@ Writing ``DESC_CONTROL`` sets or clears the valid bit with bit 31, so
 write both words of a descriptor before its control word. A
 ``DESC_CONTROL`` write whose instrument field names an instrument that
 the build does not have is answered ``SLVERR`` and has no effect. Counters are
-32 bits and wrap. Credits, rates and bursts keep their contents across
+32 bits and wrap. A clear takes effect in the cycle after its write
+handshake, and an increment in that cycle is lost. Credits, rates and bursts keep their contents across
 a reset, and the valid and enable bits do not, so the gate fails
 closed until you write them again.
 
