@@ -120,6 +120,14 @@ drain after reset and the top-level decision and verdict ports.
      - combinational: a late field in this cycle applies to the open
        order (handshake cycle included, cycle 3 of a refused order
        excluded)
+   * - ``s_result_session``
+     - in
+     - S
+     - top-level port, compared with the record's session
+   * - ``cfg_enabled``, ``cfg_kill``, ``cfg_session_kill``
+     - in
+     - 1, 1, 2^S
+     - from regs, live: a disable or kill stops a held commit
    * - ``field_touch``
      - in
      - 1
