@@ -527,7 +527,10 @@ enable bit takes effect only while ``SETTLED`` is set. Before ``SETTLED``
 every order is aborted in cycle 4 with ``DISABLED``, no commit is
 forwarded and no undo arises, so a result matched to the wrong record
 changes only the counters, and every record is freed by the time the
-count ends. Once set, ``SETTLED`` stays set until the next reset. The rule holds
+count ends. Precisely, ``SETTLED`` is set in cycle t + 1 when cycles t -
+``SETTLE_TIME`` + 1 to t had no drain, no clear and no trigger
+handshake. Once set, it stays set until the next reset of the gate, and
+an engine reset does not clear it. The rule holds
 when every order has its result within ``SETTLE_TIME`` cycles of its
 handshake, and every order from before the reset within ``SETTLE_TIME``
 cycles of the drain's end. A Coari-TOE order can wait behind one
@@ -576,8 +579,11 @@ write response follows the write.
 ``ADJUST_COMMAND`` uses both as they are. Every other 64-bit register is
 written low word first. The low word is held and
 written together with the high word, so an order never sees half of a
-new value. Reading the low word of a 64-bit value captures its high
-word, and the next read of that high word returns the captured half.
+new value. There is one held low word for each kind of register (the
+maximum notional and the credit), whatever entry it was written to, so
+write the two words of one register back to back. Reading the low word
+of a 64-bit value captures its high word, and the next read of that high
+word returns the captured half.
 
 .. list-table::
    :header-rows: 1
@@ -773,9 +779,13 @@ word, and the next read of that high word returns the captured half.
 Writing ``DESC_CONTROL`` sets or clears the valid bit with bit 31, so
 write both words of a descriptor before its control word. A
 ``DESC_CONTROL`` write whose instrument field names an instrument that
-the build does not have is answered ``SLVERR`` and has no effect. Counters are
-32 bits and wrap. A clear takes effect in the cycle after its write
-handshake, and an increment in that cycle is lost. Credits, rates and bursts keep their contents across
+the build does not have, or an ``ADJUST_TARGET`` write whose index names
+an exposure or session that the build does not have, is answered
+``SLVERR`` and has no effect. Counters are
+32 bits and wrap. A counter read counts the events up to two cycles
+before its read handshake. ``COUNTER_CLEAR`` removes the events up to
+the cycle before its write handshake, and events from the handshake
+cycle on are counted. Credits, rates and bursts keep their contents across
 a reset, and the valid and enable bits do not, so the gate fails
 closed until you write them again.
 
