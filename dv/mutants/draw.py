@@ -27,6 +27,23 @@ UNITS = {
     "timer_wheel": (["coa_timer_*.v"], "dv/units/timer_wheel"),
 }
 
+# Units of the risk gate, drawn as a block of its own with its own 30 rows
+GATE_UNITS = {
+    "risk_track": (["coa_risk_track*.v"],
+                   "dv/units/risk_track/test_risk_track.py::test_risk_track_runner[small]"),
+    "risk_fields_check": (["coa_risk_fields.v", "coa_risk_check*.v"],
+                          "dv/units/risk_check/test_risk_check.py::test_risk_check_runner[small]"),
+    "risk_exposure": (["coa_risk_exposure.v"],
+                      "dv/units/risk_store/test_risk_exposure.py::test_risk_exposure_runner[small]"),
+    "risk_rate": (["coa_risk_rate.v"], "dv/units/risk_store/test_risk_rate.py::test_risk_rate_runner[small]"),
+    "risk_tables": (["coa_risk_tables.v"],
+                    "dv/units/risk_store/test_risk_tables.py::test_risk_tables_runner[small]"),
+    "risk_regs": (["coa_risk_regs*.v"], "dv/units/risk_regs/test_risk_regs.py::test_risk_regs_runner[small]"),
+}
+
+# Blocks: the id prefix of their rows and their units
+BLOCKS = {"M": UNITS, "G": GATE_UNITS}
+
 # Fault operators, tried in this fixed order from a position chosen by the draw
 OPERATORS = [
     (r"==", "!="),
@@ -99,32 +116,32 @@ def mutate(text, key):
     return None
 
 
-def main():
-    rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
-    drawn_units = {row["unit"] for row in rows}
+def draw_block(prefix, units, rows, source):
+    """Add the rows of every unit of one block that has RTL and no rows yet."""
+    block_rows = [row for row in rows if row["id"].startswith(prefix)]
+    drawn_units = {row["unit"] for row in block_rows}
     unit_files = {}
-    for unit, (patterns, _) in UNITS.items():
+    for unit, (patterns, _) in units.items():
         files = sorted({p for pattern in patterns for p in (ROOT / "rtl").glob(pattern)})
         if files:
             unit_files[unit] = files
     lines = {u: sum(len(f.read_text().splitlines()) for f in fs) for u, fs in unit_files.items()}
     # Count the timer wheel at its expected share until its RTL lands
-    expected_total = sum(lines.values()) + (0 if "timer_wheel" in lines else 700)
-    source = random_bytes()
+    expected_total = sum(lines.values()) + (0 if prefix != "M" or "timer_wheel" in lines else 700)
     # Number after the highest id, because removed rows leave gaps
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    next_id = max((int(row["id"][1:]) for row in block_rows), default=0) + 1
     for unit, files in unit_files.items():
         if unit in drawn_units:
             continue
         share = max(1, round(TOTAL * lines[unit] / expected_total))
-        # The last unit to land takes the rows that bring the table to its total
-        if all(u in drawn_units or u == unit for u in UNITS):
-            share = max(share, TOTAL - len(rows))
+        # The last unit to land takes the rows that bring the block to its total
+        if all(u in drawn_units or u == unit for u in units):
+            share = max(share, TOTAL - len(block_rows))
         pool = candidates(files)
         picks = []
-        # Give an odd share's extra row to the class behind, to keep the table half control
-        control_rows = sum(1 for row in rows if row["class"] == "control")
-        extra_to_control = control_rows <= len(rows) - control_rows
+        # Give an odd share's extra row to the class behind, to keep the block half control
+        control_rows = sum(1 for row in block_rows if row["class"] == "control")
+        extra_to_control = control_rows <= len(block_rows) - control_rows
         control_count = share // 2 + (share % 2 if extra_to_control else 0)
         for kind, count in (("control", control_count), ("datapath", share - control_count)):
             for location in shuffled(pool[kind], source, unit + kind):
@@ -138,10 +155,20 @@ def main():
                 picks.append((kind, file_name, number, old, new))
                 count -= 1
         for kind, file_name, number, old, new in picks:
-            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file_name, "line": number,
-                         "class": kind, "old": old.strip(), "new": new.strip(), "test": UNITS[unit][1]})
+            row = {"id": f"{prefix}{next_id:02d}", "unit": unit, "file": file_name, "line": number,
+                   "class": kind, "old": old.strip(), "new": new.strip(), "test": units[unit][1]}
+            rows.append(row)
+            block_rows.append(row)
+            drawn_units.add(unit)
             next_id += 1
         print(f"draw: {unit}: {len(picks)} rows from {lines[unit]} lines")
+
+
+def main():
+    rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
+    source = random_bytes()
+    for prefix, units in BLOCKS.items():
+        draw_block(prefix, units, rows, source)
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
