@@ -15,17 +15,26 @@ all: lint elab test coverage mutants
 
 lint: lint-verilator lint-slang lint-format
 
-# Verilator -Wall on each shipped build, with every waiver and its reason in the source
+# Verilator -Wall on each shipped build of the engine and the risk gate, with every waiver and its
+# reason in the source
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "lint: verilator -Wall, $$b build"; \
 	  verilator --lint-only -Wall $(RTL_INC) --top-module coa_toe -F rtl/coa_toe_$$b.f dv/models/*.v || exit 1; \
+	done
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator -Wall, risk gate $$b build"; \
+	  verilator --lint-only -Wall $(RTL_INC) --top-module coa_risk_gate -F rtl/coa_risk_gate_$$b.f dv/models/*.v || exit 1; \
 	done
 
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "lint: slang, $$b build"; \
 	  slang --top coa_toe $(RTL_INC) -F rtl/coa_toe_$$b.f dv/models/*.v -Werror --quiet || exit 1; \
+	done
+	@for b in $(BUILDS); do \
+	  echo "lint: slang, risk gate $$b build"; \
+	  slang --top coa_risk_gate $(RTL_INC) -F rtl/coa_risk_gate_$$b.f dv/models/*.v -Werror --quiet || exit 1; \
 	done
 
 # Verible formatting of every RTL file. Any message fails the check, because
@@ -53,11 +62,18 @@ test-long:
 coverage:
 	$(PYTHON) dv/coverage/report.py --build-dir $(BUILD)
 
+# Macros behind the RAM wrappers of the engine and the risk gate
+ELAB_LIBS := $(LIBDIR)/fakeram7_2048x39.lib $(LIBDIR)/fakeram7_256x32.lib $(LIBDIR)/fakeregfile_128x64.lib
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for b in $(BUILDS); do \
 	  echo "elab: yosys, $$b build"; \
-	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log -p "read_liberty -lib $(LIBDIR)/fakeram7_2048x39.lib $(LIBDIR)/fakeram7_256x32.lib $(LIBDIR)/fakeregfile_128x64.lib; read_slang --top coa_toe $(RTL_INC) -F rtl/coa_toe_$$b.f; tcl syn/elab.tcl" || exit 1; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log -p "read_liberty -lib $(ELAB_LIBS); read_slang --top coa_toe $(RTL_INC) -F rtl/coa_toe_$$b.f; tcl syn/elab.tcl" || exit 1; \
+	done
+	@for b in $(BUILDS); do \
+	  echo "elab: yosys, risk gate $$b build"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/risk_gate_$$b.log -p "read_liberty -lib $(ELAB_LIBS); read_slang --top coa_risk_gate $(RTL_INC) -F rtl/coa_risk_gate_$$b.f; tcl syn/elab.tcl coa_risk_gate" || exit 1; \
 	done
 
 model:

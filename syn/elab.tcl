@@ -1,6 +1,12 @@
 # Structural checks after elaboration
 
-yosys hierarchy -check -top coa_toe
+# Take the top from the first argument, the engine by default
+set top coa_toe
+if {$argc > 0} {
+    set top [lindex $argv 0]
+}
+
+yosys hierarchy -check -top $top
 yosys proc
 yosys opt_expr
 yosys opt_clean
