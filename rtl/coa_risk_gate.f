@@ -4,6 +4,7 @@ coa_ram_1r1w.v
 coa_fifo.v
 coa_risk_tables.v
 coa_risk_fields.v
+coa_risk_check_multiply.v
 coa_risk_check.v
 coa_risk_exposure.v
 coa_risk_rate.v

@@ -106,7 +106,7 @@ module coa_risk_gate #(
     wire [31:0] ctx_price_high;
     wire [63:0] ctx_max_notional;
     wire [31:0] ctx_position_limit;
-    wire [63:0] ctx_credit;
+    wire [62:0] ctx_credit;
 
     // Field values
     wire field_touch;
@@ -326,8 +326,7 @@ module coa_risk_gate #(
     );
 
     coa_risk_check #(
-        .SESSION_WIDTH   (SESSION_WIDTH),
-        .INSTRUMENT_WIDTH(INSTRUMENT_WIDTH)
+        .SESSION_WIDTH(SESSION_WIDTH)
     ) u_check (
         .clk                  (clk),
         .rst                  (rst),
@@ -337,8 +336,6 @@ module coa_risk_gate #(
         .cfg_kill             (cfg_kill),
         .cfg_session_kill     (cfg_session_kill),
         .ctx_valid            (ctx_valid),
-        .ctx_instrument       (ctx_instrument),
-        .ctx_side             (ctx_side),
         .ctx_instrument_enable(ctx_instrument_enable),
         .ctx_max_quantity     (ctx_max_quantity),
         .ctx_price_low        (ctx_price_low),
