@@ -129,7 +129,8 @@ module coa_risk_regs #(
     // Register values and fields
     localparam [31:0] ID_VALUE = 32'h434F5247;
     localparam [31:0] BUILD_VALUE = INSTRUMENTS * 65536 + TEMPLATES * 256 + SESSIONS;
-    localparam [15:0] SETTLE_TIME_RESET = 16'd1024;
+    localparam SETTLE_WIDTH = 24;
+    localparam [SETTLE_WIDTH-1:0] SETTLE_TIME_RESET = 24'd1024;
     localparam [15:0] TICK_INCREMENT_RESET = 16'd64;
     localparam [15:0] TICK_MODULUS_RESET = 16'd20625;
     localparam [31:0] INSTRUMENT_FIELD = ((32'd1 << IW) - 32'd1) << DESC_INSTRUMENT_LSB;
@@ -223,8 +224,8 @@ module coa_risk_regs #(
     reg enable_reg;
     reg kill_reg;
     reg settled_reg;
-    reg [15:0] quiet_count_reg;
-    reg [15:0] settle_time_reg;
+    reg [SETTLE_WIDTH-1:0] quiet_count_reg;
+    reg [SETTLE_WIDTH-1:0] settle_time_reg;
     reg [15:0] tick_increment_reg;
     reg [15:0] tick_modulus_reg;
     reg [EVENT_BITS-1:0] events_reg;
@@ -234,7 +235,6 @@ module coa_risk_regs #(
     reg adjust_used_reg;
     reg [8:0] adjust_index_reg;
     reg [63:0] adjust_delta_reg;
-    reg [31:0] delta_low_reg;
     reg [31:0] notional_low_reg;
     reg [31:0] credit_low_reg;
 
@@ -315,8 +315,6 @@ module coa_risk_regs #(
                 decode_word   = HOST_STORE_ADJUST;
                 decode_wdata  = adjust_delta_reg;
             end
-            decode_capture = global_offset == ADDR_ADJUST_DELTA_LO;
-            decode_high = global_offset == ADDR_ADJUST_DELTA_HI;
         end
 
         if (region_desc) begin
@@ -459,7 +457,7 @@ module coa_risk_regs #(
             ADDR_STATUS: begin
                 global_rdata = {28'd0, clearing, enable_reg && settled_reg, settled_reg, draining};
             end
-            ADDR_SETTLE_TIME: global_rdata = {16'd0, settle_time_reg};
+            ADDR_SETTLE_TIME: global_rdata = {{(32 - SETTLE_WIDTH) {1'b0}}, settle_time_reg};
             ADDR_TICK_INCREMENT: global_rdata = {16'd0, tick_increment_reg};
             ADDR_TICK_MODULUS: global_rdata = {16'd0, tick_modulus_reg};
             ADDR_EVENTS: global_rdata = {{(32 - EVENT_BITS) {1'b0}}, events_reg};
@@ -585,11 +583,6 @@ module coa_risk_regs #(
                     axi_state_next = AXI_WRITE_RESPONSE;
                 end else begin
                     rdata_next = region_global ? global_rdata : 32'd0;
-                    if (region_global && decode_capture) begin
-                        capture_valid_next = 1'b1;
-                        capture_addr_next  = axi_addr_reg[19:2] + 18'd1;
-                        capture_data_next  = adjust_delta_reg[63:32];
-                    end
                     rvalid_next = 1'b1;
                     axi_state_next = AXI_READ_RESPONSE;
                 end
@@ -643,10 +636,10 @@ module coa_risk_regs #(
     wire trigger_handshake = s_trig_valid && s_trig_ready;
     wire settle_ready = !draining && !clearing;
     wire quiet = settle_ready && !trigger_handshake;
-    wire [16:0] quiet_count_step = {1'b0, quiet_count_reg} + 17'd1;
+    wire [SETTLE_WIDTH:0] quiet_count_step = {1'b0, quiet_count_reg} + {{SETTLE_WIDTH{1'b0}}, 1'b1};
     wire quiet_reaches = quiet_count_step >= {1'b0, settle_time_reg};
     wire settled_next = settled_reg ||
-        (settle_ready && (quiet ? quiet_reaches : settle_time_reg == 16'd0));
+        (settle_ready && (quiet ? quiet_reaches : settle_time_reg == {SETTLE_WIDTH{1'b0}}));
 
     // Collect the events of this cycle
     wire reject = s_verdict_valid && s_verdict_code >= VERDICT_DISABLED &&
@@ -680,10 +673,10 @@ module coa_risk_regs #(
         events_reg <= (events_reg & ~events_clear) | event_pulses;
         irq_reg <= |(events_reg & irq_enable_reg);
 
-        if (quiet && quiet_count_reg != 16'hFFFF) begin
-            quiet_count_reg <= quiet_count_reg + 16'd1;
+        if (quiet && !(&quiet_count_reg)) begin
+            quiet_count_reg <= quiet_count_step[SETTLE_WIDTH-1:0];
         end else if (!quiet) begin
-            quiet_count_reg <= 16'd0;
+            quiet_count_reg <= {SETTLE_WIDTH{1'b0}};
         end
 
         if (write_control) begin
@@ -691,7 +684,7 @@ module coa_risk_regs #(
             kill_reg   <= axi_wdata_reg[1];
         end
         if (global_write && global_offset == ADDR_SETTLE_TIME) begin
-            settle_time_reg <= axi_wdata_reg[15:0];
+            settle_time_reg <= axi_wdata_reg[SETTLE_WIDTH-1:0];
         end
         if (global_write && global_offset == ADDR_TICK_INCREMENT) begin
             tick_increment_reg <= axi_wdata_reg[15:0];
@@ -713,10 +706,10 @@ module coa_risk_regs #(
             adjust_index_reg <= axi_wdata_reg[8:0];
         end
         if (global_write && global_offset == ADDR_ADJUST_DELTA_LO) begin
-            delta_low_reg <= axi_wdata_reg;
+            adjust_delta_reg[31:0] <= axi_wdata_reg;
         end
         if (global_write && global_offset == ADDR_ADJUST_DELTA_HI) begin
-            adjust_delta_reg <= {axi_wdata_reg, delta_low_reg};
+            adjust_delta_reg[63:32] <= axi_wdata_reg;
         end
         if (local_write && region_instr && instr_word == INSTR_NOTIONAL_LO) begin
             notional_low_reg <= axi_wdata_reg;
@@ -736,7 +729,7 @@ module coa_risk_regs #(
             unit_reg <= UNIT_NONE;
             capture_valid_reg <= 1'b0;
             settled_reg <= 1'b0;
-            quiet_count_reg <= 16'd0;
+            quiet_count_reg <= {SETTLE_WIDTH{1'b0}};
             events_reg <= {EVENT_BITS{1'b0}};
             irq_reg <= 1'b0;
             enable_reg <= 1'b0;
@@ -749,7 +742,6 @@ module coa_risk_regs #(
             adjust_used_reg <= 1'b0;
             adjust_index_reg <= 9'd0;
             adjust_delta_reg <= 64'd0;
-            delta_low_reg <= 32'd0;
             notional_low_reg <= 32'd0;
             credit_low_reg <= 32'd0;
         end

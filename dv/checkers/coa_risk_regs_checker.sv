@@ -3,7 +3,11 @@
 module coa_risk_regs_checker (
     input wire        clk,
     input wire        rst,
+    input wire [19:0] s_axil_awaddr,
+    input wire        s_axil_awvalid,
     input wire        s_axil_awready,
+    input wire [ 3:0] s_axil_wstrb,
+    input wire        s_axil_arvalid,
     input wire        s_axil_wready,
     input wire        s_axil_arready,
     input wire        s_axil_bvalid,
@@ -26,6 +30,8 @@ module coa_risk_regs_checker (
     input wire        request_write
 );
 
+    localparam [17:0] ADJUST_COMMAND_WORD = 18'h00013;
+
     wire request_valid = m_tables_valid || m_exposure_valid || m_rate_valid;
     wire request_ready = (m_tables_valid && m_tables_ready) ||
         (m_exposure_valid && m_exposure_ready) || (m_rate_valid && m_rate_ready);
@@ -42,6 +48,17 @@ module coa_risk_regs_checker (
     one_transfer :
     assert property (@(posedge clk) disable iff (rst)
         $onehot0({s_axil_awready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, request_valid}));
+
+    // Unit requests raised only in the cycle after a handshake, and an adjustment always raised then
+    request_after_handshake :
+    assert property (@(posedge clk) disable iff (rst)
+        $rose(request_valid) |-> $past(
+        (s_axil_awvalid && s_axil_awready) || (s_axil_arvalid && s_axil_arready)
+    ));
+    adjust_after_handshake :
+    assert property (@(posedge clk) disable iff (rst)
+        s_axil_awvalid && s_axil_awready && s_axil_awaddr[19:2] == ADJUST_COMMAND_WORD &&
+        &s_axil_wstrb |=> m_exposure_valid);
 
     // Responses held until taken
     write_response_held :
@@ -69,7 +86,11 @@ endmodule
 bind coa_risk_regs coa_risk_regs_checker u_coa_risk_regs_checker (
     .clk             (clk),
     .rst             (rst),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_awvalid  (s_axil_awvalid),
     .s_axil_awready  (s_axil_awready),
+    .s_axil_wstrb    (s_axil_wstrb),
+    .s_axil_arvalid  (s_axil_arvalid),
     .s_axil_wready   (s_axil_wready),
     .s_axil_arready  (s_axil_arready),
     .s_axil_bvalid   (s_axil_bvalid),

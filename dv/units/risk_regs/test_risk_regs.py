@@ -119,6 +119,8 @@ class Unit:
         self.rng = harness.rng
         self.words = {}
         self.requests = []
+        self.rises = []
+        self.last_valid = 0
         self.outstanding = None
         self.stall_chance = 0.2
         self.max_delay = 5
@@ -144,12 +146,16 @@ class Unit:
 
     def reset(self):
         self.outstanding = None
+        self.last_valid = 0
 
     def step(self, cycle):
         dut = self.harness.dut
         valid = int(getattr(dut, f"m_{self.name}_valid").value)
         done = getattr(dut, f"s_{self.name}_done")
         rdata = getattr(dut, f"s_{self.name}_rdata")
+        if valid and not self.last_valid:
+            self.rises.append(cycle)
+        self.last_valid = valid
 
         # Answer the request held
         if self.outstanding and self.outstanding["done_cycle"] == cycle:
@@ -360,7 +366,7 @@ class RegisterModel:
         self.session_kill = 0
         self.adjust_target = 0
         self.adjust_delta = 0
-        self.held = {"notional": 0, "credit": 0, "delta": 0}
+        self.held = {"notional": 0, "credit": 0}
         self.capture = None
 
     def desc_control_mask(self):
@@ -397,7 +403,7 @@ class RegisterModel:
         if addr == CONTROL:
             self.control = value & 3
         elif addr == SETTLE_TIME:
-            self.settle_time = value & 0xFFFF
+            self.settle_time = value & 0xFFFFFF
         elif addr == TICK_INCREMENT:
             self.tick_increment = value & 0xFFFF
         elif addr == TICK_MODULUS:
@@ -411,9 +417,9 @@ class RegisterModel:
         elif addr == ADJUST_TARGET:
             self.adjust_target = value & 0x800001FF
         elif addr == ADJUST_DELTA_LO:
-            self.held["delta"] = value
+            self.adjust_delta = (self.adjust_delta >> 32) << 32 | value
         elif addr == ADJUST_DELTA_HI:
-            self.adjust_delta = value << 32 | self.held["delta"]
+            self.adjust_delta = value << 32 | (self.adjust_delta & MASK32)
 
     def plan(self, addr, write, value=0):
         """Outcome of a full-strobe access.
@@ -430,8 +436,6 @@ class RegisterModel:
                 return {"kind": "unit", "unit": EXPOSURE, "select": select,
                         "index": self.adjust_target & 0x1FF, "word": STORE_ADJUST,
                         "wdata": self.adjust_delta}
-            if addr == ADJUST_DELTA_HI and not write and hit:
-                return {"kind": "captured", "mask": MASK32}
             if addr == ADJUST_TARGET and write:
                 limit = h.sessions if value >> 31 else 2 * h.instruments
                 if (value & 0x1FF) >= limit:
@@ -532,6 +536,10 @@ async def checked_access(harness, addr, write, value=0):
     if plan["kind"] == "unit":
         assert len(requests) == 1, f"{where}: requests {requests}"
         unit, request = requests[0]
+        handshake = (harness.writes if write else harness.reads)[-1][0]
+        rises = [cycle for cycle in harness.units[unit].rises if cycle > mark]
+        assert rises == [handshake + 1], \
+            f"{where}: handshake in cycle {handshake}, request raised in cycles {rises}"
         expected = {"write": int(write), "select": plan["select"], "index": plan["index"],
                     "word": plan["word"]}
         seen = {name: request[name] for name in expected}
@@ -560,8 +568,6 @@ async def checked_access(harness, addr, write, value=0):
     elif not write and addr < 0x200:
         expected = model.global_read(addr)
         assert data == expected, f"{where}: 0x{data:x}, expected 0x{expected:x}"
-        if addr == ADJUST_DELTA_LO:
-            model.capture = (ADJUST_DELTA_HI, model.adjust_delta >> 32)
     elif not write:
         assert data == 0, f"{where}: reserved word read 0x{data:x}"
     return data
@@ -712,9 +718,12 @@ async def test_table_access(dut):
                 target = 1 << 31 | rng.randrange(harness.sessions)
             else:
                 target = rng.randrange(2 * harness.instruments)
+            # Write either delta word, both in either order, or neither before the command
+            words = rng.choice([[], [ADJUST_DELTA_LO], [ADJUST_DELTA_HI], [ADJUST_DELTA_LO, ADJUST_DELTA_HI],
+                                [ADJUST_DELTA_HI, ADJUST_DELTA_LO]])
             await checked_access(harness, ADJUST_TARGET, 1, target)
-            await checked_access(harness, ADJUST_DELTA_LO, 1, rng.getrandbits(32))
-            await checked_access(harness, ADJUST_DELTA_HI, 1, rng.getrandbits(32))
+            for addr in words:
+                await checked_access(harness, addr, 1, rng.getrandbits(32))
             await checked_access(harness, ADJUST_COMMAND, 1, rng.getrandbits(32))
             continue
         addr = harness.random_address(region)
@@ -813,7 +822,8 @@ async def test_wide_values(dut):
     dut._log.info("low words held until the high word")
 
     # A low read captures the high half, which a later change does not reach
-    for low, unit in [(notional, TABLES), (credit, TABLES), (used, EXPOSURE), (exposure, EXPOSURE)]:
+    pairs = [(notional, TABLES), (credit, TABLES), (used, EXPOSURE), (exposure, EXPOSURE)]
+    for position, (low, unit) in enumerate(pairs):
         await checked_access(harness, low, 0)
         for key in harness.units[unit].words:
             harness.units[unit].words[key] = rng.getrandbits(64)
@@ -825,11 +835,31 @@ async def test_wide_values(dut):
 
         # Another low read in between takes the capture
         await checked_access(harness, low, 0)
-        await checked_access(harness, ADJUST_DELTA_LO, 0)
+        await checked_access(harness, pairs[(position + 1) % len(pairs)][0], 0)
         mark = harness.requests()
         await checked_access(harness, low + 4, 0)
         assert harness.requests() == mark + 1
     dut._log.info("high words captured by low reads")
+
+    # The delta words are plain registers: each write replaces its own half, and reads capture nothing
+    harness.units[EXPOSURE].stall_chance = 0
+    await checked_access(harness, ADJUST_TARGET, 1, 1 << 31)
+    steps = [(ADJUST_DELTA_LO, 0x89ABCDEF), (ADJUST_DELTA_HI, 0x01234567), (ADJUST_DELTA_HI, 0xFEDCBA98),
+             (ADJUST_DELTA_LO, 0x76543210)]
+    for addr, value in steps:
+        await checked_access(harness, addr, 1, value)
+        mark = harness.cycle
+        await checked_access(harness, ADJUST_COMMAND, 1, 0)
+        (unit, request), = harness.requests_since(mark)
+        assert request["wdata"] == harness.model.adjust_delta, \
+            f"delta 0x{request['wdata']:016x} after a write of 0x{addr:05x}"
+    assert harness.model.adjust_delta == 0xFEDCBA9876543210
+    mark = harness.requests()
+    assert await checked_access(harness, ADJUST_DELTA_LO, 0) == 0x76543210
+    await checked_access(harness, ADJUST_DELTA_HI, 1, 0x0BADF00D)
+    assert await checked_access(harness, ADJUST_DELTA_HI, 0) == 0x0BADF00D, "ADJUST_DELTA_HI read a capture"
+    assert harness.requests() == mark, "a delta word reached a unit"
+    dut._log.info("delta words written and read as plain registers")
 
     # Adjustment: one request with the whole delta, answered after the store has taken it
     harness.units[EXPOSURE].max_delay = 12
@@ -847,7 +877,7 @@ async def test_wide_values(dut):
         response = [cycle for cycle in harness.write_responses if cycle > handshake][0]
         assert request["answered"] < response, "ADJUST_COMMAND answered before the store took it"
         if harness.units[EXPOSURE].stall_chance == 0:
-            assert request["cycle"] == handshake + 1, "adjustment not waiting from the cycle after the write"
+            assert request["cycle"] == handshake + 1, "store could not take the adjustment after the write"
         harness.units[EXPOSURE].stall_chance = 0 if trial >= 10 else 0.2
     dut._log.info("adjustments forwarded whole, answered after the store")
 
@@ -1014,9 +1044,10 @@ async def test_counters(dut):
 
 
 def settled_model(harness, first, last, settle_times):
-    """Expected SETTLED per cycle: set once the drain and the clear are over and then SETTLE_TIME cycles
-    pass with no trigger handshake."""
-    run = 0
+    """Expected SETTLED per cycle: set in cycle t + 1 when cycles t - SETTLE_TIME + 1 to t, all after the
+    reset, had no drain, no clear and no trigger handshake. With SETTLE_TIME at 0 cycle t only needs no
+    drain and no clear."""
+    busy = first - 1
     settled = 0
     expected = {}
     for cycle in range(first, last + 1):
@@ -1024,8 +1055,10 @@ def settled_model(harness, first, last, settle_times):
         applied = harness.applied[cycle]
         ready = not applied["draining"] and not applied["clearing"]
         handshake = applied["s_trig_valid"] and applied["s_trig_ready"]
-        run = run + 1 if ready and not handshake else 0
-        if ready and run >= settle_times(cycle):
+        if not ready or handshake:
+            busy = cycle
+        settle_time = settle_times(cycle)
+        if (ready if settle_time == 0 else busy <= cycle - settle_time):
             settled = 1
     return expected
 
@@ -1090,6 +1123,43 @@ async def test_settled(dut):
         status = await harness.read_okay(STATUS)
         assert status == (clearing << 3) | 0b010 | draining, f"STATUS 0x{status:x}"
     dut._log.info("STATUS bits checked")
+
+
+@cocotb.test(timeout_time=200_000 * 3103, timeout_unit="ps")
+async def test_settle_time_wide(dut):
+    """Count a SETTLE_TIME above 16 bits in full, restarted by a handshake."""
+    harness = await setup(dut, 10)
+    rng = harness.rng
+    settle_time = 0x10000 + rng.randint(20, 60)
+    harness.stimulus.append({"draining": 1, "clearing": 1})
+    await harness.reset()
+    first = harness.reset_ends[-1]
+    written = await harness.write_okay(SETTLE_TIME, settle_time)
+    assert await harness.read_okay(SETTLE_TIME) == settle_time
+    control = await harness.write_okay(CONTROL, 1)
+
+    # Drain, clear, one handshake after a short quiet run, then quiet
+    gap = rng.randint(settle_time & 0xFFFF, 200)
+    plan = [{"draining": 1, "clearing": 1}] * 10 + [{"draining": 0, "clearing": 1}] * 20
+    plan += [{"draining": 0, "clearing": 0}] * gap
+    plan += [{"s_trig_valid": 1, "s_trig_ready": 1}, {"s_trig_valid": 0, "s_trig_ready": 0}]
+    harness.stimulus += plan
+    await harness.drain_stimulus()
+    await harness.cycles(settle_time + 8)
+    last = harness.cycle
+
+    expected = settled_model(harness, first, last,
+                             lambda cycle: SETTLE_TIME_RESET if cycle <= written else settle_time)
+    for cycle in range(first, last + 1):
+        enabled = expected[cycle] and cycle > control
+        assert harness.samples[cycle]["cfg_enabled"] == enabled, \
+            f"cycle {cycle}: cfg_enabled {harness.samples[cycle]['cfg_enabled']}"
+    handshake, = [cycle for cycle in range(first, last + 1)
+                  if harness.applied[cycle]["s_trig_valid"] and harness.applied[cycle]["s_trig_ready"]]
+    settled_at = min(cycle for cycle in range(first, last + 1) if expected[cycle])
+    assert settled_at == handshake + settle_time + 1, f"settled in cycle {settled_at}"
+    assert await harness.read_okay(STATUS) == 0b0110
+    dut._log.info("SETTLE_TIME 0x%x: settled %d cycles after the handshake", settle_time, settled_at - handshake)
 
 
 @cocotb.test(**WATCHDOG)
