@@ -28,6 +28,11 @@ module coa_risk_track #(
     input wire [              3:0] s_result_code,
     input wire [SESSION_WIDTH-1:0] s_result_session,
 
+    // Enable and kill bits, live
+    input wire                          cfg_enabled,
+    input wire                          cfg_kill,
+    input wire [(1<<SESSION_WIDTH)-1:0] cfg_session_kill,
+
     // Verdicts
     output wire                      m_verdict_valid,
     output wire [               3:0] m_verdict_code,
@@ -156,14 +161,22 @@ module coa_risk_track #(
     wire verdict_current = verdict_valid && verdict_version == version && !field_touch &&
         age_reg == AGE_VERDICT_FIRST;
     wire verdict_pass = verdict_code == VERDICT_PASS;
-    wire commit_set = deciding && strategy_commit && verdict_current && verdict_pass;
-    wire abort_set = deciding &&
-        (early_abort || strategy_abort || (strategy_commit && verdict_current && !verdict_pass));
+
+    // Turn a held commit into an abort while the gate is disabled or killed
+    wire gate_off = !cfg_enabled || cfg_kill;
+    wire stopped = gate_off || cfg_session_kill[session_reg];
+    wire stop_abort = strategy_commit && stopped;
+
+    wire commit_set = deciding && strategy_commit && !stopped && verdict_current && verdict_pass;
+    wire abort_set = deciding && (early_abort || strategy_abort || stop_abort ||
+        (strategy_commit && verdict_current && !verdict_pass));
 
     // Give a missing early result the disabled code, so the order fails closed
     always @* begin
         if (early_abort) decision_code = early_valid ? early_code : VERDICT_DISABLED;
         else if (strategy_abort) decision_code = VERDICT_STRATEGY_ABORT;
+        else if (gate_off) decision_code = VERDICT_DISABLED;
+        else if (stopped) decision_code = VERDICT_SESSION_KILLED;
         else decision_code = verdict_code;
     end
 

@@ -79,7 +79,6 @@ module coa_risk_track_records #(
     reg [DATA_WIDTH-1:0] match_data;
     reg match_decided;
     reg match_committed;
-    reg match_committed_now;
 
     reg [DEPTH-1:0] valid_next;
     reg [DEPTH-1:0] newest_next;
@@ -128,7 +127,7 @@ module coa_risk_track_records #(
         end
     end
 
-    // Match a final result to the oldest record of its kind
+    // Find the oldest record of the result's kind
     always @* begin
         for (j = 0; j < DEPTH; j = j + 1) begin
             candidate[j] = valid_reg[j] &&
@@ -149,24 +148,24 @@ module coa_risk_track_records #(
         match_data = {DATA_WIDTH{1'b0}};
         match_decided = 1'b0;
         match_committed = 1'b0;
-        match_committed_now = 1'b0;
         for (j = 0; j < DEPTH; j = j + 1) begin
             if (match[j]) begin
                 match_data = match_data | data_now[j];
                 match_decided = match_decided | decided_reg[j];
                 match_committed = match_committed | committed_reg[j];
-                match_committed_now = match_committed_now | committed_now[j];
             end
         end
     end
 
-    wire hit = |match;
-    wire mismatch = hit && (match_data[SESSION_LSB+:SESSION_WIDTH] != result_session ||
-        (result_final_accepted && !match_decided) ||
-        (result_code == ENGINE_COMMITTED && !match_committed));
+    // Leave an accepted record alone until its decision has been forwarded in an earlier cycle,
+    // because the engine gives an accepted order its final result only after the decision
+    wire undecided = |match && result_final_accepted && !match_decided;
+    wire hit = |match && !undecided;
+    wire mismatch = undecided || (hit && (match_data[SESSION_LSB+:SESSION_WIDTH] != result_session ||
+        (result_code == ENGINE_COMMITTED && !match_committed)));
 
-    // Undo a commit forwarded up to this cycle, so a commit add is never left without its undo
-    wire undo = hit && match_committed_now && result_code != ENGINE_COMMITTED;
+    // Undo a forwarded commit
+    wire undo = hit && match_committed && result_code != ENGINE_COMMITTED;
 
     // Take the new order into the first free entry, which can be the one freed this cycle
     wire [COUNT_WIDTH-1:0] count_kept = count_reg - {{(COUNT_WIDTH - 1) {1'b0}}, hit};

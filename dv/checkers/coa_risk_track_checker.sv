@@ -1,6 +1,8 @@
 // Risk gate order tracker checker
 
-module coa_risk_track_checker (
+module coa_risk_track_checker #(
+    parameter SESSION_WIDTH = 6
+) (
     input wire clk,
     input wire rst,
     input wire engine_rst,
@@ -25,6 +27,16 @@ module coa_risk_track_checker (
     input wire       draining,
     input wire       event_decision_drop,
 
+    // Order session and the live enable and kill bits
+    input wire [     SESSION_WIDTH-1:0] s_trig_session,
+    input wire                          cfg_enabled,
+    input wire                          cfg_kill,
+    input wire [(1<<SESSION_WIDTH)-1:0] cfg_session_kill,
+
+    // Decision flops
+    input wire commit_flop,
+    input wire abort_flop,
+
     // Record store
     input wire [2:0] record_count,
     input wire       insert_lost
@@ -39,10 +51,13 @@ module coa_risk_track_checker (
     reg       refused_reg;
     reg       forwarded_reg;
 
+    reg [SESSION_WIDTH-1:0] session_reg;
+
     wire      drain_abort = m_decision_abort && draining;
     wire      tracked_forward = m_decision_commit || (m_decision_abort && !draining);
     wire      shown_refused = order_reg && age_reg == 4'd3 && s_trig_ready && !forwarded_reg;
     wire      shown_accepted = order_reg && age_reg == 4'd3 && !s_trig_ready;
+    wire      stopped = !cfg_enabled || cfg_kill || cfg_session_kill[session_reg];
 
     always @(posedge clk) begin
         if (rst || engine_rst) begin
@@ -57,6 +72,7 @@ module coa_risk_track_checker (
             accepted_reg  <= 1'b0;
             refused_reg   <= 1'b0;
             forwarded_reg <= 1'b0;
+            session_reg   <= s_trig_session;
         end else begin
             if (age_reg != 4'hF) age_reg <= age_reg + 4'd1;
             if (shown_refused) refused_reg <= 1'b1;
@@ -92,6 +108,18 @@ module coa_risk_track_checker (
         tracked_forward |-> order_reg && accepted_reg && !refused_reg && !forwarded_reg && age_reg >= 4'd4);
     commit_after_verdict :
     assert property (@(posedge clk) disable iff (rst) m_decision_commit |-> age_reg >= 4'd9);
+
+    // Neither flop is set in a forward cycle, so nothing reaches the engine twice or in the next handshake
+    flops_clear_after_forward :
+    assert property (@(posedge clk) disable iff (rst) tracked_forward |=> !commit_flop && !abort_flop);
+    quiet_after_forward :
+    assert property (@(posedge clk) disable iff (rst)
+        tracked_forward |=> !m_decision_commit && !m_decision_abort);
+
+    // No commit follows a cycle in which the gate is disabled or killed for the order's session
+    commit_not_stopped :
+    assert property (@(posedge clk) disable iff (rst)
+        order_reg && stopped |=> !commit_flop);
 
     // Exactly one: an accepted order is decided before the engine takes the next trigger
     forward_before_next :
@@ -136,10 +164,17 @@ module coa_risk_track_checker (
         shown_refused && order_start);
     cover_drain_abort :
     cover property (@(posedge clk) drain_abort);
+    cover_kill_meets_commit :
+    cover property (@(posedge clk) disable iff (rst) stopped && m_decision_commit);
+    cover_stop_abort :
+    cover property (@(posedge clk) disable iff (rst)
+        order_reg && accepted_reg && !forwarded_reg && stopped ##1 m_decision_abort);
 
 endmodule
 
-bind coa_risk_track coa_risk_track_checker u_risk_track_checker (
+bind coa_risk_track coa_risk_track_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) u_risk_track_checker (
     .clk                (clk),
     .rst                (rst),
     .engine_rst         (engine_rst),
@@ -162,6 +197,12 @@ bind coa_risk_track coa_risk_track_checker u_risk_track_checker (
     .m_undo_valid       (m_undo_valid),
     .draining           (draining),
     .event_decision_drop(event_decision_drop),
+    .s_trig_session     (s_trig_session),
+    .cfg_enabled        (cfg_enabled),
+    .cfg_kill           (cfg_kill),
+    .cfg_session_kill   (cfg_session_kill),
+    .commit_flop        (commit_reg),
+    .abort_flop         (abort_reg),
     .record_count       (u_records.count_reg),
     .insert_lost        (u_records.insert_lost)
 );

@@ -12,10 +12,11 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[1]))
 
-from track_env import CheckStandIn, Engine, Env, Strategy  # noqa: E402
-from track_model import COMMITTED, DISABLED, PASS, STRATEGY_ABORT  # noqa: E402
+from track_env import CheckStandIn, Config, Engine, Env, Strategy  # noqa: E402
+from track_model import COMMITTED, DISABLED, PASS, SESSION_KILLED, STRATEGY_ABORT  # noqa: E402
 
 QUANTITY = 7
+PRICE = 8
 
 # Fail a test that runs past 40,000 cycles
 WATCHDOG = {"timeout_time": 40_000 * 3103, "timeout_unit": "ps"}
@@ -253,8 +254,9 @@ async def test_reset_stale_results(dut):
     assert tracked(env)[-1].forwarded == ("commit", after.handshake + 9)
     dut._log.info("%d drain aborts, stale results dropped and one matched with the wrong session", len(drains))
 
-    # A stale abort result meets a new order that is still undecided
+    # A stale abort result meets a new order that is still undecided, and the order keeps its record
     base = env.cycle
+    mismatches = len(event_cycles(env, "event_mismatch"))
     env.strategy.script = [dict(at=base + 2, session=3, decisions=[(0, "commit")]),
                            dict(at=base + 12, session=3, decisions=[(0, "commit")]),
                            dict(at=base + 30, session=3, decisions=[(80, "commit")])]
@@ -264,10 +266,13 @@ async def test_reset_stale_results(dut):
     line, staged, after = env.engine.orders[-3:]
     assert staged.final != COMMITTED and staged.issued
     assert after.handshake < staged.end + 2 < after.decision[1], "new order decided before the stale result"
-    assert event_cycles(env, "event_mismatch")[-1] == staged.end + 3
-    assert event_cycles(env, "event_result_drop")[-2:] == [line.end + 3, after.end + 3]
+    assert event_cycles(env, "event_mismatch")[mismatches:] == [staged.end + 3], (
+        f"mismatches in cycles {event_cycles(env, 'event_mismatch')[mismatches:]}")
+    assert event_cycles(env, "event_result_drop")[-2:] == [line.end + 3, staged.end + 3], (
+        f"result drops in cycles {event_cycles(env, 'event_result_drop')[-2:]}")
     assert tracked(env)[-1].forwarded == ("commit", after.handshake + 81)
-    dut._log.info("stale abort result matched to an undecided order")
+    assert tracked(env)[-1].result == (after.end + 2, after.final), f"own result {tracked(env)[-1].result}"
+    dut._log.info("stale abort result dropped at an undecided order, which later took its own result")
 
     # A stale commit result meets a new order that was aborted
     base = env.cycle
@@ -280,6 +285,188 @@ async def test_reset_stale_results(dut):
     assert staged.final == COMMITTED and after.decision == ("abort", after.handshake + 4)
     assert event_cycles(env, "event_mismatch")[-1] == staged.end + 3
     dut._log.info("stale commit result matched to an aborted order")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_stale_result_undecided(dut):
+    """A stale COMMITTED result in the first cycles of a new order is dropped while that order is undecided."""
+    env = directed_env(dut, 24)
+    env.pause_after_reset = False
+
+    # Cycle of the new order that sees the stale result, and the new order's own decision
+    cases = [(k, "commit") for k in range(2, 10)] + [(3, "disabled"), (4, "disabled"), (5, "disabled")]
+    await env.start()
+    for k, kind in cases:
+        base = env.cycle
+        beats = 12 + k
+        env.engine.beats = (beats, beats)
+        env.strategy.script = [dict(at=base + 2, session=1, decisions=[(0, "commit")]),
+                               dict(at=base + 18, session=2, decisions=[(0, "commit")])]
+        env.check.script = [{}, {}]
+        env.config.windows = []
+        env.reset_gate(base + 14, 3)
+
+        # Before SETTLED the effective enable is low, so the trigger-time check fails as well
+        if kind == "disabled":
+            env.check.script[1] = dict(early_fail=True, early_code=DISABLED)
+            env.config.add(base + 14, base + 30, enabled=0)
+        drops = len(event_cycles(env, "event_result_drop"))
+        mismatches = len(event_cycles(env, "event_mismatch"))
+        await env.run_until_quiet(limit=400)
+
+        old, new = env.engine.orders[-2:]
+        stale = old.end + 2
+        assert old.final == COMMITTED and new.handshake == base + 18 and stale == new.handshake + k, (
+            f"stale result in cycle {stale - new.handshake} of the new order")
+        order = tracked(env)[-1]
+        assert order.start == new.handshake
+        got_drops = event_cycles(env, "event_result_drop")[drops:]
+        got_mismatches = event_cycles(env, "event_mismatch")[mismatches:]
+
+        # The new order gets its own decision, and its own result unless it was decided before the stale one
+        if kind == "disabled":
+            assert order.forwarded == ("abort", new.handshake + 4) and order.code == DISABLED, (
+                f"cycle {k}: new order took {order.forwarded} with verdict {order.code}")
+        else:
+            assert order.forwarded == ("commit", new.handshake + 9), f"cycle {k}: new order took {order.forwarded}"
+        assert new.decisions == 1, f"cycle {k}: the engine took {new.decisions} decisions"
+        undecided = 3 <= k and order.forwarded[1] >= stale
+        if undecided or k < 3:
+            assert order.result == (new.end + 2, new.final), f"cycle {k}: own result {order.result}"
+            assert got_drops == [stale + 1], f"cycle {k}: result drops in cycles {got_drops}"
+            assert got_mismatches == ([stale + 1] if undecided else []), (
+                f"cycle {k}: mismatches in cycles {got_mismatches}")
+        else:
+            assert order.result == (stale, COMMITTED), f"cycle {k}: record took {order.result}"
+            assert got_drops == [new.end + 3] and got_mismatches == [stale + 1], (
+                f"cycle {k}: result drops in cycles {got_drops}, mismatches in {got_mismatches}")
+        dut._log.info("stale COMMITTED result in cycle %d of an order that takes a %s: %s", k,
+                      "commit" if kind == "commit" else "DISABLED abort",
+                      "dropped as undecided" if undecided else "dropped with no accepted record" if k < 3
+                      else "matched to the decided record")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_kill_stops_held_commit(dut):
+    """A disable or a kill turns a held commit into an abort in the next cycle, from cycle 4."""
+    env = directed_env(dut, 25)
+    code = QUANTITY
+    cases = [
+        dict(name="global kill while held", decisions=[(0, "commit")], stop=(6, 7, "kill"),
+             expect=("abort", 7, DISABLED)),
+        dict(name="disable while held", decisions=[(0, "commit")], stop=(5, 30, "disable"),
+             expect=("abort", 6, DISABLED)),
+        dict(name="session kill while held", decisions=[(0, "commit")], stop=(7, 30, "session"),
+             expect=("abort", 8, SESSION_KILLED)),
+        dict(name="session and global kill", decisions=[(0, "commit")], stop=(7, 30, "session kill"),
+             expect=("abort", 8, DISABLED)),
+        dict(name="session kill and disable", decisions=[(0, "commit")], stop=(7, 30, "session disable"),
+             expect=("abort", 8, DISABLED)),
+        dict(name="kill from cycle 1", decisions=[(0, "commit")], stop=(1, 12, "kill"),
+             expect=("abort", 4, DISABLED)),
+        dict(name="session kill in cycle 3 only", decisions=[(0, "commit")], stop=(3, 3, "session"),
+             expect=("abort", 4, SESSION_KILLED)),
+        dict(name="kill in the commit cycle", decisions=[(6, "commit")], stop=(6, 6, "kill"),
+             expect=("abort", 7, DISABLED)),
+        dict(name="kill with a failing verdict", decisions=[(0, "commit")], stop=(8, 8, "kill"),
+             codes={0: code}, expect=("abort", 9, DISABLED)),
+        dict(name="kill of a masked commit", decisions=[(0, "commit")], stop=(9, 9, "kill"), touch=(9,),
+             expect=("abort", 10, DISABLED)),
+        dict(name="strategy abort while killed", decisions=[(5, "abort")], stop=(3, 12, "kill"),
+             expect=("abort", 6, STRATEGY_ABORT)),
+        dict(name="trigger-time failure while killed", decisions=[(0, "commit")], stop=(1, 12, "kill"), early=4,
+             expect=("abort", 4, 4)),
+        dict(name="kill cleared by cycle 3", decisions=[(0, "commit")], stop=(1, 2, "kill"),
+             expect=("commit", 9, PASS)),
+        dict(name="kill cleared before the commit", decisions=[(7, "commit")], stop=(4, 6, "kill"),
+             expect=("commit", 9, PASS)),
+        dict(name="disable cleared before a late commit", decisions=[(12, "commit")], stop=(4, 10, "disable"),
+             expect=("commit", 13, PASS)),
+        dict(name="kill in the forward cycle", decisions=[(0, "commit")], stop=(9, 20, "kill"),
+             expect=("commit", 9, PASS)),
+        dict(name="kill of every other session", decisions=[(0, "commit")], stop=(1, 30, "others"),
+             expect=("commit", 9, PASS)),
+    ]
+    at = 2
+    for index, case in enumerate(cases):
+        session = index % env.sessions
+        env.strategy.script.append(dict(at=at, session=session, decisions=case["decisions"]))
+        env.check.script.append(order_plan(case))
+        first, last, kind = case["stop"]
+        mask = 1 << session
+        if kind == "others":
+            mask = ((1 << env.sessions) - 1) ^ mask
+        env.config.add(at + first, at + last, enabled=int("disable" not in kind), kill=int("kill" in kind.split()),
+                       session_kill=mask if kind.split()[0] in ("session", "others") else 0)
+        case["start"] = at
+        at += 45
+    await env.start()
+    await env.run_until_quiet(limit=at + 200)
+
+    orders = tracked(env)
+    assert len(orders) == len(cases), f"{len(orders)} orders tracked"
+    for order, case, engine_order in zip(orders, cases, env.engine.orders):
+        assert order.start == case["start"], f"{case['name']}: handshake in cycle {order.start}"
+        kind, cycle, verdict = case["expect"]
+        assert order.forwarded == (kind, order.start + cycle), (
+            f"{case['name']}: forwarded {order.forwarded[0]} in cycle {order.forwarded[1] - order.start}, "
+            f"expected {kind} in cycle {cycle}")
+        assert order.code == verdict, f"{case['name']}: verdict {order.code}, expected {verdict}"
+        assert engine_order.decision[0] == kind and engine_order.decisions == 1, (
+            f"{case['name']}: the engine took {engine_order.decisions} decisions, {engine_order.decision}")
+        dut._log.info("%s: %s in cycle %d, verdict %d", case["name"], kind, cycle, verdict)
+    stops = sum(case["expect"][2] in (DISABLED, SESSION_KILLED) and "failure" not in case["name"] for case in cases)
+    assert env.model.stops == stops, f"{env.model.stops} commits stopped, expected {stops}"
+    assert env.check_decided() == len(orders)
+
+
+@cocotb.test(**WATCHDOG)
+async def test_no_second_forward(dut):
+    """Nothing is forwarded in the cycle after a forward, which is the earliest handshake of the next order."""
+    env = directed_env(dut, 26)
+    code = PRICE
+    cases = [
+        dict(name="commit with passing verdicts after it", decisions=[(0, "commit")], forward=("commit", 9)),
+        dict(name="commit with a kill in its cycle", decisions=[(0, "commit")], stop=(9, 12),
+             forward=("commit", 9)),
+        dict(name="trigger-time failure with a held commit and a kill", decisions=[(0, "commit")], early=3,
+             stop=(3, 6), forward=("abort", 4)),
+        dict(name="strategy abort", decisions=[(0, "abort")], forward=("abort", 4)),
+        dict(name="kill abort with the kill held", decisions=[(0, "commit")], stop=(6, 9), forward=("abort", 7)),
+        dict(name="failing verdict", decisions=[(0, "commit")], codes={0: code}, forward=("abort", 9)),
+        dict(name="commit after a masked one", decisions=[(0, "commit")], touch=(9,), forward=("commit", 17)),
+    ]
+
+    # Present the next trigger from cycle 1, so it meets the engine's ready in its first cycle
+    at = 2
+    for case in cases:
+        env.strategy.script.append(dict(at=at, decisions=case["decisions"]))
+        env.check.script.append(order_plan(case))
+        env.strategy.script.append(dict(at=at + 1, decisions=[(0, "abort")]))
+        env.check.script.append({})
+        if "stop" in case:
+            first, last = case["stop"]
+            env.config.add(at + first, at + last, kill=1)
+        case["start"] = at
+        at += 60
+    await env.start()
+    await env.run_until_quiet(limit=at + 200)
+
+    orders = tracked(env)
+    assert len(orders) == 2 * len(cases), f"{len(orders)} orders tracked"
+    forwards = set(event_cycles(env, "m_decision_commit")) | set(event_cycles(env, "m_decision_abort"))
+    for index, case in enumerate(cases):
+        first, second = orders[2 * index:2 * index + 2]
+        kind, cycle = case["forward"]
+        assert first.start == case["start"] and first.forwarded == (kind, first.start + cycle), (
+            f"{case['name']}: forwarded {first.forwarded}")
+        assert second.start == first.start + cycle + 1, (
+            f"{case['name']}: next handshake in cycle {second.start - first.start}")
+        assert second.start not in forwards, f"{case['name']}: decision forwarded in the next handshake cycle"
+        assert second.forwarded == ("abort", second.start + 4), f"{case['name']}: next order took {second.forwarded}"
+        dut._log.info("%s: %s in cycle %d, next handshake in cycle %d with nothing forwarded", case["name"], kind,
+                      cycle, cycle + 1)
+    assert env.check_decided() == len(orders)
 
 
 @cocotb.test(**WATCHDOG)
@@ -373,6 +560,7 @@ async def random_run(dut, seed, cycles, gate_resets, engine_resets, dense=False)
     else:
         env.engine = Engine(random.Random(seed + 1), refuse=0.2, beats=(14, 60), stall=0.3, forced=0.1,
                             noise=0.01)
+    env.config = Config(random.Random(seed + 4), env.sessions, stop=0.004)
     await env.start()
     rng = random.Random(seed + 5)
     for _ in range(gate_resets):
@@ -385,6 +573,7 @@ async def random_run(dut, seed, cycles, gate_resets, engine_resets, dense=False)
     assert counts["commits"] > cycles // 80 and counts["aborts"] > cycles // 400, env.summary()
     assert counts["undos"] > 0 and counts["masked"] > 0 and counts["refusals"] > 0, env.summary()
     assert counts["true_matches"] > cycles // 100, env.summary()
+    assert env.model.stops > 0, env.summary()
     checked = env.check_decided()
     dut._log.info("seed %d: %s, %d orders checked against the engine", seed, env.summary(), checked)
     return env

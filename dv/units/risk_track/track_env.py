@@ -13,9 +13,9 @@ FINAL_LIMIT = 5
 
 INPUTS = ("rst", "engine_rst", "s_trig_valid", "s_trig_ready", "s_trig_session", "s_trig_template",
           "s_decision_commit", "s_decision_abort", "s_result_valid", "s_result_code", "s_result_session",
-          "field_touch", "ctx_valid", "ctx_instrument", "ctx_side", "early_valid", "early_fail",
-          "early_code", "verdict_valid", "verdict_code", "verdict_version", "verdict_quantity",
-          "verdict_notional", "version")
+          "cfg_enabled", "cfg_kill", "cfg_session_kill", "field_touch", "ctx_valid", "ctx_instrument",
+          "ctx_side", "early_valid", "early_fail", "early_code", "verdict_valid", "verdict_code",
+          "verdict_version", "verdict_quantity", "verdict_notional", "version")
 
 FIELDS = {
     "m_verdict_valid": ("m_verdict_code", "m_verdict_session", "m_verdict_template"),
@@ -236,6 +236,54 @@ class Strategy:
             self.add(cycle + at + self.rng.randint(0, 6), self.rng.choice(["commit", "abort"]))
 
 
+class Config:
+    """Live enable and kill bits from scripted windows, and random stretches of a disable or a kill.
+
+    Outside the windows the kill bits of sessions other than the newest order's are random, so a
+    kill of another session must never reach the order.
+    """
+
+    def __init__(self, rng, sessions, stop=0.0, length=(1, 40), noise=True):
+        self.rng = rng
+        self.sessions = sessions
+        self.stop = stop
+        self.length = length
+        self.noise = noise
+        self.windows = []
+        self.until = -1
+        self.bits = {}
+
+    def add(self, first, last, enabled=1, kill=0, session_kill=0):
+        """Apply the bits in cycles first to last."""
+        bits = dict(cfg_enabled=enabled, cfg_kill=kill, cfg_session_kill=session_kill)
+        self.windows.append((first, last, bits))
+
+    def drive(self, cycle, session):
+        rng = self.rng
+        values = dict(cfg_enabled=1, cfg_kill=0, cfg_session_kill=0)
+        if self.noise:
+            values["cfg_session_kill"] = rng.getrandbits(self.sessions)
+            if session is not None:
+                values["cfg_session_kill"] &= ~(1 << session)
+
+        # Start a random stretch, often on the newest order's session
+        if self.stop and cycle > self.until and rng.random() < self.stop:
+            low, high = self.length
+            self.until = cycle + rng.randint(low, high) - 1
+            kind = rng.choice(["disable", "kill", "both", "session", "session"])
+            mask = 1 << (session if session is not None and rng.random() < 0.7 else rng.randrange(self.sessions))
+            self.bits = dict(cfg_enabled=int(kind not in ("disable", "both")), cfg_kill=int(kind in ("kill", "both")),
+                             cfg_session_kill=mask if kind in ("session", "both") else 0)
+        windows = [bits for first, last, bits in self.windows if first <= cycle <= last]
+        if cycle <= self.until:
+            windows.append(self.bits)
+        for bits in windows:
+            values["cfg_enabled"] &= bits["cfg_enabled"]
+            values["cfg_kill"] |= bits["cfg_kill"]
+            values["cfg_session_kill"] |= bits["cfg_session_kill"]
+        return values
+
+
 class CheckStandIn:
     """Table, field and check outputs for the tracker, from a plan per tracked order.
 
@@ -348,7 +396,7 @@ class CheckStandIn:
 class Env:
     """Drives coa_risk_track from engine, strategy and check models and compares with the model."""
 
-    def __init__(self, dut, seed, engine=None, strategy=None, check=None):
+    def __init__(self, dut, seed, engine=None, strategy=None, check=None, config=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log
@@ -358,6 +406,7 @@ class Env:
         self.engine = engine or Engine(random.Random(seed + 1))
         self.strategy = strategy or Strategy(random.Random(seed + 2), self.sessions, self.templates)
         self.check = check or CheckStandIn(random.Random(seed + 3), self.instruments)
+        self.config = config or Config(random.Random(seed + 4), self.sessions)
         self.model = TrackModel()
         self.cycle = 0
         self.resets = set()
@@ -407,6 +456,8 @@ class Env:
         values["s_result_valid"] = int(result is not None)
         values["s_result_code"] = result["code"] if result else self.rng.randrange(16)
         values["s_result_session"] = result["session"] if result else self.rng.randrange(self.sessions)
+        newest = self.model.newest
+        values.update(self.config.drive(cycle, newest.session if newest is not None else None))
         start, order_open = self.model.peek(values)
         values.update(self.check.drive(cycle, start, order_open, self.model.commit_flop()))
         return values, result
@@ -526,7 +577,7 @@ class Env:
 
     def summary(self):
         return ", ".join(f"{name} {value}" for name, value in self.counts.items()) + \
-            f", most records {self.model.max_records}"
+            f", stopped commits {self.model.stops}, most records {self.model.max_records}"
 
     async def run_until_quiet(self, limit=3000):
         """Run until the engine has no order in flight, no result waits and no decision is planned."""

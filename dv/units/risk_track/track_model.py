@@ -2,6 +2,7 @@
 
 PASS = 0
 DISABLED = 1
+SESSION_KILLED = 2
 STRATEGY_ABORT = 12
 
 COMMITTED = 0
@@ -36,6 +37,7 @@ class Order:
         self.forwarded = None
         self.commit_values = None
         self.code = None
+        self.result = None
 
     def age(self, cycle):
         return cycle - self.start
@@ -56,6 +58,7 @@ class TrackModel:
         self.reset_state()
         self.max_records = 0
         self.reuses = 0
+        self.stops = 0
         self.log = []
 
     def reset_state(self):
@@ -82,6 +85,15 @@ class TrackModel:
         if newest is not None and newest.flop is not None and newest.flop[0] == "commit":
             return newest.flop
         return None
+
+    @staticmethod
+    def stopped(inp, session):
+        """Return the abort code of a disabled or killed gate for the session, or 0."""
+        if not inp["cfg_enabled"] or inp["cfg_kill"]:
+            return DISABLED
+        if inp["cfg_session_kill"] >> session & 1:
+            return SESSION_KILLED
+        return 0
 
     def step(self, inp):
         """Apply one cycle and return the outputs expected in it."""
@@ -150,10 +162,14 @@ class TrackModel:
             if (active and not start and newest.open_at(cycle) and newest.outcome == "accepted"):
                 age = newest.age(cycle)
                 early_failed = not inp["early_valid"] or inp["early_fail"]
+                stop = self.stopped(inp, newest.session)
                 if age == READY_SHOWN and early_failed:
                     flop = ("abort", inp["early_code"] if inp["early_valid"] else DISABLED)
                 elif newest.strategy is not None and newest.strategy[0] == "abort":
                     flop = ("abort", STRATEGY_ABORT)
+                elif newest.strategy is not None and stop:
+                    flop = ("abort", stop)
+                    self.stops += 1
                 elif (newest.strategy is not None and age >= FIRST_VERDICT and inp["verdict_valid"]
                       and inp["verdict_version"] == inp["version"] and not inp["field_touch"]):
                     if inp["verdict_code"] == PASS:
@@ -165,7 +181,7 @@ class TrackModel:
             newest.instrument = inp["ctx_instrument"]
             newest.side = inp["ctx_side"]
 
-        # Match a final result
+        # Match a final result, never to a record whose decision is not yet forwarded
         matched = None
         full = len(self.records) == TRACK_DEPTH
         if engine_rst:
@@ -176,17 +192,19 @@ class TrackModel:
         final = code in (COMMITTED, ABORTED) or code in REFUSED_CODES
         if inp["s_result_valid"] and final:
             want = "accepted" if code in (COMMITTED, ABORTED) else "refused"
-            for record in self.records:
-                if record.outcome == want:
-                    matched = record
-                    break
+            oldest = next((record for record in self.records if record.outcome == want), None)
+            undecided = (want == "accepted" and oldest is not None
+                         and (oldest.forwarded is None or oldest.forwarded[1] >= cycle))
+            if undecided:
+                registered["event_mismatch"] = 1
+            else:
+                matched = oldest
             if matched is None:
                 registered["event_result_drop"] = 1
             else:
                 self.records.remove(matched)
-                decided = matched.forwarded is not None and matched.forwarded[1] < cycle
+                matched.result = (cycle, code)
                 if (matched.session != inp["s_result_session"]
-                        or (want == "accepted" and not decided)
                         or (code == COMMITTED and not matched.commit_forwarded_before(cycle))):
                     registered["event_mismatch"] = 1
                 if matched.commit_values is not None and code != COMMITTED:
