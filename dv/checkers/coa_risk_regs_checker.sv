@@ -52,9 +52,8 @@ module coa_risk_regs_checker (
     // Unit requests raised only in the cycle after a handshake, and an adjustment always raised then
     request_after_handshake :
     assert property (@(posedge clk) disable iff (rst)
-        $rose(request_valid) |-> $past(
-        (s_axil_awvalid && s_axil_awready) || (s_axil_arvalid && s_axil_arready)
-    ));
+        $rose(request_valid) |-> $past(s_axil_awvalid && s_axil_awready) ||
+        $past(s_axil_arvalid && s_axil_arready));
     adjust_after_handshake :
     assert property (@(posedge clk) disable iff (rst)
         s_axil_awvalid && s_axil_awready && s_axil_awaddr[19:2] == ADJUST_COMMAND_WORD &&
