@@ -529,8 +529,10 @@ forwarded and no undo arises, so a result matched to the wrong record
 changes only the counters, and every record is freed by the time the
 count ends. Precisely, ``SETTLED`` is set in cycle t + 1 when cycles t -
 ``SETTLE_TIME`` + 1 to t had no drain, no clear and no trigger
-handshake. Once set, it stays set until the next reset of the gate, and
-an engine reset does not clear it. The rule holds
+handshake. With ``SETTLE_TIME`` at 0, ``SETTLED`` is set in the cycle
+after the first cycle with no drain and no clear. Once set, it stays set
+until the next reset of the gate, and an engine reset does not clear
+it. The rule holds
 when every order has its result within ``SETTLE_TIME`` cycles of its
 handshake, and every order from before the reset within ``SETTLE_TIME``
 cycles of the drain's end. A Coari-TOE order can wait behind one
@@ -583,7 +585,9 @@ new value. There is one held low word for each kind of register (the
 maximum notional and the credit), whatever entry it was written to, so
 write the two words of one register back to back. Reading the low word
 of a 64-bit value captures its high word, and the next read of that high
-word returns the captured half.
+word returns the captured half. One high word is held at a time, and
+reading another low word replaces it. The adjustment delta words are
+read as they stand.
 
 .. list-table::
    :header-rows: 1
