@@ -198,23 +198,23 @@ sum (``DESC_*`` in ``coa_defs.vh``).
        lands. While it is up, the write waits only for the slots in use
        when it rose (until their ``use_valid`` bit falls or their address
        changes) and for handshakes on the template
-   * - ``arb_rd_*``
-     - arbiter header read. ``arb_rd_en`` and the address are held until
-       ``arb_rd_grant`` (combinational, low in a cycle where launch reads
+   * - ``s_arb_rd_*``
+     - arbiter header read. ``s_arb_rd_en`` and the address are held until
+       ``s_arb_rd_grant`` (combinational, low in a cycle where launch reads
        the header memory or an accepted header write waits for it). Data
        in the cycle after the grant
-   * - ``rtx_hdr_rd_*``
-     - retransmit builder header read, same contract as ``arb_rd_*``.
-       When both wait, ``arb_rd_*`` is granted first
-   * - ``hdr_wr_*``
+   * - ``s_rtx_hdr_rd_*``
+     - retransmit builder header read, same contract as ``s_arb_rd_*``.
+       When both wait, ``s_arb_rd_*`` is granted first
+   * - ``s_hdr_wr_*``
      - control writes header words at open, valid/ready
-   * - ``host_*``
+   * - ``s_host_*``
      - host access through control, valid/ready, one response per
        request (writes too). The store takes one read and one write at a
        time. A read is answered while a write waits, and a write is
        answered only when no read is outstanding. A write to
-       ``DESC_STATUS`` changes nothing and never waits. ``host_addr`` is
-       ``{session, template, word}``. With ``host_desc`` set, word bit 0
+       ``DESC_STATUS`` changes nothing and never waits. ``s_host_addr`` is
+       ``{session, template, word}``. With ``s_host_desc`` set, word bit 0
        selects ``DESC`` (0) or ``DESC_STATUS`` (1). Read data for
        ``DESC`` uses the register layout of the interface specification
 
@@ -283,7 +283,7 @@ ports follow those of launch.
        ``tap_last`` the frame's last beat, with ``tap_commit`` when that
        frame advances SND.NXT. The tap is registered, one cycle after the
        transfer
-   * - ``fin_req_*``
+   * - ``s_fin_req_*``
      - control asks for a FIN (valid/ready). Launch sends it once the
        session has no order in flight and a credit of at least 1. It
        writes SND.NXT + 1 with ``nxt_wr_fin`` and pulses ``fin_done_*``.
@@ -345,7 +345,7 @@ Retransmission
 bytes to ring alignment and writes whole words, merging the first word of
 an order with its copy of the session's partly filled last word. It
 updates that copy only from a frame whose ``tap_commit`` is set. Tap writes
-always win the memory port. Host reads (``host_*``, valid/ready with one
+always win the memory port. Host reads (``s_host_*``, valid/ready with one
 response each) take the free cycles first, and the builder reads in the
 cycles that are left.
 
@@ -409,7 +409,8 @@ are for ``SESSION_WIDTH`` = SW.
      - in
      - 11
      - ``BG_CAP`` in bytes. Values below 64 count as 64
-   * - ``hdr_rd_en``, ``hdr_rd_addr``, ``hdr_rd_grant``, ``hdr_rd_data``
+   * - ``m_hdr_rd_en``, ``m_hdr_rd_addr``, ``m_hdr_rd_grant``,
+       ``m_hdr_rd_data``
      - out, out, in, in
      - 1, SW + 4, 1, 32
      - header template read ``{session, word}``, held until granted, with
@@ -448,8 +449,8 @@ frame's first beat. ``fast_valid`` pulses in the cycle after ``sent_valid``
 of a data segment planned as a fast retransmit, and two cycles after the
 resolver applies a fast retransmit of a lone FIN (three when that meets
 a data segment's report). A third duplicate ACK during a go-back never
-pulses it. Every output comes from a register except ``hdr_rd_en`` and
-``hdr_rd_addr``, which follow the builder state, and ``offer_session``,
+pulses it. Every output comes from a register except ``m_hdr_rd_en`` and
+``m_hdr_rd_addr``, which follow the builder state, and ``offer_session``,
 which is the session register of the slot being sent. Because a frame's
 first-beat report comes before its last beat is transferred, no
 ``sent_*`` or ``ack_sent_*`` report of a frame follows the cycle in which
@@ -1008,7 +1009,7 @@ start with a same-cycle ``nxt_wr_*`` forwarded.
    * - ``pending``
      - per session, a request is pending or its frame is being built
        or sent
-   * - ``hdr_rd_*``
+   * - ``m_hdr_rd_*``
      - header template reads through the template store's arbiter port
    * - ``cfg_bg_cap``
      - background frame cap
@@ -1180,12 +1181,12 @@ three modules together.
      - Job
    * - ``coa_ctrl_regs``
      - AXI4-Lite, the address decode, and the forwarding of host accesses
-       to the template store (``tpl_*``), the rings (``ring_*``), the
+       to the template store (``m_tpl_*``), the rings (``m_ring_*``), the
        session table, the counters and the command sequencer. It contains
        ``coa_ctrl_config`` (the configuration and open registers and the
        global read mux)
    * - ``coa_ctrl_cmd``
-     - the open, close and abort sequence and the ``hdr_wr_*`` and
+     - the open, close and abort sequence and the ``m_hdr_wr_*`` and
        ``init_*`` writes. It contains ``coa_ctrl_open`` (header words,
        constant sums and window clamps of an open) and ``coa_ctrl_state``
        (the table port owner, the connection state machine, the pending
@@ -1226,8 +1227,8 @@ Ports besides those of the other units' contracts:
      - with ``result_*``, counted in ``BYTES_COMMITTED``, and launch's
        ``m_result_order_forced``, which keeps a final ``ABORTED`` out of
        ``ORDERS_ABORTED``
-   * - ``fin_req_*``
-     - one FIN request at a time, held until ``fin_req_ready`` unless the
+   * - ``m_fin_req_*``
+     - one FIN request at a time, held until ``m_fin_req_ready`` unless the
        session is reset. It then falls in the cycle of the ``reset_valid``
        pulse
 
@@ -1301,7 +1302,7 @@ come in cycle n + 2, and a SYN, FIN or RST request in cycle n + 3, so a
 session reset always precedes its RST request by one cycle.
 
 Close sets the closing flag with a state write and the session's pending
-FIN bit. The lowest pending session is offered on ``fin_req_*``. Its
+FIN bit. The lowest pending session is offered on ``m_fin_req_*``. Its
 ``fin_done`` moves ESTABLISHED to FIN_WAIT_1 and CLOSE_WAIT to LAST_ACK,
 and ``REQUEST_FIN`` follows. A session that has become CLOSED in the
 meantime ignores its ``fin_done``. Every change to CLOSED clears the
@@ -1492,7 +1493,7 @@ counter's pending count, which a read adds and a clear drops, so it
 never waits for the pending counts. It therefore waits at most
 15 + 5 x (2 + 3 + 1 + 1 + 1) = 55 cycles, the renewals and every
 operation of five full queues, however busy the sources are, and it is
-answered at most 59 cycles after ``host_valid`` is raised, in both
+answered at most 59 cycles after ``s_host_valid`` is raised, in both
 builds. A result in the cycle that the count is taken stays pending for
 later.
 

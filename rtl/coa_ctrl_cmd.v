@@ -26,9 +26,9 @@ module coa_ctrl_cmd #(
     input wire [31:0] open_isn,
 
     // Status reads through the table port
-    input  wire                     status_request,
-    input  wire [SESSION_WIDTH-1:0] status_session,
-    output wire                     status_take,
+    input  wire                     s_status_request,
+    input  wire [SESSION_WIDTH-1:0] s_status_session,
+    output wire                     s_status_take,
     output wire [              3:0] present_state,
     output wire                     present_closing,
 
@@ -64,9 +64,9 @@ module coa_ctrl_cmd #(
     input wire [              1:0] expire_code,
 
     // Launch
-    output wire                       fin_req_valid,
-    input  wire                       fin_req_ready,
-    output wire [  SESSION_WIDTH-1:0] fin_req_session,
+    output wire                       m_fin_req_valid,
+    input  wire                       m_fin_req_ready,
+    output wire [  SESSION_WIDTH-1:0] m_fin_req_session,
     input  wire                       fin_done_valid,
     input  wire [  SESSION_WIDTH-1:0] fin_done_session,
     output wire                       reset_valid,
@@ -83,10 +83,10 @@ module coa_ctrl_cmd #(
     input  wire [(1<<SESSION_WIDTH)-1:0] bg_pending,
 
     // Header template writes
-    output wire                     hdr_wr_valid,
-    input  wire                     hdr_wr_ready,
-    output wire [SESSION_WIDTH+3:0] hdr_wr_addr,
-    output wire [             31:0] hdr_wr_data,
+    output wire                     m_hdr_wr_valid,
+    input  wire                     m_hdr_wr_ready,
+    output wire [SESSION_WIDTH+3:0] m_hdr_wr_addr,
+    output wire [             31:0] m_hdr_wr_data,
 
     // Session events to the counters
     output wire                     note_valid,
@@ -179,9 +179,9 @@ module coa_ctrl_cmd #(
         .state_is_open       (state_is_open),
         .session_closes      (session_closes),
         .request_idle        (request_idle),
-        .status_request      (status_request),
-        .status_session      (status_session),
-        .status_take         (status_take),
+        .s_status_request    (s_status_request),
+        .s_status_session    (s_status_session),
+        .s_status_take       (s_status_take),
         .st_rd_session       (st_rd_session),
         .st_rd_state         (st_rd_state),
         .st_rd_closing       (st_rd_closing),
@@ -198,9 +198,9 @@ module coa_ctrl_cmd #(
         .expire_valid        (expire_valid),
         .expire_session      (expire_session),
         .expire_code         (expire_code),
-        .fin_req_valid       (fin_req_valid),
-        .fin_req_ready       (fin_req_ready),
-        .fin_req_session     (fin_req_session),
+        .m_fin_req_valid     (m_fin_req_valid),
+        .m_fin_req_ready     (m_fin_req_ready),
+        .m_fin_req_session   (m_fin_req_session),
         .fin_done_valid      (fin_done_valid),
         .fin_done_session    (fin_done_session),
         .reset_valid         (reset_valid),
@@ -340,7 +340,7 @@ module coa_ctrl_cmd #(
                 end
             end
             CMD_HEADER: begin
-                if (hdr_wr_ready) begin
+                if (m_hdr_wr_ready) begin
                     step_next = step_reg + 4'd1;
                     hdr_wr_data_next = header_word;
                     if (step_reg == HEADER_LAST_WORD) begin
@@ -423,8 +423,8 @@ module coa_ctrl_cmd #(
     assign init_ip_sum = ip_sum;
     assign init_tcp_sum = tcp_sum;
 
-    assign hdr_wr_valid = hdr_wr_valid_reg;
-    assign hdr_wr_addr = {command_session_reg[SW-1:0], step_reg};
-    assign hdr_wr_data = hdr_wr_data_reg;
+    assign m_hdr_wr_valid = hdr_wr_valid_reg;
+    assign m_hdr_wr_addr = {command_session_reg[SW-1:0], step_reg};
+    assign m_hdr_wr_data = hdr_wr_data_reg;
 
 endmodule

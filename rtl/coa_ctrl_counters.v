@@ -47,12 +47,12 @@ module coa_ctrl_counters #(
     input wire [4:0] event_enable,
 
     // Host access
-    input  wire        host_valid,
-    input  wire        host_write,
-    input  wire [20:2] host_addr,
-    input  wire [ 5:0] host_wdata,
-    output wire        host_done,
-    output wire [31:0] host_rdata,
+    input  wire        s_host_valid,
+    input  wire        s_host_write,
+    input  wire [20:2] s_host_addr,
+    input  wire [ 5:0] s_host_wdata,
+    output wire        s_host_done,
+    output wire [31:0] s_host_rdata,
 
     output wire irq
 );
@@ -115,12 +115,12 @@ module coa_ctrl_counters #(
     localparam [1:0] OP_CLEAR = 2'd2;
 
     // Decode the host address
-    wire [8:0] global_offset = {host_addr[8:2], 2'b00};
-    wire region_global = host_addr[20:9] == 12'd0;
-    wire region_status = host_addr[20:12] == 9'h010;
-    wire region_counter = host_addr[20:12] == 9'h020;
-    wire [SW-1:0] host_session = host_addr[SW+5:6];
-    wire [3:0] host_offset = host_addr[5:2];
+    wire [8:0] global_offset = {s_host_addr[8:2], 2'b00};
+    wire region_global = s_host_addr[20:9] == 12'd0;
+    wire region_status = s_host_addr[20:12] == 9'h010;
+    wire region_counter = s_host_addr[20:12] == 9'h020;
+    wire [SW-1:0] host_session = s_host_addr[SW+5:6];
+    wire [3:0] host_offset = s_host_addr[5:2];
     wire host_counter = region_counter && {28'd0, host_offset} < COUNTS;
     wire [3:0] drop_index = global_offset[5:2] - 4'd2;
     wire host_drop_count = region_global && global_offset >= ADDR_DROP_COUNT &&
@@ -142,7 +142,7 @@ module coa_ctrl_counters #(
     reg host_busy_reg;
     reg host_done_reg;
     reg [31:0] host_rdata_reg;
-    wire host_accept = host_valid && !host_busy_reg && !host_done_reg;
+    wire host_accept = s_host_valid && !host_busy_reg && !host_done_reg;
 
     // Counter pipeline
     reg s1_valid_reg;
@@ -542,7 +542,7 @@ module coa_ctrl_counters #(
         end
     end
 
-    wire [1:0] issue_op = increment_issue ? OP_INCREMENT : host_write ? OP_CLEAR : OP_READ;
+    wire [1:0] issue_op = increment_issue ? OP_INCREMENT : s_host_write ? OP_CLEAR : OP_READ;
     wire [ADDR_WIDTH-1:0] issue_addr = queue_issue ? {pick_head[SW-1:0], pick_index} :
         flush_issue ? {visit_session_reg, flush_counter} : {host_session, host_offset};
     wire [10:0] issue_amount = queue_issue ? pick_amount : flush_issue ? flush_amount : host_amount;
@@ -615,7 +615,7 @@ module coa_ctrl_counters #(
     end
 
     // Answer host access to flops in the next cycle
-    wire host_flop_write = host_accept && host_write;
+    wire host_flop_write = host_accept && s_host_write;
     wire host_pipe_done = s2_valid_reg && s2_op_reg != OP_INCREMENT;
     reg [31:0] flop_rdata;
     reg [63:0] event_sessions_wide;
@@ -657,7 +657,7 @@ module coa_ctrl_counters #(
             host_op_pending_reg <= 1'b1;
         end else if (host_accept) begin
             host_done_reg  <= 1'b1;
-            host_rdata_reg <= host_write ? 32'd0 : flop_rdata;
+            host_rdata_reg <= s_host_write ? 32'd0 : flop_rdata;
         end
         if (host_issue) begin
             host_op_pending_reg <= 1'b0;
@@ -724,18 +724,18 @@ module coa_ctrl_counters #(
 
     always @(posedge clk) begin
         if (clear_errors) begin
-            error_status_reg <= (error_status_reg & ~host_wdata[5:0]) | error_set;
+            error_status_reg <= (error_status_reg & ~s_host_wdata[5:0]) | error_set;
         end else begin
             error_status_reg <= error_status_reg | error_set;
         end
         if (clear_events) begin
             session_events_reg[5*host_session+:5] <=
-                session_events_reg[5*host_session+:5] & ~host_wdata[4:0];
+                session_events_reg[5*host_session+:5] & ~s_host_wdata[4:0];
         end
         if (note_valid) begin
             session_events_reg[5*note_session+:5] <= note_events | (
                 clear_events && host_session == note_session ?
-                session_events_reg[5*note_session+:5] & ~host_wdata[4:0] :
+                session_events_reg[5*note_session+:5] & ~s_host_wdata[4:0] :
                 session_events_reg[5*note_session+:5]);
             if (note_last_error != LAST_ERROR_NONE) begin
                 last_error_reg[4*note_session+:4] <= note_last_error;
@@ -762,8 +762,8 @@ module coa_ctrl_counters #(
         end
     end
 
-    assign host_done = host_done_reg;
-    assign host_rdata = host_rdata_reg;
+    assign s_host_done = host_done_reg;
+    assign s_host_rdata = host_rdata_reg;
     assign irq = irq_reg;
 
     // Leave the queue readies to the bound checker

@@ -64,9 +64,9 @@ module coa_ctrl_regs #(
     input  wire [3:0] command_result,
 
     // Session status through the table port
-    output wire                     status_request,
-    output wire [SESSION_WIDTH-1:0] status_session,
-    input  wire                     status_take,
+    output wire                     m_status_request,
+    output wire [SESSION_WIDTH-1:0] m_status_session,
+    input  wire                     m_status_take,
     input  wire [              3:0] present_state,
     input  wire                     present_closing,
     input  wire [             31:0] st_snd_una,
@@ -79,30 +79,30 @@ module coa_ctrl_regs #(
     input  wire [             13:0] st_credit,
 
     // Counters, error status and session events
-    output wire        counter_valid,
-    output wire        counter_write,
-    output wire [20:2] counter_addr,
-    output wire [ 5:0] counter_wdata,
-    input  wire        counter_done,
-    input  wire [31:0] counter_rdata,
+    output wire        m_counter_valid,
+    output wire        m_counter_write,
+    output wire [20:2] m_counter_addr,
+    output wire [ 5:0] m_counter_wdata,
+    input  wire        m_counter_done,
+    input  wire [31:0] m_counter_rdata,
 
     // Template store host access
-    output wire                                    tpl_valid,
-    input  wire                                    tpl_ready,
-    output wire                                    tpl_write,
-    output wire                                    tpl_desc,
-    output wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] tpl_addr,
-    output wire [                            31:0] tpl_wdata,
-    input  wire                                    tpl_rsp_valid,
-    input  wire [                            31:0] tpl_rsp_data,
-    input  wire                                    tpl_rsp_error,
+    output wire                                    m_tpl_valid,
+    input  wire                                    m_tpl_ready,
+    output wire                                    m_tpl_write,
+    output wire                                    m_tpl_desc,
+    output wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] m_tpl_addr,
+    output wire [                            31:0] m_tpl_wdata,
+    input  wire                                    m_tpl_rsp_valid,
+    input  wire [                            31:0] m_tpl_rsp_data,
+    input  wire                                    m_tpl_rsp_error,
 
     // Ring host access
-    output wire                                ring_valid,
-    input  wire                                ring_ready,
-    output wire [SESSION_WIDTH+RING_WIDTH-3:0] ring_addr,
-    input  wire                                ring_rsp_valid,
-    input  wire [                        31:0] ring_rsp_data
+    output wire                                m_ring_valid,
+    input  wire                                m_ring_ready,
+    output wire [SESSION_WIDTH+RING_WIDTH-3:0] m_ring_addr,
+    input  wire                                m_ring_rsp_valid,
+    input  wire [                        31:0] m_ring_rsp_data
 );
 
     `include "coa_defs.vh"
@@ -368,45 +368,45 @@ module coa_ctrl_regs #(
                 end
             end
             AXI_COUNTER_WAIT: begin
-                if (counter_done) begin
+                if (m_counter_done) begin
                     counter_valid_next = 1'b0;
-                    rdata_next = counter_rdata;
+                    rdata_next = m_counter_rdata;
                     bvalid_next = axi_write_reg;
                     rvalid_next = !axi_write_reg;
                     axi_state_next = axi_write_reg ? AXI_WRITE_RESPONSE : AXI_READ_RESPONSE;
                 end
             end
             AXI_TPL_REQUEST: begin
-                if (tpl_ready) begin
+                if (m_tpl_ready) begin
                     tpl_valid_next = 1'b0;
                     axi_state_next = AXI_TPL_WAIT;
                 end
             end
             AXI_TPL_WAIT: begin
-                if (tpl_rsp_valid) begin
-                    bresp_next = tpl_rsp_error ? RESP_SLVERR : RESP_OKAY;
-                    rresp_next = tpl_rsp_error ? RESP_SLVERR : RESP_OKAY;
-                    rdata_next = tpl_rsp_data;
+                if (m_tpl_rsp_valid) begin
+                    bresp_next = m_tpl_rsp_error ? RESP_SLVERR : RESP_OKAY;
+                    rresp_next = m_tpl_rsp_error ? RESP_SLVERR : RESP_OKAY;
+                    rdata_next = m_tpl_rsp_data;
                     bvalid_next = axi_write_reg;
                     rvalid_next = !axi_write_reg;
                     axi_state_next = axi_write_reg ? AXI_WRITE_RESPONSE : AXI_READ_RESPONSE;
                 end
             end
             AXI_RING_REQUEST: begin
-                if (ring_ready) begin
+                if (m_ring_ready) begin
                     ring_valid_next = 1'b0;
                     axi_state_next  = AXI_RING_WAIT;
                 end
             end
             AXI_RING_WAIT: begin
-                if (ring_rsp_valid) begin
-                    rdata_next = ring_rsp_data;
+                if (m_ring_rsp_valid) begin
+                    rdata_next = m_ring_rsp_data;
                     rvalid_next = 1'b1;
                     axi_state_next = AXI_READ_RESPONSE;
                 end
             end
             AXI_STATUS_REQUEST: begin
-                if (status_take) begin
+                if (m_status_take) begin
                     axi_state_next = AXI_STATUS_FIELD;
                 end
             end
@@ -523,24 +523,24 @@ module coa_ctrl_regs #(
     assign command_code = axi_wdata_reg[31:28];
     assign command_session = axi_wdata_reg[5:0];
 
-    assign status_request = axi_state_reg == AXI_STATUS_REQUEST;
-    assign status_session = status_index[SW-1:0];
+    assign m_status_request = axi_state_reg == AXI_STATUS_REQUEST;
+    assign m_status_session = status_index[SW-1:0];
 
-    assign counter_valid = counter_valid_reg;
-    assign counter_write = axi_write_reg;
-    assign counter_addr = axi_addr_reg[20:2];
-    assign counter_wdata = axi_wdata_reg[5:0];
+    assign m_counter_valid = counter_valid_reg;
+    assign m_counter_write = axi_write_reg;
+    assign m_counter_addr = axi_addr_reg[20:2];
+    assign m_counter_wdata = axi_wdata_reg[5:0];
 
     // Template store and ring addresses
-    assign tpl_valid = tpl_valid_reg;
-    assign tpl_write = axi_write_reg;
-    assign tpl_desc = region_desc;
-    assign tpl_addr = region_desc ?
+    assign m_tpl_valid = tpl_valid_reg;
+    assign m_tpl_write = axi_write_reg;
+    assign m_tpl_desc = region_desc;
+    assign m_tpl_addr = region_desc ?
         {desc_session[SW-1:0], desc_template[TW-1:0], 5'd0, desc_status} :
         {window_session[SW-1:0], template_index[TW-1:0], template_word};
-    assign tpl_wdata = axi_wdata_reg;
+    assign m_tpl_wdata = axi_wdata_reg;
 
-    assign ring_valid = ring_valid_reg;
-    assign ring_addr = {window_session[SW-1:0], ring_word[RING_WIDTH-3:0]};
+    assign m_ring_valid = ring_valid_reg;
+    assign m_ring_addr = {window_session[SW-1:0], ring_word[RING_WIDTH-3:0]};
 
 endmodule

@@ -21,9 +21,9 @@ module coa_ctrl_state #(
     output wire                     request_idle,
 
     // Status reads through the table port
-    input  wire                     status_request,
-    input  wire [SESSION_WIDTH-1:0] status_session,
-    output wire                     status_take,
+    input  wire                     s_status_request,
+    input  wire [SESSION_WIDTH-1:0] s_status_session,
+    output wire                     s_status_take,
 
     // Session table
     output wire [SESSION_WIDTH-1:0] st_rd_session,
@@ -48,9 +48,9 @@ module coa_ctrl_state #(
     input wire [              1:0] expire_code,
 
     // Launch
-    output wire                     fin_req_valid,
-    input  wire                     fin_req_ready,
-    output wire [SESSION_WIDTH-1:0] fin_req_session,
+    output wire                     m_fin_req_valid,
+    input  wire                     m_fin_req_ready,
+    output wire [SESSION_WIDTH-1:0] m_fin_req_session,
     input  wire                     fin_done_valid,
     input  wire [SESSION_WIDTH-1:0] fin_done_session,
     output wire                     reset_valid,
@@ -146,7 +146,7 @@ module coa_ctrl_state #(
     wire take_fin = !ev_valid && !expire_head_valid && fin_head_valid;
     assign take_command = !ev_valid && !expire_head_valid && !fin_head_valid && command_port_request;
     wire take_status = !ev_valid && !expire_head_valid && !fin_head_valid &&
-        !command_port_request && status_request;
+        !command_port_request && s_status_request;
 
     // Hold the pending expiries
     always @(posedge clk) begin
@@ -197,7 +197,7 @@ module coa_ctrl_state #(
             st_rd_session_next = command_session;
         end else if (take_status) begin
             owner_next = OWNER_STATUS;
-            st_rd_session_next = status_session;
+            st_rd_session_next = s_status_session;
         end
     end
 
@@ -365,8 +365,8 @@ module coa_ctrl_state #(
         end
     end
 
-    wire fin_handshake = fin_req_valid_reg && fin_req_ready;
-    wire fin_withdraw = fin_req_valid_reg && !fin_req_ready && session_closes &&
+    wire fin_handshake = fin_req_valid_reg && m_fin_req_ready;
+    wire fin_withdraw = fin_req_valid_reg && !m_fin_req_ready && session_closes &&
         fin_req_session_reg == stage_session;
     wire fin_load = (!fin_req_valid_reg || fin_handshake || fin_withdraw) && fin_pick_valid;
 
@@ -450,7 +450,7 @@ module coa_ctrl_state #(
         end
     end
 
-    assign status_take = take_status;
+    assign s_status_take = take_status;
 
     // Session table outputs
     assign st_rd_session = st_rd_session_reg;
@@ -463,8 +463,8 @@ module coa_ctrl_state #(
     assign cam_wr_session = cam_wr_session_reg;
     assign cam_wr_enable = cam_wr_enable_reg;
 
-    assign fin_req_valid = fin_req_valid_reg;
-    assign fin_req_session = fin_req_session_reg;
+    assign m_fin_req_valid = fin_req_valid_reg;
+    assign m_fin_req_session = fin_req_session_reg;
     assign reset_valid = reset_valid_reg;
     assign reset_session = state_wr_session_reg;
 

@@ -76,9 +76,9 @@ module coa_launch #(
     output reg                                         tap_first,
     output reg                                         tap_last,
     output reg                                         tap_commit,
-    input  wire                                        fin_req_valid,
-    output wire                                        fin_req_ready,
-    input  wire [                   SESSION_WIDTH-1:0] fin_req_session,
+    input  wire                                        s_fin_req_valid,
+    output wire                                        s_fin_req_ready,
+    input  wire [                   SESSION_WIDTH-1:0] s_fin_req_session,
     output reg                                         fin_done_valid,
     output reg  [                   SESSION_WIDTH-1:0] fin_done_session,
     input  wire                                        reset_valid,
@@ -593,17 +593,17 @@ module coa_launch #(
     wire fin_now = st_for_fin_reg && fin_busy_reg && !fin_blocked && !fin_reset &&
         st_credit != {ENTRY_CREDIT_W{1'b0}} && !order_advance;
 
-    assign fin_req_ready = started_reg && !rst && !fin_busy_reg;
+    assign s_fin_req_ready = started_reg && !rst && !fin_busy_reg;
 
     always @(posedge clk) begin
         if (rst) begin
             fin_busy_reg <= 1'b0;
-        end else if (fin_req_valid && fin_req_ready) begin
+        end else if (s_fin_req_valid && s_fin_req_ready) begin
             fin_busy_reg <= 1'b1;
         end else if (fin_now || fin_reset) begin
             fin_busy_reg <= 1'b0;
         end
-        if (fin_req_valid && fin_req_ready) fin_session_reg <= fin_req_session;
+        if (s_fin_req_valid && s_fin_req_ready) fin_session_reg <= s_fin_req_session;
     end
 
     // Register SND.NXT writes, tap and strobes

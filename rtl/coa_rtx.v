@@ -21,11 +21,11 @@ module coa_rtx #(
     input wire                     tap_commit,
 
     // Host ring reads
-    input  wire                                host_valid,
-    output wire                                host_ready,
-    input  wire [SESSION_WIDTH+RING_WIDTH-3:0] host_addr,
-    output wire                                host_rsp_valid,
-    output wire [                        31:0] host_rsp_data,
+    input  wire                                s_host_valid,
+    output wire                                s_host_ready,
+    input  wire [SESSION_WIDTH+RING_WIDTH-3:0] s_host_addr,
+    output wire                                s_host_rsp_valid,
+    output wire [                        31:0] s_host_rsp_data,
 
     // Session table
     output wire [SESSION_WIDTH-1:0] st_rd_session,
@@ -61,10 +61,10 @@ module coa_rtx #(
     input wire [             10:0] cfg_bg_cap,
 
     // Header template
-    output wire                     hdr_rd_en,
-    output wire [SESSION_WIDTH+3:0] hdr_rd_addr,
-    input  wire                     hdr_rd_grant,
-    input  wire [             31:0] hdr_rd_data,
+    output wire                     m_hdr_rd_en,
+    output wire [SESSION_WIDTH+3:0] m_hdr_rd_addr,
+    input  wire                     m_hdr_rd_grant,
+    input  wire [             31:0] m_hdr_rd_data,
 
     // Retransmit stream
     output wire [31:0] m_rtx_tdata,
@@ -335,9 +335,9 @@ module coa_rtx #(
     end
 
     // Serve host reads in cycles without a ring write
-    wire host_read = host_valid && host_ready;
+    wire host_read = s_host_valid && s_host_ready;
 
-    assign host_ready = ready_reg && !write_valid_reg && !rst;
+    assign s_host_ready = ready_reg && !write_valid_reg && !rst;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -357,8 +357,8 @@ module coa_rtx #(
         end
     end
 
-    assign host_rsp_valid = rsp_valid_reg;
-    assign host_rsp_data  = rsp_data_reg;
+    assign s_host_rsp_valid = rsp_valid_reg;
+    assign s_host_rsp_data  = rsp_data_reg;
 
     // Give the builder the cycles left by tap writes and host reads
     wire builder_read = builder_rd_en && builder_rd_grant;
@@ -370,7 +370,7 @@ module coa_rtx #(
         if (write_valid_reg) begin
             ram_addr = write_addr_reg;
         end else if (host_read) begin
-            ram_addr = host_addr;
+            ram_addr = s_host_addr;
         end else begin
             ram_addr = builder_rd_addr;
         end
@@ -431,19 +431,19 @@ module coa_rtx #(
         .req_type        (req_type),
         .fin_fast_valid  (fin_fast_valid),
         .fin_fast_session(fin_fast_session),
-        .job_ready       (job_ready),
-        .job_valid       (job_valid),
-        .job_session     (job_session),
-        .job_start       (job_start),
-        .job_length      (job_length),
-        .job_ack         (job_ack),
-        .job_window      (job_window),
-        .job_ip_sum      (job_ip_sum),
-        .job_tcp_sum     (job_tcp_sum),
-        .job_fast        (job_fast),
-        .job_discard     (job_discard),
-        .job_end_valid   (job_end_valid),
-        .job_end_built   (job_end_built),
+        .m_job_ready     (job_ready),
+        .m_job_valid     (job_valid),
+        .m_job_session   (job_session),
+        .m_job_start     (job_start),
+        .m_job_length    (job_length),
+        .m_job_ack       (job_ack),
+        .m_job_window    (job_window),
+        .m_job_ip_sum    (job_ip_sum),
+        .m_job_tcp_sum   (job_tcp_sum),
+        .m_job_fast      (job_fast),
+        .m_job_discard   (job_discard),
+        .m_job_end_valid (job_end_valid),
+        .m_job_end_built (job_end_built),
         .held_valid      (held_valid),
         .held_session_0  (held_session_0),
         .held_session_1  (held_session_1)
@@ -456,19 +456,19 @@ module coa_rtx #(
     ) u_builder (
         .clk             (clk),
         .rst             (rst),
-        .job_ready       (job_ready),
-        .job_valid       (job_valid),
-        .job_session     (job_session),
-        .job_start       (job_start),
-        .job_length      (job_length),
-        .job_ack         (job_ack),
-        .job_window      (job_window),
-        .job_ip_sum      (job_ip_sum),
-        .job_tcp_sum     (job_tcp_sum),
-        .job_fast        (job_fast),
-        .job_discard     (job_discard),
-        .job_end_valid   (job_end_valid),
-        .job_end_built   (job_end_built),
+        .s_job_ready     (job_ready),
+        .s_job_valid     (job_valid),
+        .s_job_session   (job_session),
+        .s_job_start     (job_start),
+        .s_job_length    (job_length),
+        .s_job_ack       (job_ack),
+        .s_job_window    (job_window),
+        .s_job_ip_sum    (job_ip_sum),
+        .s_job_tcp_sum   (job_tcp_sum),
+        .s_job_fast      (job_fast),
+        .s_job_discard   (job_discard),
+        .s_job_end_valid (job_end_valid),
+        .s_job_end_built (job_end_built),
         .held_valid      (held_valid),
         .held_session_0  (held_session_0),
         .held_session_1  (held_session_1),
@@ -478,14 +478,14 @@ module coa_rtx #(
         .reset_session   (reset_session),
         .close_valid     (close_valid),
         .close_session   (state_wr_session),
-        .ring_rd_en      (builder_rd_en),
-        .ring_rd_addr    (builder_rd_addr),
-        .ring_rd_grant   (builder_rd_grant),
-        .ring_rd_data    (ram_rdata),
-        .hdr_rd_en       (hdr_rd_en),
-        .hdr_rd_addr     (hdr_rd_addr),
-        .hdr_rd_grant    (hdr_rd_grant),
-        .hdr_rd_data     (hdr_rd_data),
+        .m_ring_rd_en    (builder_rd_en),
+        .m_ring_rd_addr  (builder_rd_addr),
+        .m_ring_rd_grant (builder_rd_grant),
+        .m_ring_rd_data  (ram_rdata),
+        .m_hdr_rd_en     (m_hdr_rd_en),
+        .m_hdr_rd_addr   (m_hdr_rd_addr),
+        .m_hdr_rd_grant  (m_hdr_rd_grant),
+        .m_hdr_rd_data   (m_hdr_rd_data),
         .m_rtx_tdata     (m_rtx_tdata),
         .m_rtx_tkeep     (m_rtx_tkeep),
         .m_rtx_tvalid    (m_rtx_tvalid),

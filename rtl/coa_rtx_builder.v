@@ -8,19 +8,19 @@ module coa_rtx_builder #(
     input wire rst,
 
     // Jobs from the scheduler
-    output wire                     job_ready,
-    input  wire                     job_valid,
-    input  wire [SESSION_WIDTH-1:0] job_session,
-    input  wire [             31:0] job_start,
-    input  wire [             10:0] job_length,
-    input  wire [             31:0] job_ack,
-    input  wire [             15:0] job_window,
-    input  wire [             15:0] job_ip_sum,
-    input  wire [             15:0] job_tcp_sum,
-    input  wire                     job_fast,
-    input  wire                     job_discard,
-    output wire                     job_end_valid,
-    output wire                     job_end_built,
+    output wire                     s_job_ready,
+    input  wire                     s_job_valid,
+    input  wire [SESSION_WIDTH-1:0] s_job_session,
+    input  wire [             31:0] s_job_start,
+    input  wire [             10:0] s_job_length,
+    input  wire [             31:0] s_job_ack,
+    input  wire [             15:0] s_job_window,
+    input  wire [             15:0] s_job_ip_sum,
+    input  wire [             15:0] s_job_tcp_sum,
+    input  wire                     s_job_fast,
+    input  wire                     s_job_discard,
+    output wire                     s_job_end_valid,
+    output wire                     s_job_end_built,
     output wire [              1:0] held_valid,
     output wire [SESSION_WIDTH-1:0] held_session_0,
     output wire [SESSION_WIDTH-1:0] held_session_1,
@@ -34,16 +34,16 @@ module coa_rtx_builder #(
     input wire [SESSION_WIDTH-1:0] close_session,
 
     // Ring reads
-    output wire                                ring_rd_en,
-    output wire [SESSION_WIDTH+RING_WIDTH-3:0] ring_rd_addr,
-    input  wire                                ring_rd_grant,
-    input  wire [                        31:0] ring_rd_data,
+    output wire                                m_ring_rd_en,
+    output wire [SESSION_WIDTH+RING_WIDTH-3:0] m_ring_rd_addr,
+    input  wire                                m_ring_rd_grant,
+    input  wire [                        31:0] m_ring_rd_data,
 
     // Header template
-    output wire                     hdr_rd_en,
-    output wire [SESSION_WIDTH+3:0] hdr_rd_addr,
-    input  wire                     hdr_rd_grant,
-    input  wire [             31:0] hdr_rd_data,
+    output wire                     m_hdr_rd_en,
+    output wire [SESSION_WIDTH+3:0] m_hdr_rd_addr,
+    input  wire                     m_hdr_rd_grant,
+    input  wire [             31:0] m_hdr_rd_data,
 
     // Retransmit stream
     output wire [31:0] m_rtx_tdata,
@@ -232,26 +232,26 @@ module coa_rtx_builder #(
     // End a build early on a discard or a session reset
     // The abort waits for a pending header read to be granted, because the request must be held.
     wire abort_request = build_busy &&
-        (build_hit || (job_discard && build_state_reg == BUILD_READ));
-    wire header_waiting = hdr_rd_en && !hdr_rd_grant;
+        (build_hit || (s_job_discard && build_state_reg == BUILD_READ));
+    wire header_waiting = m_hdr_rd_en && !m_hdr_rd_grant;
     wire build_abort = (abort_request || abort_pending_reg) && !header_waiting;
     wire build_done = build_state_reg == BUILD_CLOSE && !build_abort;
     wire read_done = frame_valid_reg && frame_last_reg;
     wire header_done = !hdr_active_reg && !capture_valid_reg;
 
-    assign job_ready = build_state_reg == BUILD_IDLE && !slot_full_reg[build_slot_reg];
-    wire job_take = job_valid && job_ready;
-    assign job_end_valid = build_done || build_abort;
-    assign job_end_built = build_done;
+    assign s_job_ready = build_state_reg == BUILD_IDLE && !slot_full_reg[build_slot_reg];
+    wire job_take = s_job_valid && s_job_ready;
+    assign s_job_end_valid = build_done || build_abort;
+    assign s_job_end_built = build_done;
     assign held_valid = slot_full_reg;
     assign held_session_0 = slot_session_reg[0];
     assign held_session_1 = slot_session_reg[1];
 
     // Issue ring reads
-    wire ring_read = ring_rd_en && ring_rd_grant;
+    wire ring_read = m_ring_rd_en && m_ring_rd_grant;
 
-    assign ring_rd_en   = build_state_reg == BUILD_READ && reads_left_reg != {BEAT_WIDTH{1'b0}};
-    assign ring_rd_addr = {build_session_reg, rd_word_reg};
+    assign m_ring_rd_en   = build_state_reg == BUILD_READ && reads_left_reg != {BEAT_WIDTH{1'b0}};
+    assign m_ring_rd_addr = {build_session_reg, rd_word_reg};
 
     // Align two ring words to frame lanes
     wire [63:0] word_pair = {word_data_reg, prev_data_reg};
@@ -293,13 +293,13 @@ module coa_rtx_builder #(
         case (capture_word_reg)
             BEAT_IP_LENGTH: header_word = {16'h0000, ip_length_reg[7:0], ip_length_reg[15:8]};
             BEAT_IP_CHECKSUM: begin
-                header_word = {hdr_rd_data[31:16], ip_csum_reg[7:0], ip_csum_reg[15:8]};
+                header_word = {m_hdr_rd_data[31:16], ip_csum_reg[7:0], ip_csum_reg[15:8]};
             end
-            BEAT_SEQ_HIGH: header_word = {seq_reg[23:16], seq_reg[31:24], hdr_rd_data[15:0]};
+            BEAT_SEQ_HIGH: header_word = {seq_reg[23:16], seq_reg[31:24], m_hdr_rd_data[15:0]};
             BEAT_SEQ_LOW:
             header_word = {ack_reg[23:16], ack_reg[31:24], seq_reg[7:0], seq_reg[15:8]};
             BEAT_ACK_LOW: header_word = {DATA_FLAGS, OFFSET_BYTE, ack_reg[7:0], ack_reg[15:8]};
-            default: header_word = hdr_rd_data;
+            default: header_word = m_hdr_rd_data;
         endcase
     end
 
@@ -349,7 +349,7 @@ module coa_rtx_builder #(
 
             // Take a job
             if (job_take) begin
-                build_session_reg <= job_session;
+                build_session_reg <= s_job_session;
             end
             abort_pending_reg <= (abort_request || abort_pending_reg) && !build_abort;
             if (build_state_reg == BUILD_SETUP) begin
@@ -396,7 +396,7 @@ module coa_rtx_builder #(
             if (build_state_reg == BUILD_SETUP) begin
                 hdr_active_reg <= 1'b1;
                 hdr_word_reg   <= 4'd0;
-            end else if (hdr_rd_en && hdr_rd_grant) begin
+            end else if (m_hdr_rd_en && m_hdr_rd_grant) begin
                 hdr_word_reg <= hdr_word_reg + 1'b1;
                 if (hdr_word_reg == LAST_TEMPLATE_WORD || abort_pending_reg || abort_request) begin
                     hdr_active_reg <= 1'b0;
@@ -405,7 +405,7 @@ module coa_rtx_builder #(
             if (build_abort) begin
                 hdr_active_reg <= 1'b0;
             end
-            capture_valid_reg <= hdr_rd_en && hdr_rd_grant && !build_abort;
+            capture_valid_reg <= m_hdr_rd_en && m_hdr_rd_grant && !build_abort;
 
             // Hand the finished frame to the sender
             if (build_done) begin
@@ -414,8 +414,8 @@ module coa_rtx_builder #(
         end
     end
 
-    assign hdr_rd_en   = hdr_active_reg;
-    assign hdr_rd_addr = {build_session_reg, hdr_word_reg};
+    assign m_hdr_rd_en   = hdr_active_reg;
+    assign m_hdr_rd_addr = {build_session_reg, hdr_word_reg};
 
     // Find the lanes of the last beat from (length + 5) mod 4
     reg [3:0] last_keep;
@@ -431,13 +431,13 @@ module coa_rtx_builder #(
     // Register build data
     always @(posedge clk) begin
         if (job_take) begin
-            seq_reg <= job_start;
-            length_reg <= job_length;
-            ack_reg <= job_ack;
-            window_reg <= job_window;
-            ip_sum_reg <= job_ip_sum;
-            tcp_sum_reg <= job_tcp_sum;
-            fast_reg <= job_fast;
+            seq_reg <= s_job_start;
+            length_reg <= s_job_length;
+            ack_reg <= s_job_ack;
+            window_reg <= s_job_window;
+            ip_sum_reg <= s_job_ip_sum;
+            tcp_sum_reg <= s_job_tcp_sum;
+            fast_reg <= s_job_fast;
         end
 
         if (build_state_reg == BUILD_SETUP) begin
@@ -457,7 +457,7 @@ module coa_rtx_builder #(
 
         // Capture ring data
         if (rd_pending_reg) begin
-            word_data_reg <= ring_rd_data;
+            word_data_reg <= m_ring_rd_data;
         end
 
         // Align, mask and count down the payload
@@ -502,7 +502,7 @@ module coa_rtx_builder #(
             endcase
         end
 
-        if (hdr_rd_en && hdr_rd_grant) begin
+        if (m_hdr_rd_en && m_hdr_rd_grant) begin
             capture_word_reg <= hdr_word_reg;
         end
     end

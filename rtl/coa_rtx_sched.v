@@ -46,19 +46,19 @@ module coa_rtx_sched #(
     output wire [SESSION_WIDTH-1:0] fin_fast_session,
 
     // Builder jobs
-    input  wire                     job_ready,
-    output wire                     job_valid,
-    output wire [SESSION_WIDTH-1:0] job_session,
-    output wire [             31:0] job_start,
-    output wire [             10:0] job_length,
-    output wire [             31:0] job_ack,
-    output wire [             15:0] job_window,
-    output wire [             15:0] job_ip_sum,
-    output wire [             15:0] job_tcp_sum,
-    output wire                     job_fast,
-    output wire                     job_discard,
-    input  wire                     job_end_valid,
-    input  wire                     job_end_built,
+    input  wire                     m_job_ready,
+    output wire                     m_job_valid,
+    output wire [SESSION_WIDTH-1:0] m_job_session,
+    output wire [             31:0] m_job_start,
+    output wire [             10:0] m_job_length,
+    output wire [             31:0] m_job_ack,
+    output wire [             15:0] m_job_window,
+    output wire [             15:0] m_job_ip_sum,
+    output wire [             15:0] m_job_tcp_sum,
+    output wire                     m_job_fast,
+    output wire                     m_job_discard,
+    input  wire                     m_job_end_valid,
+    input  wire                     m_job_end_built,
     input  wire [              1:0] held_valid,
     input  wire [SESSION_WIDTH-1:0] held_session_0,
     input  wire [SESSION_WIDTH-1:0] held_session_1
@@ -280,9 +280,9 @@ module coa_rtx_sched #(
     wire exit_below = seq_less(exit_una_reg, exit_point_reg);
 
     // Decode the end of the built job
-    wire job_take = job_valid && job_ready;
-    wire build_end_built = job_end_valid && job_end_built;
-    wire build_end_lost = job_end_valid && !job_end_built;
+    wire job_take = m_job_valid && m_job_ready;
+    wire build_end_built = m_job_end_valid && m_job_end_built;
+    wire build_end_lost = m_job_end_valid && !m_job_end_built;
     wire build_drop = build_drop_reg || clear_hit[build_session_reg];
     wire build_restart = build_restart_reg || (res_restart && res_session == build_session_reg);
 
@@ -343,16 +343,16 @@ module coa_rtx_sched #(
     wire build_advance = build_end_built && !build_fast_reg && !build_restart && !build_drop;
 
     assign st_rd_session = st_session_reg;
-    assign job_valid = plan_state_reg == PLAN_HANDOFF && !plan_abandon;
-    assign job_session = plan_session_reg;
-    assign job_start = start_reg;
-    assign job_length = length_reg;
-    assign job_ack = plan_ack_reg;
-    assign job_window = plan_window_reg;
-    assign job_ip_sum = plan_ip_sum_reg;
-    assign job_tcp_sum = plan_tcp_sum_reg;
-    assign job_fast = plan_fast_reg;
-    assign job_discard = build_valid_reg && build_discard_reg;
+    assign m_job_valid = plan_state_reg == PLAN_HANDOFF && !plan_abandon;
+    assign m_job_session = plan_session_reg;
+    assign m_job_start = start_reg;
+    assign m_job_length = length_reg;
+    assign m_job_ack = plan_ack_reg;
+    assign m_job_window = plan_window_reg;
+    assign m_job_ip_sum = plan_ip_sum_reg;
+    assign m_job_tcp_sum = plan_tcp_sum_reg;
+    assign m_job_fast = plan_fast_reg;
+    assign m_job_discard = build_valid_reg && build_discard_reg;
     assign req_valid = req_valid_reg;
     assign req_session = req_session_reg;
     assign req_type = req_type_reg;
@@ -569,7 +569,7 @@ module coa_rtx_sched #(
                 build_drop_reg <= 1'b0;
                 build_discard_reg <= 1'b0;
                 build_snoop_valid_reg <= snoop_valid_reg || plan_seg_una;
-            end else if (job_end_valid) begin
+            end else if (m_job_end_valid) begin
                 build_valid_reg <= 1'b0;
             end else if (build_valid_reg) begin
                 build_restart_reg <= build_restart;

@@ -28,31 +28,31 @@ module coa_template_store #(
     output wire [    SESSION_WIDTH+TEMPLATE_WIDTH-1:0] hold_addr,
 
     // Arbiter and retransmit header reads
-    input  wire                     arb_rd_en,
-    input  wire [SESSION_WIDTH+3:0] arb_rd_addr,
-    output wire                     arb_rd_grant,
-    output wire [             31:0] arb_rd_data,
-    input  wire                     rtx_hdr_rd_en,
-    input  wire [SESSION_WIDTH+3:0] rtx_hdr_rd_addr,
-    output wire                     rtx_hdr_rd_grant,
-    output wire [             31:0] rtx_hdr_rd_data,
+    input  wire                     s_arb_rd_en,
+    input  wire [SESSION_WIDTH+3:0] s_arb_rd_addr,
+    output wire                     s_arb_rd_grant,
+    output wire [             31:0] s_arb_rd_data,
+    input  wire                     s_rtx_hdr_rd_en,
+    input  wire [SESSION_WIDTH+3:0] s_rtx_hdr_rd_addr,
+    output wire                     s_rtx_hdr_rd_grant,
+    output wire [             31:0] s_rtx_hdr_rd_data,
 
     // Control header writes
-    input  wire                     hdr_wr_valid,
-    output wire                     hdr_wr_ready,
-    input  wire [SESSION_WIDTH+3:0] hdr_wr_addr,
-    input  wire [             31:0] hdr_wr_data,
+    input  wire                     s_hdr_wr_valid,
+    output wire                     s_hdr_wr_ready,
+    input  wire [SESSION_WIDTH+3:0] s_hdr_wr_addr,
+    input  wire [             31:0] s_hdr_wr_data,
 
     // Host access
-    input  wire                                    host_valid,
-    output wire                                    host_ready,
-    input  wire                                    host_write,
-    input  wire                                    host_desc,
-    input  wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] host_addr,
-    input  wire [                            31:0] host_wdata,
-    output wire                                    host_rsp_valid,
-    output wire [                            31:0] host_rsp_data,
-    output wire                                    host_rsp_error
+    input  wire                                    s_host_valid,
+    output wire                                    s_host_ready,
+    input  wire                                    s_host_write,
+    input  wire                                    s_host_desc,
+    input  wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] s_host_addr,
+    input  wire [                            31:0] s_host_wdata,
+    output wire                                    s_host_rsp_valid,
+    output wire [                            31:0] s_host_rsp_data,
+    output wire                                    s_host_rsp_error
 );
 
     `include "coa_defs.vh"
@@ -211,8 +211,8 @@ module coa_template_store #(
 
     // Gate every ready and grant with rst so nothing is taken at the first reset edge
     wire hdr_free = live_reg && !rst && !hdr_rd_en && !hdr_wr_pending_reg;
-    assign arb_rd_grant     = hdr_free && arb_rd_en;
-    assign rtx_hdr_rd_grant = hdr_free && rtx_hdr_rd_en && !arb_rd_en;
+    assign s_arb_rd_grant     = hdr_free && s_arb_rd_en;
+    assign s_rtx_hdr_rd_grant = hdr_free && s_rtx_hdr_rd_en && !s_arb_rd_en;
 
     // Check the descriptor being written
     wire [DESC_LENGTH_W-1:0] new_length = write_data_reg[REG_LENGTH_LSB+:DESC_LENGTH_W];
@@ -255,9 +255,9 @@ module coa_template_store #(
     );
 
     // Header memory
-    wire hdr_ram_en = hdr_rd_en || arb_rd_grant || rtx_hdr_rd_grant || hdr_wr_go;
+    wire hdr_ram_en = hdr_rd_en || s_arb_rd_grant || s_rtx_hdr_rd_grant || hdr_wr_go;
     wire [HDR_ADDR_W-1:0] hdr_ram_addr = hdr_rd_en ? hdr_rd_addr
-        : hdr_wr_pending_reg ? hdr_wr_addr_reg : arb_rd_en ? arb_rd_addr : rtx_hdr_rd_addr;
+        : hdr_wr_pending_reg ? hdr_wr_addr_reg : s_arb_rd_en ? s_arb_rd_addr : s_rtx_hdr_rd_addr;
 
     coa_ram_sp #(
         .WIDTH     (32),
@@ -294,20 +294,20 @@ module coa_template_store #(
     assign desc_rd_data = desc_ram_rdata;
     assign desc_rd_valid = desc_rd_valid_reg;
     assign hdr_rd_data = hdr_ram_rdata;
-    assign arb_rd_data = hdr_ram_rdata;
-    assign rtx_hdr_rd_data = hdr_ram_rdata;
+    assign s_arb_rd_data = hdr_ram_rdata;
+    assign s_rtx_hdr_rd_data = hdr_ram_rdata;
     assign msg_rd_data = msg_ram_rdata;
 
     // Take one read and one write at a time
     wire read_busy = read_pending_reg || read_reply_reg;
     wire write_busy = write_pending_reg || write_done_reg;
-    wire read_taken = host_valid && host_ready && !host_write;
-    wire write_taken = host_valid && host_ready && host_write;
+    wire read_taken = s_host_valid && s_host_ready && !s_host_write;
+    wire write_taken = s_host_valid && s_host_ready && s_host_write;
 
-    assign host_ready = live_reg && !rst && (host_write ? !write_busy : !read_busy);
-    assign host_rsp_valid = host_rsp_valid_reg;
-    assign host_rsp_data = host_rsp_data_reg;
-    assign host_rsp_error = 1'b0;
+    assign s_host_ready = live_reg && !rst && (s_host_write ? !write_busy : !read_busy);
+    assign s_host_rsp_valid = host_rsp_valid_reg;
+    assign s_host_rsp_data = host_rsp_data_reg;
+    assign s_host_rsp_error = 1'b0;
 
     // Answer a write only when no read is outstanding, so that a response given while
     // both are outstanding is always the read's
@@ -315,14 +315,14 @@ module coa_template_store #(
 
     always @(posedge clk) begin
         if (read_taken) begin
-            read_desc_reg <= host_desc;
-            read_addr_reg <= host_addr;
+            read_desc_reg <= s_host_desc;
+            read_addr_reg <= s_host_addr;
         end
 
         if (write_taken) begin
-            write_desc_reg <= host_desc;
-            write_addr_reg <= host_addr;
-            write_data_reg <= host_wdata;
+            write_desc_reg <= s_host_desc;
+            write_addr_reg <= s_host_addr;
+            write_data_reg <= s_host_wdata;
         end
 
         if (read_go) begin
@@ -405,17 +405,17 @@ module coa_template_store #(
     end
 
     // Take control header writes
-    assign hdr_wr_ready = live_reg && !rst && !hdr_wr_pending_reg;
+    assign s_hdr_wr_ready = live_reg && !rst && !hdr_wr_pending_reg;
 
     always @(posedge clk) begin
-        if (hdr_wr_valid && hdr_wr_ready) begin
-            hdr_wr_addr_reg <= hdr_wr_addr;
-            hdr_wr_data_reg <= hdr_wr_data;
+        if (s_hdr_wr_valid && s_hdr_wr_ready) begin
+            hdr_wr_addr_reg <= s_hdr_wr_addr;
+            hdr_wr_data_reg <= s_hdr_wr_data;
         end
 
         if (rst) begin
             hdr_wr_pending_reg <= 1'b0;
-        end else if (hdr_wr_valid && hdr_wr_ready) begin
+        end else if (s_hdr_wr_valid && s_hdr_wr_ready) begin
             hdr_wr_pending_reg <= 1'b1;
         end else if (hdr_wr_go) begin
             hdr_wr_pending_reg <= 1'b0;

@@ -73,10 +73,10 @@ module coa_tx_arbiter #(
     input  wire [             31:0] nxt_wr_value,
 
     // Header template
-    output wire                     hdr_rd_en,
-    output wire [SESSION_WIDTH+3:0] hdr_rd_addr,
-    input  wire                     hdr_rd_grant,
-    input  wire [             31:0] hdr_rd_data,
+    output wire                     m_hdr_rd_en,
+    output wire [SESSION_WIDTH+3:0] m_hdr_rd_addr,
+    input  wire                     m_hdr_rd_grant,
+    input  wire [             31:0] m_hdr_rd_data,
 
     // Frames on the retransmit stream are already capped by their builder
     /* verilator lint_off UNUSEDSIGNAL */
@@ -384,10 +384,10 @@ module coa_tx_arbiter #(
         .nxt_wr_valid     (nxt_wr_valid),
         .nxt_wr_session   (nxt_wr_session),
         .nxt_wr_value     (nxt_wr_value),
-        .hdr_rd_en        (hdr_rd_en),
-        .hdr_rd_addr      (hdr_rd_addr),
-        .hdr_rd_grant     (hdr_rd_grant),
-        .hdr_rd_data      (hdr_rd_data)
+        .m_hdr_rd_en      (m_hdr_rd_en),
+        .m_hdr_rd_addr    (m_hdr_rd_addr),
+        .m_hdr_rd_grant   (m_hdr_rd_grant),
+        .m_hdr_rd_data    (m_hdr_rd_data)
     );
 
     // Register control state

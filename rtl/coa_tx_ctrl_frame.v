@@ -56,10 +56,10 @@ module coa_tx_ctrl_frame #(
     input  wire [             31:0] nxt_wr_value,
 
     // Header template
-    output wire                     hdr_rd_en,
-    output wire [SESSION_WIDTH+3:0] hdr_rd_addr,
-    input  wire                     hdr_rd_grant,
-    input  wire [             31:0] hdr_rd_data
+    output wire                     m_hdr_rd_en,
+    output wire [SESSION_WIDTH+3:0] m_hdr_rd_addr,
+    input  wire                     m_hdr_rd_grant,
+    input  wire [             31:0] m_hdr_rd_data
 );
 
     `include "coa_defs.vh"
@@ -231,8 +231,8 @@ module coa_tx_ctrl_frame #(
     assign line_session_next = send_session_next;
     assign requeue_session = send_session_reg;
     assign st_rd_session = build_session_reg;
-    assign hdr_rd_en = read_active_reg && read_allowed;
-    assign hdr_rd_addr = {build_session_reg, read_word_reg};
+    assign m_hdr_rd_en = read_active_reg && read_allowed;
+    assign m_hdr_rd_addr = {build_session_reg, read_word_reg};
     assign m_ctrl_tdata = out_data_reg;
     assign m_ctrl_tkeep = out_keep_reg;
     assign m_ctrl_tvalid = out_valid_reg;
@@ -393,7 +393,7 @@ module coa_tx_ctrl_frame #(
         end
 
         // Read header words, holding each request until granted
-        if (read_active_reg && read_allowed && hdr_rd_grant) begin
+        if (read_active_reg && read_allowed && m_hdr_rd_grant) begin
             capture_valid_next = 1'b1;
             capture_word_next  = read_word_reg;
             if (read_word_reg == LAST_WORD) begin
@@ -623,7 +623,7 @@ module coa_tx_ctrl_frame #(
         out_data_reg <= out_data_next;
         out_keep_reg <= out_keep_next;
         if (capture_valid_reg) begin
-            buffer_reg[capture_word_reg] <= hdr_rd_data;
+            buffer_reg[capture_word_reg] <= m_hdr_rd_data;
         end
     end
 

@@ -34,22 +34,22 @@ module coa_ctrl_checker #(
     input wire                                    cam_wr_valid,
     input wire [               SESSION_WIDTH-1:0] cam_wr_session,
     input wire                                    cam_wr_enable,
-    input wire                                    hdr_wr_valid,
-    input wire                                    hdr_wr_ready,
-    input wire [               SESSION_WIDTH+3:0] hdr_wr_addr,
-    input wire [                            31:0] hdr_wr_data,
-    input wire                                    tpl_valid,
-    input wire                                    tpl_ready,
-    input wire                                    tpl_write,
-    input wire                                    tpl_desc,
-    input wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] tpl_addr,
-    input wire [                            31:0] tpl_wdata,
-    input wire                                    ring_valid,
-    input wire                                    ring_ready,
-    input wire [    SESSION_WIDTH+RING_WIDTH-3:0] ring_addr,
-    input wire                                    fin_req_valid,
-    input wire                                    fin_req_ready,
-    input wire [               SESSION_WIDTH-1:0] fin_req_session,
+    input wire                                    m_hdr_wr_valid,
+    input wire                                    m_hdr_wr_ready,
+    input wire [               SESSION_WIDTH+3:0] m_hdr_wr_addr,
+    input wire [                            31:0] m_hdr_wr_data,
+    input wire                                    m_tpl_valid,
+    input wire                                    m_tpl_ready,
+    input wire                                    m_tpl_write,
+    input wire                                    m_tpl_desc,
+    input wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] m_tpl_addr,
+    input wire [                            31:0] m_tpl_wdata,
+    input wire                                    m_ring_valid,
+    input wire                                    m_ring_ready,
+    input wire [    SESSION_WIDTH+RING_WIDTH-3:0] m_ring_addr,
+    input wire                                    m_fin_req_valid,
+    input wire                                    m_fin_req_ready,
+    input wire [               SESSION_WIDTH-1:0] m_fin_req_session,
     input wire                                    req_valid,
     input wire [               SESSION_WIDTH-1:0] req_session,
     input wire [                             2:0] req_type,
@@ -106,25 +106,25 @@ module coa_ctrl_checker #(
 
     // Unit requests held until accepted
     assert property (@(posedge clk) disable iff (rst)
-        hdr_wr_valid && !hdr_wr_ready |=>
-            hdr_wr_valid && $stable(hdr_wr_addr) && $stable(hdr_wr_data))
+        m_hdr_wr_valid && !m_hdr_wr_ready |=>
+            m_hdr_wr_valid && $stable(m_hdr_wr_addr) && $stable(m_hdr_wr_data))
     else $error("coa_ctrl: header write dropped before ready");
     assert property (@(posedge clk) disable iff (rst)
-        tpl_valid && !tpl_ready |=>
-            tpl_valid && $stable(tpl_addr) && $stable(tpl_write) && $stable(tpl_desc) &&
-            $stable(tpl_wdata))
+        m_tpl_valid && !m_tpl_ready |=>
+            m_tpl_valid && $stable(m_tpl_addr) && $stable(m_tpl_write) && $stable(m_tpl_desc) &&
+            $stable(m_tpl_wdata))
     else $error("coa_ctrl: template request dropped before ready");
     assert property (@(posedge clk) disable iff (rst)
-        ring_valid && !ring_ready |=> ring_valid && $stable(ring_addr))
+        m_ring_valid && !m_ring_ready |=> m_ring_valid && $stable(m_ring_addr))
     else $error("coa_ctrl: ring request dropped before ready");
-    assert property (@(posedge clk) disable iff (rst) !(tpl_valid && ring_valid))
+    assert property (@(posedge clk) disable iff (rst) !(m_tpl_valid && m_ring_valid))
     else $error("coa_ctrl: template and ring requests together");
 
     // FIN request held until taken or cancelled by a session reset
     assert property (@(posedge clk) disable iff (rst)
-        fin_req_valid && !fin_req_ready |=>
-            (fin_req_valid && $stable(fin_req_session)) ||
-            (reset_valid && reset_session == $past(fin_req_session)))
+        m_fin_req_valid && !m_fin_req_ready |=>
+            (m_fin_req_valid && $stable(m_fin_req_session)) ||
+            (reset_valid && reset_session == $past(m_fin_req_session)))
     else $error("coa_ctrl: FIN request dropped without a session reset");
 
     // RST request in the cycle after its session reset
@@ -159,7 +159,7 @@ module coa_ctrl_checker #(
 
     // Open writes happen only while busy
     assert property (@(posedge clk) disable iff (rst)
-        init_valid || hdr_wr_valid || (cam_wr_valid && cam_wr_enable) |-> busy)
+        init_valid || m_hdr_wr_valid || (cam_wr_valid && cam_wr_enable) |-> busy)
     else $error("coa_ctrl: open write while not busy");
 
 endmodule
@@ -169,53 +169,53 @@ bind coa_ctrl coa_ctrl_checker #(
     .TEMPLATE_WIDTH(TEMPLATE_WIDTH),
     .RING_WIDTH    (RING_WIDTH)
 ) u_coa_ctrl_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .s_axil_awaddr   (s_axil_awaddr),
-    .s_axil_awvalid  (s_axil_awvalid),
-    .s_axil_awready  (s_axil_awready),
-    .s_axil_wdata    (s_axil_wdata),
-    .s_axil_wstrb    (s_axil_wstrb),
-    .s_axil_wvalid   (s_axil_wvalid),
-    .s_axil_wready   (s_axil_wready),
-    .s_axil_bresp    (s_axil_bresp),
-    .s_axil_bvalid   (s_axil_bvalid),
-    .s_axil_bready   (s_axil_bready),
-    .s_axil_araddr   (s_axil_araddr),
-    .s_axil_arvalid  (s_axil_arvalid),
-    .s_axil_arready  (s_axil_arready),
-    .s_axil_rdata    (s_axil_rdata),
-    .s_axil_rresp    (s_axil_rresp),
-    .s_axil_rvalid   (s_axil_rvalid),
-    .s_axil_rready   (s_axil_rready),
-    .init_valid      (init_valid),
-    .init_session    (init_session),
-    .state_wr_valid  (state_wr_valid),
-    .state_wr_session(state_wr_session),
-    .state_wr_state  (state_wr_state),
-    .reset_valid     (reset_valid),
-    .reset_session   (reset_session),
-    .cam_wr_valid    (cam_wr_valid),
-    .cam_wr_session  (cam_wr_session),
-    .cam_wr_enable   (cam_wr_enable),
-    .hdr_wr_valid    (hdr_wr_valid),
-    .hdr_wr_ready    (hdr_wr_ready),
-    .hdr_wr_addr     (hdr_wr_addr),
-    .hdr_wr_data     (hdr_wr_data),
-    .tpl_valid       (tpl_valid),
-    .tpl_ready       (tpl_ready),
-    .tpl_write       (tpl_write),
-    .tpl_desc        (tpl_desc),
-    .tpl_addr        (tpl_addr),
-    .tpl_wdata       (tpl_wdata),
-    .ring_valid      (ring_valid),
-    .ring_ready      (ring_ready),
-    .ring_addr       (ring_addr),
-    .fin_req_valid   (fin_req_valid),
-    .fin_req_ready   (fin_req_ready),
-    .fin_req_session (fin_req_session),
-    .req_valid       (req_valid),
-    .req_session     (req_session),
-    .req_type        (req_type),
-    .busy            (busy)
+    .clk              (clk),
+    .rst              (rst),
+    .s_axil_awaddr    (s_axil_awaddr),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wdata     (s_axil_wdata),
+    .s_axil_wstrb     (s_axil_wstrb),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_bresp     (s_axil_bresp),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_araddr    (s_axil_araddr),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_rdata     (s_axil_rdata),
+    .s_axil_rresp     (s_axil_rresp),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .init_valid       (init_valid),
+    .init_session     (init_session),
+    .state_wr_valid   (state_wr_valid),
+    .state_wr_session (state_wr_session),
+    .state_wr_state   (state_wr_state),
+    .reset_valid      (reset_valid),
+    .reset_session    (reset_session),
+    .cam_wr_valid     (cam_wr_valid),
+    .cam_wr_session   (cam_wr_session),
+    .cam_wr_enable    (cam_wr_enable),
+    .m_hdr_wr_valid   (m_hdr_wr_valid),
+    .m_hdr_wr_ready   (m_hdr_wr_ready),
+    .m_hdr_wr_addr    (m_hdr_wr_addr),
+    .m_hdr_wr_data    (m_hdr_wr_data),
+    .m_tpl_valid      (m_tpl_valid),
+    .m_tpl_ready      (m_tpl_ready),
+    .m_tpl_write      (m_tpl_write),
+    .m_tpl_desc       (m_tpl_desc),
+    .m_tpl_addr       (m_tpl_addr),
+    .m_tpl_wdata      (m_tpl_wdata),
+    .m_ring_valid     (m_ring_valid),
+    .m_ring_ready     (m_ring_ready),
+    .m_ring_addr      (m_ring_addr),
+    .m_fin_req_valid  (m_fin_req_valid),
+    .m_fin_req_ready  (m_fin_req_ready),
+    .m_fin_req_session(m_fin_req_session),
+    .req_valid        (req_valid),
+    .req_session      (req_session),
+    .req_type         (req_type),
+    .busy             (busy)
 );

@@ -23,8 +23,8 @@ module coa_ctrl_counters_checker #(
     input wire [(1<<SESSION_WIDTH)-1:0] rto_taken,
     input wire [(1<<SESSION_WIDTH)-1:0] give_up_taken,
     input wire [                   4:0] queue_ready,
-    input wire                          host_valid,
-    input wire                          host_done,
+    input wire                          s_host_valid,
+    input wire                          s_host_done,
     input wire                          host_issue,
     input wire                          host_op_pending_reg,
     input wire                          increment_issue,
@@ -125,14 +125,14 @@ module coa_ctrl_counters_checker #(
     else $error("coa_ctrl_counters: host access and increment in one slot");
 
     // A response answers a request
-    assert property (@(posedge clk) disable iff (rst) host_done |-> host_valid)
+    assert property (@(posedge clk) disable iff (rst) s_host_done |-> s_host_valid)
     else $error("coa_ctrl_counters: host response without a request");
-    assert property (@(posedge clk) disable iff (rst) host_done |=> !host_done)
+    assert property (@(posedge clk) disable iff (rst) s_host_done |=> !s_host_done)
     else $error("coa_ctrl_counters: host response longer than one cycle");
 
     // A host operation leaves the pipeline only for a waiting request
     assert property (@(posedge clk) disable iff (rst)
-        s2_valid_reg && s2_op_reg != OP_INCREMENT |-> host_valid)
+        s2_valid_reg && s2_op_reg != OP_INCREMENT |-> s_host_valid)
     else $error("coa_ctrl_counters: host operation without a request");
 
     // An enabled error raises the interrupt two cycles later
@@ -279,8 +279,8 @@ bind coa_ctrl_counters coa_ctrl_counters_checker #(
     .rto_taken          (rto_taken),
     .give_up_taken      (give_up_taken),
     .queue_ready        (queue_ready),
-    .host_valid         (host_valid),
-    .host_done          (host_done),
+    .s_host_valid       (s_host_valid),
+    .s_host_done        (s_host_done),
     .host_issue         (host_issue),
     .host_op_pending_reg(host_op_pending_reg),
     .increment_issue    (increment_issue),

@@ -16,8 +16,8 @@ module coa_ctrl_state_checker #(
     input wire                          state_wr_valid,
     input wire [                   3:0] state_wr_state,
     input wire                          state_wr_closing,
-    input wire                          fin_req_valid,
-    input wire [     SESSION_WIDTH-1:0] fin_req_session,
+    input wire                          m_fin_req_valid,
+    input wire [     SESSION_WIDTH-1:0] m_fin_req_session,
     input wire [(1<<SESSION_WIDTH)-1:0] fin_pending
 );
 
@@ -48,7 +48,7 @@ module coa_ctrl_state_checker #(
 
     // A session waits for launch or in the pending set, never both
     assert property (@(posedge clk) disable iff (rst)
-        fin_req_valid |-> !fin_pending[fin_req_session])
+        m_fin_req_valid |-> !fin_pending[m_fin_req_session])
     else $error("coa_ctrl_state: FIN requested and still pending");
 
 endmodule
@@ -56,20 +56,20 @@ endmodule
 bind coa_ctrl_state coa_ctrl_state_checker #(
     .SESSION_WIDTH(SESSION_WIDTH)
 ) u_coa_ctrl_state_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .expire_valid    (expire_valid),
-    .expire_session  (expire_session),
-    .take_expire     (take_expire),
-    .expire_pick     (expire_pick),
-    .expire_pending  (expire_pending_reg),
-    .fin_done_valid  (fin_done_valid),
-    .fin_queue_ready (fin_queue_ready),
-    .owner_reg       (owner_reg),
-    .state_wr_valid  (state_wr_valid),
-    .state_wr_state  (state_wr_state),
-    .state_wr_closing(state_wr_closing),
-    .fin_req_valid   (fin_req_valid),
-    .fin_req_session (fin_req_session),
-    .fin_pending     (fin_pending_reg)
+    .clk              (clk),
+    .rst              (rst),
+    .expire_valid     (expire_valid),
+    .expire_session   (expire_session),
+    .take_expire      (take_expire),
+    .expire_pick      (expire_pick),
+    .expire_pending   (expire_pending_reg),
+    .fin_done_valid   (fin_done_valid),
+    .fin_queue_ready  (fin_queue_ready),
+    .owner_reg        (owner_reg),
+    .state_wr_valid   (state_wr_valid),
+    .state_wr_state   (state_wr_state),
+    .state_wr_closing (state_wr_closing),
+    .m_fin_req_valid  (m_fin_req_valid),
+    .m_fin_req_session(m_fin_req_session),
+    .fin_pending      (fin_pending_reg)
 );

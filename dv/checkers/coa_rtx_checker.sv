@@ -10,10 +10,10 @@ module coa_rtx_checker #(
     input wire                                tap_first,
     input wire                                tap_last,
     input wire                                tap_commit,
-    input wire                                host_valid,
-    input wire                                host_ready,
-    input wire [SESSION_WIDTH+RING_WIDTH-3:0] host_addr,
-    input wire                                host_rsp_valid,
+    input wire                                s_host_valid,
+    input wire                                s_host_ready,
+    input wire [SESSION_WIDTH+RING_WIDTH-3:0] s_host_addr,
+    input wire                                s_host_rsp_valid,
     input wire                                write_valid_reg,
     input wire                                flush_reg,
     input wire                                tap_valid_reg,
@@ -31,9 +31,9 @@ module coa_rtx_checker #(
     input wire                                fin_fast_valid,
     input wire                                fast_valid,
     input wire                                fast_held_reg,
-    input wire                                hdr_rd_en,
-    input wire [           SESSION_WIDTH+3:0] hdr_rd_addr,
-    input wire                                hdr_rd_grant,
+    input wire                                m_hdr_rd_en,
+    input wire [           SESSION_WIDTH+3:0] m_hdr_rd_addr,
+    input wire                                m_hdr_rd_grant,
     input wire                                req_valid,
     input wire [                         2:0] req_type
 );
@@ -43,25 +43,25 @@ module coa_rtx_checker #(
     // Hold a refused request until it is taken
     host_request_held :
     assert property (@(posedge clk) disable iff (rst)
-        host_valid && !host_ready |=> host_valid && $stable(
-        host_addr
+        s_host_valid && !s_host_ready |=> s_host_valid && $stable(
+        s_host_addr
     ));
 
     // Answer every accepted request once, two cycles later
     host_one_response :
-    assert property (@(posedge clk) disable iff (rst) host_rsp_valid == $past(
-        host_valid && host_ready, 2
+    assert property (@(posedge clk) disable iff (rst) s_host_rsp_valid == $past(
+        s_host_valid && s_host_ready, 2
     ));
 
     // Take no request in reset or in the cycle after it
     host_ready_in_reset :
-    assert property (@(posedge clk) rst |-> !host_ready);
+    assert property (@(posedge clk) rst |-> !s_host_ready);
     host_ready_after_reset :
-    assert property (@(posedge clk) $past(rst) |-> !host_ready);
+    assert property (@(posedge clk) $past(rst) |-> !s_host_ready);
 
     // Leave the ring port to a tap write
     host_yields_to_tap :
-    assert property (@(posedge clk) disable iff (rst) host_ready |-> !write_valid_reg);
+    assert property (@(posedge clk) disable iff (rst) s_host_ready |-> !write_valid_reg);
     builder_yields_to_tap :
     assert property (@(posedge clk) disable iff (rst) builder_read |-> !write_valid_reg);
     builder_yields_to_host :
@@ -133,8 +133,8 @@ module coa_rtx_checker #(
     // Hold a header read until it is granted
     header_read_held :
     assert property (@(posedge clk) disable iff (rst)
-        hdr_rd_en && !hdr_rd_grant |=> hdr_rd_en && $stable(
-        hdr_rd_addr
+        m_hdr_rd_en && !m_hdr_rd_grant |=> m_hdr_rd_en && $stable(
+        m_hdr_rd_addr
     ));
 
     // Ask only for a SYN or a FIN
@@ -162,9 +162,9 @@ module coa_rtx_sched_checker #(
 ) (
     input wire                          clk,
     input wire                          rst,
-    input wire                          job_valid,
-    input wire [                  31:0] job_start,
-    input wire [                  10:0] job_length,
+    input wire                          m_job_valid,
+    input wire [                  31:0] m_job_start,
+    input wire [                  10:0] m_job_length,
     input wire [                  31:0] plan_una_reg,
     input wire [                  31:0] plan_nxt_reg,
     input wire [                  31:0] plan_wnd_reg,
@@ -179,7 +179,7 @@ module coa_rtx_sched_checker #(
     input wire                          plan_fin_sent_reg,
     input wire [                  10:0] cap_payload_reg,
     input wire [                  10:0] plan_mss_reg,
-    input wire                          job_end_valid,
+    input wire                          m_job_end_valid,
     input wire                          job_take,
     input wire                          build_valid_reg,
     input wire                          fin_fast_valid_reg,
@@ -191,7 +191,7 @@ module coa_rtx_sched_checker #(
     input wire [     SESSION_WIDTH-1:0] res_session,
     input wire [     SESSION_WIDTH-1:0] plan_session_reg,
     input wire [     SESSION_WIDTH-1:0] build_session_reg,
-    input wire [     SESSION_WIDTH-1:0] job_session,
+    input wire [     SESSION_WIDTH-1:0] m_job_session,
     input wire                          plan_fast_reg,
     input wire                          plan_finish,
     input wire                          build_advance,
@@ -202,22 +202,22 @@ module coa_rtx_sched_checker #(
     localparam [2:0] PLAN_TABLE = 3'd1;
     localparam [2:0] PLAN_WAIT = 3'd6;
 
-    wire [31:0] start_past_una = job_start - plan_una_reg;
-    wire [31:0] end_past_window = job_start + {21'd0, job_length} - plan_una_reg - plan_wnd_reg;
-    wire [31:0] end_past_nxt = job_start + {21'd0, job_length} + {31'd0, plan_fin_sent_reg} -
+    wire [31:0] start_past_una = m_job_start - plan_una_reg;
+    wire [31:0] end_past_window = m_job_start + {21'd0, m_job_length} - plan_una_reg - plan_wnd_reg;
+    wire [31:0] end_past_nxt = m_job_start + {21'd0, m_job_length} + {31'd0, plan_fin_sent_reg} -
         plan_nxt_reg;
 
     // Resend only bytes of [SND.UNA, SND.NXT) as read for the segment, and never the FIN
     segment_after_una :
-    assert property (@(posedge clk) disable iff (rst) job_valid |-> !start_past_una[31]);
+    assert property (@(posedge clk) disable iff (rst) m_job_valid |-> !start_past_una[31]);
     segment_before_nxt :
     assert property (@(posedge clk) disable iff (rst)
-        job_valid |-> end_past_nxt[31] || end_past_nxt == 32'd0);
+        m_job_valid |-> end_past_nxt[31] || end_past_nxt == 32'd0);
 
     // Stay inside the peer's window
     segment_in_window :
     assert property (@(posedge clk) disable iff (rst)
-        job_valid |-> end_past_window[31] || end_past_window == 32'd0);
+        m_job_valid |-> end_past_window[31] || end_past_window == 32'd0);
 
     // Enter recovery only by a fast retransmit, one session at a time
     recovery_entry :
@@ -250,12 +250,12 @@ module coa_rtx_sched_checker #(
     // Keep every segment within the MSS and the cap
     segment_length :
     assert property (@(posedge clk) disable iff (rst)
-        job_valid |-> job_length != 11'd0 && job_length <= cap_payload_reg &&
-        job_length <= plan_mss_reg);
+        m_job_valid |-> m_job_length != 11'd0 && m_job_length <= cap_payload_reg &&
+        m_job_length <= plan_mss_reg);
 
     // Hear back from the builder only for a job it holds, and hand it one job at a time
     job_end_when_busy :
-    assert property (@(posedge clk) disable iff (rst) job_end_valid |-> build_valid_reg);
+    assert property (@(posedge clk) disable iff (rst) m_job_end_valid |-> build_valid_reg);
     job_one_at_a_time :
     assert property (@(posedge clk) disable iff (rst) job_take |-> !build_valid_reg);
 
@@ -306,7 +306,7 @@ module coa_rtx_sched_checker #(
     // current round
     round_job :
     assert property (@(posedge clk) disable iff (rst)
-        job_take |-> plan_current && job_session == plan_session_reg);
+        job_take |-> plan_current && m_job_session == plan_session_reg);
     round_chain :
     assert property (@(posedge clk) disable iff (rst)
         plan_state_reg == PLAN_TABLE && chain_now |-> build_current &&
@@ -342,8 +342,8 @@ module coa_rtx_builder_checker #(
     input wire [SESSION_WIDTH-1:0] held_session_1,
     input wire                     clk,
     input wire                     rst,
-    input wire                     job_valid,
-    input wire                     job_ready,
+    input wire                     s_job_valid,
+    input wire                     s_job_ready,
     input wire                     fetch_pending_reg,
     input wire [              1:0] spare_count_reg,
     input wire                     out_valid_reg,
@@ -430,38 +430,38 @@ bind coa_rtx coa_rtx_checker #(
     .SESSION_WIDTH(SESSION_WIDTH),
     .RING_WIDTH   (RING_WIDTH)
 ) u_checker (
-    .clk            (clk),
-    .rst            (rst),
-    .tap_valid      (tap_valid),
-    .tap_first      (tap_first),
-    .tap_last       (tap_last),
-    .tap_commit     (tap_commit),
-    .host_valid     (host_valid),
-    .host_ready     (host_ready),
-    .host_addr      (host_addr),
-    .host_rsp_valid (host_rsp_valid),
-    .write_valid_reg(write_valid_reg),
-    .flush_reg      (flush_reg),
-    .tap_valid_reg  (tap_valid_reg),
-    .builder_read   (builder_read),
-    .host_read      (host_read),
-    .cfg_bg_cap     (cfg_bg_cap),
-    .m_rtx_tdata    (m_rtx_tdata),
-    .m_rtx_tkeep    (m_rtx_tkeep),
-    .m_rtx_tvalid   (m_rtx_tvalid),
-    .m_rtx_tready   (m_rtx_tready),
-    .m_rtx_tlast    (m_rtx_tlast),
-    .m_rtx_tuser    (m_rtx_tuser),
-    .sent_valid     (sent_valid),
-    .sent_fast      (sent_fast),
-    .fin_fast_valid (fin_fast_valid),
-    .fast_valid     (fast_valid),
-    .fast_held_reg  (fast_held_reg),
-    .hdr_rd_en      (hdr_rd_en),
-    .hdr_rd_addr    (hdr_rd_addr),
-    .hdr_rd_grant   (hdr_rd_grant),
-    .req_valid      (req_valid),
-    .req_type       (req_type)
+    .clk             (clk),
+    .rst             (rst),
+    .tap_valid       (tap_valid),
+    .tap_first       (tap_first),
+    .tap_last        (tap_last),
+    .tap_commit      (tap_commit),
+    .s_host_valid    (s_host_valid),
+    .s_host_ready    (s_host_ready),
+    .s_host_addr     (s_host_addr),
+    .s_host_rsp_valid(s_host_rsp_valid),
+    .write_valid_reg (write_valid_reg),
+    .flush_reg       (flush_reg),
+    .tap_valid_reg   (tap_valid_reg),
+    .builder_read    (builder_read),
+    .host_read       (host_read),
+    .cfg_bg_cap      (cfg_bg_cap),
+    .m_rtx_tdata     (m_rtx_tdata),
+    .m_rtx_tkeep     (m_rtx_tkeep),
+    .m_rtx_tvalid    (m_rtx_tvalid),
+    .m_rtx_tready    (m_rtx_tready),
+    .m_rtx_tlast     (m_rtx_tlast),
+    .m_rtx_tuser     (m_rtx_tuser),
+    .sent_valid      (sent_valid),
+    .sent_fast       (sent_fast),
+    .fin_fast_valid  (fin_fast_valid),
+    .fast_valid      (fast_valid),
+    .fast_held_reg   (fast_held_reg),
+    .m_hdr_rd_en     (m_hdr_rd_en),
+    .m_hdr_rd_addr   (m_hdr_rd_addr),
+    .m_hdr_rd_grant  (m_hdr_rd_grant),
+    .req_valid       (req_valid),
+    .req_type        (req_type)
 );
 
 bind coa_rtx_sched coa_rtx_sched_checker #(
@@ -478,15 +478,15 @@ bind coa_rtx_sched coa_rtx_sched_checker #(
     .recovery_reg       (recovery_reg),
     .clear_hit          (clear_hit),
     .exit_valid_reg     (exit_valid_reg),
-    .job_valid          (job_valid),
-    .job_start          (job_start),
-    .job_length         (job_length),
+    .m_job_valid        (m_job_valid),
+    .m_job_start        (m_job_start),
+    .m_job_length       (m_job_length),
     .plan_una_reg       (plan_una_reg),
     .plan_nxt_reg       (plan_nxt_reg),
     .plan_fin_sent_reg  (plan_fin_sent_reg),
     .cap_payload_reg    (cap_payload_reg),
     .plan_mss_reg       (plan_mss_reg),
-    .job_end_valid      (job_end_valid),
+    .m_job_end_valid    (m_job_end_valid),
     .job_take           (job_take),
     .build_valid_reg    (build_valid_reg),
     .fin_fast_valid_reg (fin_fast_valid_reg),
@@ -498,7 +498,7 @@ bind coa_rtx_sched coa_rtx_sched_checker #(
     .res_session        (res_session),
     .plan_session_reg   (plan_session_reg),
     .build_session_reg  (build_session_reg),
-    .job_session        (job_session),
+    .m_job_session      (m_job_session),
     .plan_fast_reg      (plan_fast_reg),
     .plan_finish        (plan_finish),
     .build_advance      (build_advance),
@@ -520,8 +520,8 @@ bind coa_rtx_builder coa_rtx_builder_checker #(
     .held_session_1   (held_session_1),
     .clk              (clk),
     .rst              (rst),
-    .job_valid        (job_valid),
-    .job_ready        (job_ready),
+    .s_job_valid      (s_job_valid),
+    .s_job_ready      (s_job_ready),
     .fetch_pending_reg(fetch_pending_reg),
     .spare_count_reg  (spare_count_reg),
     .out_valid_reg    (out_valid_reg),

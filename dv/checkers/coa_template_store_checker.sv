@@ -25,27 +25,27 @@ module coa_template_store_checker #(
     input wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] msg_ram_addr,
 
     // Arbiter reads
-    input wire                     arb_rd_en,
-    input wire [SESSION_WIDTH+3:0] arb_rd_addr,
-    input wire                     arb_rd_grant,
-    input wire                     rtx_hdr_rd_en,
-    input wire [SESSION_WIDTH+3:0] rtx_hdr_rd_addr,
-    input wire                     rtx_hdr_rd_grant,
+    input wire                     s_arb_rd_en,
+    input wire [SESSION_WIDTH+3:0] s_arb_rd_addr,
+    input wire                     s_arb_rd_grant,
+    input wire                     s_rtx_hdr_rd_en,
+    input wire [SESSION_WIDTH+3:0] s_rtx_hdr_rd_addr,
+    input wire                     s_rtx_hdr_rd_grant,
 
     // Header writes
-    input wire                     hdr_wr_valid,
-    input wire                     hdr_wr_ready,
-    input wire [SESSION_WIDTH+3:0] hdr_wr_addr,
-    input wire [             31:0] hdr_wr_data,
+    input wire                     s_hdr_wr_valid,
+    input wire                     s_hdr_wr_ready,
+    input wire [SESSION_WIDTH+3:0] s_hdr_wr_addr,
+    input wire [             31:0] s_hdr_wr_data,
 
     // Host port
-    input wire                                    host_valid,
-    input wire                                    host_ready,
-    input wire                                    host_write,
-    input wire                                    host_desc,
-    input wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] host_addr,
-    input wire [                            31:0] host_wdata,
-    input wire                                    host_rsp_valid,
+    input wire                                    s_host_valid,
+    input wire                                    s_host_ready,
+    input wire                                    s_host_write,
+    input wire                                    s_host_desc,
+    input wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] s_host_addr,
+    input wire [                            31:0] s_host_wdata,
+    input wire                                    s_host_rsp_valid,
 
     // Held writes
     input wire                                    hold_valid,
@@ -72,10 +72,10 @@ module coa_template_store_checker #(
     // Track the outstanding read and write, a response with both going to the read
     reg  read_out_reg;
     reg  write_out_reg;
-    wire read_taken = host_valid && host_ready && !host_write;
-    wire write_taken = host_valid && host_ready && host_write;
-    wire read_answered = host_rsp_valid && read_out_reg;
-    wire write_answered = host_rsp_valid && !read_out_reg;
+    wire read_taken = s_host_valid && s_host_ready && !s_host_write;
+    wire write_taken = s_host_valid && s_host_ready && s_host_write;
+    wire read_answered = s_host_rsp_valid && read_out_reg;
+    wire write_answered = s_host_rsp_valid && !read_out_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -102,31 +102,31 @@ module coa_template_store_checker #(
 
     // Arbiter grant loses to launch
     arb_grant_yields :
-    assert property (@(posedge clk) arb_rd_grant |-> arb_rd_en && !hdr_rd_en);
+    assert property (@(posedge clk) s_arb_rd_grant |-> s_arb_rd_en && !hdr_rd_en);
 
     arb_grant_served :
-    assert property (@(posedge clk) arb_rd_grant |-> hdr_ram_en && !hdr_wr_go
-        && hdr_ram_addr == arb_rd_addr);
+    assert property (@(posedge clk) s_arb_rd_grant |-> hdr_ram_en && !hdr_wr_go
+        && hdr_ram_addr == s_arb_rd_addr);
 
     // Retransmit grant loses to launch, a header write and the arbiter
     rtx_grant_yields :
-    assert property (@(posedge clk) rtx_hdr_rd_grant |-> rtx_hdr_rd_en && !hdr_rd_en && !arb_rd_en
-        && !arb_rd_grant && !hdr_wr_go);
+    assert property (@(posedge clk) s_rtx_hdr_rd_grant |-> s_rtx_hdr_rd_en && !hdr_rd_en
+        && !s_arb_rd_en && !s_arb_rd_grant && !hdr_wr_go);
 
     rtx_grant_served :
-    assert property (@(posedge clk) rtx_hdr_rd_grant |-> hdr_ram_en
-        && hdr_ram_addr == rtx_hdr_rd_addr);
+    assert property (@(posedge clk) s_rtx_hdr_rd_grant |-> hdr_ram_en
+        && hdr_ram_addr == s_rtx_hdr_rd_addr);
 
     rtx_grant_when_free :
     assert property (@(posedge clk) disable iff (rst)
-        rtx_hdr_rd_en && !arb_rd_en && !hdr_rd_en && !hdr_wr_go && !reset_seen_reg
-        |-> rtx_hdr_rd_grant);
+        s_rtx_hdr_rd_en && !s_arb_rd_en && !hdr_rd_en && !hdr_wr_go && !reset_seen_reg
+        |-> s_rtx_hdr_rd_grant);
 
     // Requesters hold until granted
     wire [SESSION_WIDTH+TEMPLATE_WIDTH+39:0] host_request = {
-        host_write, host_desc, host_addr, host_wdata
+        s_host_write, s_host_desc, s_host_addr, s_host_wdata
     };
-    wire [SESSION_WIDTH+35:0] hdr_write = {hdr_wr_addr, hdr_wr_data};
+    wire [SESSION_WIDTH+35:0] hdr_write = {s_hdr_wr_addr, s_hdr_wr_data};
     reg [SESSION_WIDTH+TEMPLATE_WIDTH+39:0] host_request_reg;
     reg [SESSION_WIDTH+35:0] hdr_write_reg;
     reg [SESSION_WIDTH+3:0] arb_rd_addr_reg;
@@ -135,31 +135,31 @@ module coa_template_store_checker #(
     always @(posedge clk) begin
         host_request_reg <= host_request;
         hdr_write_reg <= hdr_write;
-        arb_rd_addr_reg <= arb_rd_addr;
-        rtx_hdr_rd_addr_reg <= rtx_hdr_rd_addr;
+        arb_rd_addr_reg <= s_arb_rd_addr;
+        rtx_hdr_rd_addr_reg <= s_rtx_hdr_rd_addr;
     end
 
     arb_request_stable :
     assert property (@(posedge clk) disable iff (rst)
-        arb_rd_en && !arb_rd_grant |=> arb_rd_en && arb_rd_addr == arb_rd_addr_reg);
+        s_arb_rd_en && !s_arb_rd_grant |=> s_arb_rd_en && s_arb_rd_addr == arb_rd_addr_reg);
 
     rtx_request_stable :
     assert property (@(posedge clk) disable iff (rst)
-        rtx_hdr_rd_en && !rtx_hdr_rd_grant |=> rtx_hdr_rd_en
-        && rtx_hdr_rd_addr == rtx_hdr_rd_addr_reg);
+        s_rtx_hdr_rd_en && !s_rtx_hdr_rd_grant |=> s_rtx_hdr_rd_en
+        && s_rtx_hdr_rd_addr == rtx_hdr_rd_addr_reg);
 
     hdr_wr_stable :
     assert property (@(posedge clk) disable iff (rst)
-        hdr_wr_valid && !hdr_wr_ready |=> hdr_wr_valid && hdr_write == hdr_write_reg);
+        s_hdr_wr_valid && !s_hdr_wr_ready |=> s_hdr_wr_valid && hdr_write == hdr_write_reg);
 
     host_request_stable :
     assert property (@(posedge clk) disable iff (rst)
-        host_valid && !host_ready |=> host_valid && host_request == host_request_reg);
+        s_host_valid && !s_host_ready |=> s_host_valid && host_request == host_request_reg);
 
     // One response per host request
     host_response_expected :
     assert property (@(posedge clk) disable iff (rst)
-        host_rsp_valid |-> read_out_reg || write_out_reg);
+        s_host_rsp_valid |-> read_out_reg || write_out_reg);
 
     host_one_read :
     assert property (@(posedge clk) disable iff (rst)
@@ -171,8 +171,8 @@ module coa_template_store_checker #(
 
     // Nothing is accepted in reset or in the cycle after
     ready_low_in_reset :
-    assert property (@(posedge clk) rst || reset_seen_reg |-> !host_ready && !hdr_wr_ready
-        && !arb_rd_grant && !rtx_hdr_rd_grant);
+    assert property (@(posedge clk) rst || reset_seen_reg |-> !s_host_ready && !s_hdr_wr_ready
+        && !s_arb_rd_grant && !s_rtx_hdr_rd_grant);
 
     // Writes never meet a handshake, or before the hold an order, on their template
     host_write_not_in_use :
@@ -207,48 +207,48 @@ bind coa_template_store coa_template_store_checker #(
     .SESSION_WIDTH (SESSION_WIDTH),
     .TEMPLATE_WIDTH(TEMPLATE_WIDTH)
 ) u_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .desc_rd_en      (desc_rd_en),
-    .desc_rd_addr    (desc_rd_addr),
-    .desc_ram_en     (desc_ram_en),
-    .desc_ram_we     (desc_ram_we),
-    .desc_ram_addr   (desc_ram_addr),
-    .hdr_rd_en       (hdr_rd_en),
-    .hdr_rd_addr     (hdr_rd_addr),
-    .hdr_ram_en      (hdr_ram_en),
-    .hdr_wr_go       (hdr_wr_go),
-    .hdr_ram_addr    (hdr_ram_addr),
-    .msg_rd_en       (msg_rd_en),
-    .msg_rd_addr     (msg_rd_addr),
-    .msg_ram_en      (msg_ram_en),
-    .msg_ram_we      (write_go_msg),
-    .msg_ram_addr    (msg_ram_addr),
-    .arb_rd_en       (arb_rd_en),
-    .arb_rd_addr     (arb_rd_addr),
-    .arb_rd_grant    (arb_rd_grant),
-    .rtx_hdr_rd_en   (rtx_hdr_rd_en),
-    .rtx_hdr_rd_addr (rtx_hdr_rd_addr),
-    .rtx_hdr_rd_grant(rtx_hdr_rd_grant),
-    .hold_valid      (hold_valid),
-    .hold_addr       (hold_addr),
-    .write_pending   (write_pending_reg),
-    .write_changes   (write_changes),
-    .hdr_wr_valid    (hdr_wr_valid),
-    .hdr_wr_ready    (hdr_wr_ready),
-    .hdr_wr_addr     (hdr_wr_addr),
-    .hdr_wr_data     (hdr_wr_data),
-    .host_valid      (host_valid),
-    .host_ready      (host_ready),
-    .host_write      (host_write),
-    .host_desc       (host_desc),
-    .host_addr       (host_addr),
-    .host_wdata      (host_wdata),
-    .host_rsp_valid  (host_rsp_valid),
-    .write_go        (write_go),
-    .use_hit         (use_hit),
-    .trigger_match   (trigger_match),
-    .order_block     (order_block),
-    .desc_write_go   (desc_write_go),
-    .sum_busy        (sum_busy)
+    .clk               (clk),
+    .rst               (rst),
+    .desc_rd_en        (desc_rd_en),
+    .desc_rd_addr      (desc_rd_addr),
+    .desc_ram_en       (desc_ram_en),
+    .desc_ram_we       (desc_ram_we),
+    .desc_ram_addr     (desc_ram_addr),
+    .hdr_rd_en         (hdr_rd_en),
+    .hdr_rd_addr       (hdr_rd_addr),
+    .hdr_ram_en        (hdr_ram_en),
+    .hdr_wr_go         (hdr_wr_go),
+    .hdr_ram_addr      (hdr_ram_addr),
+    .msg_rd_en         (msg_rd_en),
+    .msg_rd_addr       (msg_rd_addr),
+    .msg_ram_en        (msg_ram_en),
+    .msg_ram_we        (write_go_msg),
+    .msg_ram_addr      (msg_ram_addr),
+    .s_arb_rd_en       (s_arb_rd_en),
+    .s_arb_rd_addr     (s_arb_rd_addr),
+    .s_arb_rd_grant    (s_arb_rd_grant),
+    .s_rtx_hdr_rd_en   (s_rtx_hdr_rd_en),
+    .s_rtx_hdr_rd_addr (s_rtx_hdr_rd_addr),
+    .s_rtx_hdr_rd_grant(s_rtx_hdr_rd_grant),
+    .hold_valid        (hold_valid),
+    .hold_addr         (hold_addr),
+    .write_pending     (write_pending_reg),
+    .write_changes     (write_changes),
+    .s_hdr_wr_valid    (s_hdr_wr_valid),
+    .s_hdr_wr_ready    (s_hdr_wr_ready),
+    .s_hdr_wr_addr     (s_hdr_wr_addr),
+    .s_hdr_wr_data     (s_hdr_wr_data),
+    .s_host_valid      (s_host_valid),
+    .s_host_ready      (s_host_ready),
+    .s_host_write      (s_host_write),
+    .s_host_desc       (s_host_desc),
+    .s_host_addr       (s_host_addr),
+    .s_host_wdata      (s_host_wdata),
+    .s_host_rsp_valid  (s_host_rsp_valid),
+    .write_go          (write_go),
+    .use_hit           (use_hit),
+    .trigger_match     (trigger_match),
+    .order_block       (order_block),
+    .desc_write_go     (desc_write_go),
+    .sum_busy          (sum_busy)
 );

@@ -32,9 +32,9 @@ module coa_tx_arbiter_checker #(
     input wire       ack_sent_valid,
 
     // Header reads
-    input wire                     hdr_rd_en,
-    input wire [SESSION_WIDTH+3:0] hdr_rd_addr,
-    input wire                     hdr_rd_grant,
+    input wire                     m_hdr_rd_en,
+    input wire [SESSION_WIDTH+3:0] m_hdr_rd_addr,
+    input wire                     m_hdr_rd_grant,
 
     // Internal state
     input wire [                   1:0] select_reg,
@@ -166,18 +166,18 @@ module coa_tx_arbiter_checker #(
     // Read ahead only into words already sent
     read_behind_send :
     assert property (@(posedge clk) disable iff (rst)
-        hdr_rd_en && send_active_reg |-> hdr_rd_addr[3:0] < load_index_reg);
+        m_hdr_rd_en && send_active_reg |-> m_hdr_rd_addr[3:0] < load_index_reg);
 
     // Hold header reads until granted
     hdr_request_held :
     assert property (@(posedge clk) disable iff (rst)
-        hdr_rd_en && !hdr_rd_grant |=> hdr_rd_en && $stable(
-        hdr_rd_addr
+        m_hdr_rd_en && !m_hdr_rd_grant |=> m_hdr_rd_en && $stable(
+        m_hdr_rd_addr
     ));
 
     // Stay quiet through reset
     quiet_after_reset :
-    assert property (@(posedge clk) rst |=> !hdr_rd_en && !out_valid_reg && !frame_open_reg);
+    assert property (@(posedge clk) rst |=> !m_hdr_rd_en && !out_valid_reg && !frame_open_reg);
 
     // Observe both sources in use
     cover_order_after_frame :
@@ -262,9 +262,9 @@ bind coa_tx_arbiter coa_tx_arbiter_checker #(
     .rtx_req_valid   (rtx_req_valid),
     .rtx_req_type    (rtx_req_type),
     .ack_sent_valid  (ack_sent_valid),
-    .hdr_rd_en       (hdr_rd_en),
-    .hdr_rd_addr     (hdr_rd_addr),
-    .hdr_rd_grant    (hdr_rd_grant),
+    .m_hdr_rd_en     (m_hdr_rd_en),
+    .m_hdr_rd_addr   (m_hdr_rd_addr),
+    .m_hdr_rd_grant  (m_hdr_rd_grant),
     .select_reg      (select_reg),
     .frame_open_reg  (frame_open_reg),
     .line_boundary   (line_boundary),

@@ -40,10 +40,10 @@ module coa_ctrl_counters_formal #(
     input wire [              3:0] note_last_error,
     input wire [              5:0] error_enable,
     input wire [              4:0] event_enable,
-    input wire                     host_valid,
-    input wire                     host_write,
-    input wire [             20:2] host_addr,
-    input wire [              5:0] host_wdata
+    input wire                     s_host_valid,
+    input wire                     s_host_write,
+    input wire [             20:2] s_host_addr,
+    input wire [              5:0] s_host_wdata
 );
 
     `include "coa_defs.vh"
@@ -60,8 +60,8 @@ module coa_ctrl_counters_formal #(
     localparam [1:0] OP_CLEAR = 2'd2;
     localparam [1:0] OP_NONE = 2'd3;
 
-    wire host_done;
-    wire [31:0] host_rdata;
+    wire s_host_done;
+    wire [31:0] s_host_rdata;
 
     coa_ctrl_counters #(
         .SESSION_WIDTH(SESSION_WIDTH)
@@ -98,12 +98,12 @@ module coa_ctrl_counters_formal #(
         .note_last_error   (note_last_error),
         .error_enable      (error_enable),
         .event_enable      (event_enable),
-        .host_valid        (host_valid),
-        .host_write        (host_write),
-        .host_addr         (host_addr),
-        .host_wdata        (host_wdata),
-        .host_done         (host_done),
-        .host_rdata        (host_rdata),
+        .s_host_valid      (s_host_valid),
+        .s_host_write      (s_host_write),
+        .s_host_addr       (s_host_addr),
+        .s_host_wdata      (s_host_wdata),
+        .s_host_done       (s_host_done),
+        .s_host_rdata      (s_host_rdata),
         .irq               ()
     );
 
@@ -159,12 +159,12 @@ module coa_ctrl_counters_formal #(
     reg held_write_reg;
     always @(posedge clk) begin
         if (dut.host_accept) begin
-            held_addr_reg  <= host_addr;
-            held_write_reg <= host_write;
+            held_addr_reg  <= s_host_addr;
+            held_write_reg <= s_host_write;
         end
     end
-    wire host_clear_watch = host_valid && host_write && host_addr[20:12] == 9'h020 &&
-        host_addr[SW+5:6] == watch_session && host_addr[5:2] == watch_counter;
+    wire host_clear_watch = s_host_valid && s_host_write && s_host_addr[20:12] == 9'h020 &&
+        s_host_addr[SW+5:6] == watch_session && s_host_addr[5:2] == watch_counter;
     always @(*) begin
         if (!rst) begin
             assume ((push & ~queue_ready) == {QUEUES{1'b0}});
@@ -173,7 +173,8 @@ module coa_ctrl_counters_formal #(
             assume (!(watch_hit && !watch_take && watch_pending == {PW{1'b1}}));
 
             // Hold a counter request until it is answered, and never clear the watched word
-            assume (!dut.host_busy_reg || (host_addr == held_addr_reg && host_write == held_write_reg));
+            assume (!dut.host_busy_reg ||
+                (s_host_addr == held_addr_reg && s_host_write == held_write_reg));
             assume (!host_clear_watch);
         end
     end

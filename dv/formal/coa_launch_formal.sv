@@ -37,8 +37,8 @@ module coa_launch_formal #(
     input wire [15:0] st_ip_sum,
     input wire [15:0] st_tcp_sum,
 
-    input wire                     fin_req_valid,
-    input wire [SESSION_WIDTH-1:0] fin_req_session,
+    input wire                     s_fin_req_valid,
+    input wire [SESSION_WIDTH-1:0] s_fin_req_session,
     input wire                     reset_valid,
     input wire [SESSION_WIDTH-1:0] reset_session,
 
@@ -132,9 +132,9 @@ module coa_launch_formal #(
         .tap_first        (),
         .tap_last         (),
         .tap_commit       (),
-        .fin_req_valid    (fin_req_valid),
-        .fin_req_ready    (),
-        .fin_req_session  (fin_req_session),
+        .s_fin_req_valid  (s_fin_req_valid),
+        .s_fin_req_ready  (),
+        .s_fin_req_session(s_fin_req_session),
         .fin_done_valid   (),
         .fin_done_session (),
         .reset_valid      (reset_valid),

@@ -54,8 +54,8 @@ module coa_tx_arbiter_formal #(
     input wire [SESSION_WIDTH-1:0] nxt_wr_session,
     input wire [             31:0] nxt_wr_value,
 
-    input wire        hdr_rd_grant,
-    input wire [31:0] hdr_rd_data,
+    input wire        m_hdr_rd_grant,
+    input wire [31:0] m_hdr_rd_data,
     input wire [10:0] cfg_bg_cap
 );
 
@@ -128,10 +128,10 @@ module coa_tx_arbiter_formal #(
         .nxt_wr_valid    (nxt_wr_valid),
         .nxt_wr_session  (nxt_wr_session),
         .nxt_wr_value    (nxt_wr_value),
-        .hdr_rd_en       (),
-        .hdr_rd_addr     (),
-        .hdr_rd_grant    (hdr_rd_grant),
-        .hdr_rd_data     (hdr_rd_data),
+        .m_hdr_rd_en     (),
+        .m_hdr_rd_addr   (),
+        .m_hdr_rd_grant  (m_hdr_rd_grant),
+        .m_hdr_rd_data   (m_hdr_rd_data),
         .cfg_bg_cap      (cfg_bg_cap)
     );
 

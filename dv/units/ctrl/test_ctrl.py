@@ -278,12 +278,12 @@ class Harness:
                      "rtx_sent_session", "rtx_fast_valid", "rtx_fast_session", "rto_valid",
                      "rto_session", "expire_valid", "expire_session", "expire_code",
                      "result_length", "result_order_forced", "time_now",
-                     "drop_session_valid", "drop_session", "fin_req_ready", "fin_done_valid",
+                     "drop_session_valid", "drop_session", "m_fin_req_ready", "fin_done_valid",
                      "fin_done_session", "inflight_valid", "inflight_session", "rtx_offer_valid",
                      "rtx_offer_session", "field_drop",
                      "decision_drop", "result_valid", "result_code", "result_session",
-                     "bg_pending", "hdr_wr_ready", "tpl_ready", "tpl_rsp_valid", "tpl_rsp_data",
-                     "tpl_rsp_error", "ring_ready", "ring_rsp_valid", "ring_rsp_data"] + [
+                     "bg_pending", "m_hdr_wr_ready", "m_tpl_ready", "m_tpl_rsp_valid", "m_tpl_rsp_data",
+                     "m_tpl_rsp_error", "m_ring_ready", "m_ring_rsp_valid", "m_ring_rsp_data"] + [
                          f"st_{name}" for name in READ_FIELDS]:
             getattr(dut, name).value = 0
         dut.s_axil_wstrb.value = 0xF
@@ -333,8 +333,8 @@ class Harness:
                 self.clear_table()
                 self.tpl_responses.clear()
                 self.ring_responses.clear()
-                dut.tpl_rsp_valid.value = 0
-                dut.ring_rsp_valid.value = 0
+                dut.m_tpl_rsp_valid.value = 0
+                dut.m_ring_rsp_valid.value = 0
                 show_entry(dut, self.table[0])
                 for name in SOURCE_PORTS + ["ev_valid", "fin_done_valid", "field_drop", "decision_drop"]:
                     getattr(dut, name).value = 0
@@ -380,10 +380,10 @@ class Harness:
 
             # Accept header writes with random backpressure
             ready = self.rng.random() < self.hdr_ready_chance
-            dut.hdr_wr_ready.value = int(ready)
-            if ready and int(dut.hdr_wr_valid.value):
-                self.header_writes.append((self.cycle, int(dut.hdr_wr_addr.value),
-                                           int(dut.hdr_wr_data.value)))
+            dut.m_hdr_wr_ready.value = int(ready)
+            if ready and int(dut.m_hdr_wr_valid.value):
+                self.header_writes.append((self.cycle, int(dut.m_hdr_wr_addr.value),
+                                           int(dut.m_hdr_wr_data.value)))
 
             self.serve_template()
             self.serve_ring()
@@ -409,9 +409,9 @@ class Harness:
 
         # Record the coming handshake
         ready = self.fin_held is None and self.rng.random() < self.fin_ready_chance
-        dut.fin_req_ready.value = int(ready)
-        if ready and int(dut.fin_req_valid.value):
-            session = int(dut.fin_req_session.value)
+        dut.m_fin_req_ready.value = int(ready)
+        if ready and int(dut.m_fin_req_valid.value):
+            session = int(dut.m_fin_req_session.value)
             self.fin_requests.append((self.cycle, session))
             self.fin_held = (session, self.fin_delay)
 
@@ -432,23 +432,23 @@ class Harness:
         dut = self.dut
 
         # Answer from the next cycle on
-        dut.tpl_rsp_valid.value = 0
+        dut.m_tpl_rsp_valid.value = 0
         if self.tpl_responses:
             self.tpl_responses[0][0] -= 1
             if self.tpl_responses[0][0] <= 0:
                 _, data, error = self.tpl_responses.pop(0)
-                dut.tpl_rsp_valid.value = 1
-                dut.tpl_rsp_data.value = data
-                dut.tpl_rsp_error.value = error
+                dut.m_tpl_rsp_valid.value = 1
+                dut.m_tpl_rsp_data.value = data
+                dut.m_tpl_rsp_error.value = error
 
         ready = self.rng.random() < self.tpl_ready_chance
-        dut.tpl_ready.value = int(ready)
-        if ready and int(dut.tpl_valid.value):
+        dut.m_tpl_ready.value = int(ready)
+        if ready and int(dut.m_tpl_valid.value):
             request = {
-                "write": int(dut.tpl_write.value),
-                "desc": int(dut.tpl_desc.value),
-                "addr": int(dut.tpl_addr.value),
-                "wdata": int(dut.tpl_wdata.value),
+                "write": int(dut.m_tpl_write.value),
+                "desc": int(dut.m_tpl_desc.value),
+                "addr": int(dut.m_tpl_addr.value),
+                "wdata": int(dut.m_tpl_wdata.value),
             }
             self.tpl_requests.append(request)
             key = (request["desc"], request["addr"])
@@ -460,18 +460,18 @@ class Harness:
 
     def serve_ring(self):
         dut = self.dut
-        dut.ring_rsp_valid.value = 0
+        dut.m_ring_rsp_valid.value = 0
         if self.ring_responses:
             self.ring_responses[0][0] -= 1
             if self.ring_responses[0][0] <= 0:
                 _, data = self.ring_responses.pop(0)
-                dut.ring_rsp_valid.value = 1
-                dut.ring_rsp_data.value = data
+                dut.m_ring_rsp_valid.value = 1
+                dut.m_ring_rsp_data.value = data
 
         ready = self.rng.random() < self.ring_ready_chance
-        dut.ring_ready.value = int(ready)
-        if ready and int(dut.ring_valid.value):
-            addr = int(dut.ring_addr.value)
+        dut.m_ring_ready.value = int(ready)
+        if ready and int(dut.m_ring_valid.value):
+            addr = int(dut.m_ring_addr.value)
             self.ring_requests.append(addr)
             delay = self.rng.randint(1, self.max_delay)
             self.ring_responses.append([delay, self.ring_word(addr)])
@@ -1178,15 +1178,15 @@ async def test_reset_mid_open(dut):
         else:
             for _ in range(200):
                 await harness.cycles(1)
-                if int(dut.hdr_wr_valid.value):
+                if int(dut.m_hdr_wr_valid.value):
                     break
-            assert int(dut.hdr_wr_valid.value), "header write never started"
+            assert int(dut.m_hdr_wr_valid.value), "header write never started"
             await harness.cycles(5)
         await harness.reset(3)
         harness.pending = set()
         harness.hdr_ready_chance = 1.0
         await harness.cycles(1)
-        assert int(dut.hdr_wr_valid.value) == 0 and int(dut.init_valid.value) == 0
+        assert int(dut.m_hdr_wr_valid.value) == 0 and int(dut.init_valid.value) == 0
         assert harness.table[session]["state"] == CLOSED
         mark = harness.mark()
         await harness.cycles(30)
@@ -1338,7 +1338,7 @@ async def test_close(dut):
         await harness.command(2, session)
         assert await harness.wait_idle() == RESULT_DONE
         assert len(harness.since(mark, "state_writes")) == 1
-        assert int(dut.fin_req_valid.value) and int(dut.fin_req_session.value) == session
+        assert int(dut.m_fin_req_valid.value) and int(dut.m_fin_req_session.value) == session
 
         # Take the FIN
         harness.fin_ready_chance = 1.0
@@ -1380,8 +1380,8 @@ async def test_close_many(dut):
             assert await harness.wait_idle() == RESULT_DONE
 
         # Abort the offered session
-        assert int(dut.fin_req_valid.value), "no FIN offered"
-        offered = int(dut.fin_req_session.value)
+        assert int(dut.m_fin_req_valid.value), "no FIN offered"
+        offered = int(dut.m_fin_req_session.value)
         assert offered == sessions[0], "first closed session not offered"
         aborted = [offered]
         if round_index % 2 and len(sessions) > 1:
@@ -1836,7 +1836,7 @@ async def test_reset_mid_traffic(dut):
     assert await harness.wait_idle() == RESULT_DONE
     harness.stimulus += [generator.burst(sessions[0])] + [generator.cycle(1.0) for _ in range(40)]
     await harness.cycles(2)
-    assert int(dut.fin_req_valid.value)
+    assert int(dut.m_fin_req_valid.value)
     dut.rst.value = 1
     harness.in_reset = True
     await harness.cycles(3)
@@ -1852,7 +1852,7 @@ async def test_reset_mid_traffic(dut):
     fins = len(harness.fin_requests)
     for _ in range(30):
         await harness.cycles(1)
-        assert not int(dut.fin_req_valid.value) and not int(dut.irq.value)
+        assert not int(dut.m_fin_req_valid.value) and not int(dut.irq.value)
     assert not harness.since(mark, "state_writes") and not harness.since(mark, "requests")
     assert len(harness.fin_requests) == fins
     assert await harness.read_okay(RTO_MIN) == 1000

@@ -25,8 +25,8 @@ INPUTS = ["result_valid", "result_code", "result_session", "result_length", "res
           "drop_reason", "drop_session_valid", "drop_session", "rtx_sent_valid", "rtx_sent_session",
           "rtx_fast_valid", "rtx_fast_session", "rto_valid", "rto_session", "expire_valid",
           "expire_session", "expire_code", "note_valid", "note_session", "note_events",
-          "note_last_error", "error_enable", "event_enable", "host_valid", "host_write", "host_addr",
-          "host_wdata"]
+          "note_last_error", "error_enable", "event_enable", "s_host_valid", "s_host_write", "s_host_addr",
+          "s_host_wdata"]
 
 # Fail a test that runs past 40,000 cycles
 WATCHDOG = {"timeout_time": 40_000 * 3103, "timeout_unit": "ps"}
@@ -72,18 +72,18 @@ class Bench:
         """One host access; returns the read data."""
         dut = self.dut
         await FallingEdge(dut.clk)
-        dut.host_valid.value = 1
-        dut.host_write.value = write
-        dut.host_addr.value = (COUNTER_BASE + 64 * session + 4 * index) >> 2
-        dut.host_wdata.value = value & 0x3F
+        dut.s_host_valid.value = 1
+        dut.s_host_write.value = write
+        dut.s_host_addr.value = (COUNTER_BASE + 64 * session + 4 * index) >> 2
+        dut.s_host_wdata.value = value & 0x3F
         for _ in range(2000):
             await RisingEdge(dut.clk)
             await FallingEdge(dut.clk)
-            if int(dut.host_done.value):
+            if int(dut.s_host_done.value):
                 # Hold the request through its answer
-                data = int(dut.host_rdata.value)
+                data = int(dut.s_host_rdata.value)
                 await RisingEdge(dut.clk)
-                dut.host_valid.value = 0
+                dut.s_host_valid.value = 0
                 return data
         raise AssertionError("host access never answered")
 
@@ -841,18 +841,18 @@ async def test_reset_during_refusal_storm(dut):
             f"session {session} counter {index} reads {value} after the reset, expected {low} to {high}"
         return high - value
 
-    dut.host_valid.value = 1
-    dut.host_write.value = 0
-    dut.host_addr.value = (COUNTER_BASE + 64 * hot + 4 * ORDERS_REFUSED) >> 2
+    dut.s_host_valid.value = 1
+    dut.s_host_write.value = 0
+    dut.s_host_addr.value = (COUNTER_BASE + 64 * hot + 4 * ORDERS_REFUSED) >> 2
     for _ in range(100):
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
-        if int(dut.host_done.value):
+        if int(dut.s_host_done.value):
             break
-    assert int(dut.host_done.value), "read in the first cycle after reset not answered"
-    value = int(dut.host_rdata.value)
+    assert int(dut.s_host_done.value), "read in the first cycle after reset not answered"
+    value = int(dut.s_host_rdata.value)
     await RisingEdge(dut.clk)
-    dut.host_valid.value = 0
+    dut.s_host_valid.value = 0
     lost = check(hot, ORDERS_REFUSED, value)
     dut._log.info("first read after reset: %d refusals of session %d, %d of the storm dropped", value, hot, lost)
 

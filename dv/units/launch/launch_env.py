@@ -94,13 +94,13 @@ class Env:
         dut = self.dut
         start_in_reset(dut, 10, "ns")
         for name in ("s_trig_valid", "s_field_valid", "s_decision_commit", "s_decision_abort",
-                     "fin_req_valid", "reset_valid"):
+                     "s_fin_req_valid", "reset_valid"):
             getattr(dut, name).value = 0
         dut.s_trig_session.value = 0
         dut.s_trig_template.value = 0
         dut.s_field_offset.value = 0
         dut.s_field_data.value = 0
-        dut.fin_req_session.value = 0
+        dut.s_fin_req_session.value = 0
         dut.reset_session.value = 0
         dut.m_order_tready.value = 1
         dut.desc_rd_data.value = 0
@@ -210,12 +210,12 @@ class Env:
         dut.reset_valid.value = reset is not None
         dut.reset_session.value = reset if reset is not None else 0
         if self.fin_requests and self.cycle >= self.fin_requests[0][0]:
-            dut.fin_req_valid.value = 1
-            dut.fin_req_session.value = self.fin_requests[0][1]
-            if value(dut.fin_req_ready):
+            dut.s_fin_req_valid.value = 1
+            dut.s_fin_req_session.value = self.fin_requests[0][1]
+            if value(dut.s_fin_req_ready):
                 self.fin_requests.pop(0)
         else:
-            dut.fin_req_valid.value = 0
+            dut.s_fin_req_valid.value = 0
         ready = self.rng.randrange(100) < self.ready_percent
         dut.m_order_tready.value = ready and not event.get("stall")
         dut.rst.value = int(self.cycle < self.reset_until)
@@ -289,7 +289,7 @@ class Env:
                      "nxt_wr_session", "nxt_wr_value", "nxt_wr_fin", "tap_valid", "tap_session",
                      "tap_seq", "tap_data", "tap_keep", "tap_first", "tap_last", "tap_commit",
                      "field_drop", "decision_drop", "fin_done_valid", "fin_done_session",
-                     "fin_req_valid", "fin_req_ready", "fin_req_session", "order_wait", "order_checked",
+                     "s_fin_req_valid", "s_fin_req_ready", "s_fin_req_session", "order_wait", "order_checked",
                      "desc_rd_en", "desc_rd_addr", "hdr_rd_en", "hdr_rd_addr", "msg_rd_en",
                      "msg_rd_addr", "use_valid", "use_addr", "hold_valid", "hold_addr",
                      "ack_sent_valid", "ack_sent_session", "ack_sent_value"):

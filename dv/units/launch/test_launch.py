@@ -396,7 +396,7 @@ async def test_fin_waits_for_credit(dut):
 
     # Hold the window closed
     await env.run(300)
-    taken = [r["cycle"] for r in env.records if r["fin_req_valid"] and r["fin_req_ready"]]
+    taken = [r["cycle"] for r in env.records if r["s_fin_req_valid"] and r["s_fin_req_ready"]]
     dut._log.info("FIN request taken at cycles %s, window closed for %d cycles", taken, env.cycle)
     fins = [r for r in env.records if r["nxt_wr_valid"] and r["nxt_wr_fin"]]
     done = [r for r in env.records if r["fin_done_valid"]]
@@ -490,7 +490,7 @@ async def test_reset_mid_traffic(dut):
     for rec in during[1:]:
         assert not rec["m_order_tvalid"] and not rec["m_result_valid"] and not rec["nxt_wr_valid"]
     for rec in during:
-        assert not rec["s_trig_ready"] and not rec["fin_req_ready"]
+        assert not rec["s_trig_ready"] and not rec["s_fin_req_ready"]
     first_after = history[-1]
     assert not first_after["rst"] and not first_after["s_trig_ready"], "ready in the first cycle after reset"
     start = env.cycle

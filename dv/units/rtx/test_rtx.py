@@ -115,15 +115,15 @@ class Bench:
     async def start(self):
         start_in_reset(self.dut)
         self.idle()
-        self.dut.host_valid.value = 0
-        self.dut.host_addr.value = 0
+        self.dut.s_host_valid.value = 0
+        self.dut.s_host_addr.value = 0
         self.dut.m_rtx_tready.value = 1
         for name in ("st_state", "st_snd_una", "st_snd_nxt", "st_fin_sent", "st_eff_mss", "st_rcv_nxt",
                      "st_rcv_wnd", "st_syn_wnd", "st_ws_ok", "st_ip_sum", "st_tcp_sum", "rto_valid",
                      "rto_session", "seg_valid", "seg_session", "seg_una_en", "seg_una", "seg_dup_third",
                      "init_valid", "init_session", "init_isn", "reset_valid", "reset_session",
                      "st_snd_wnd", "state_wr_valid", "state_wr_session", "state_wr_state",
-                     "hdr_rd_grant", "hdr_rd_data"):
+                     "m_hdr_rd_grant", "m_hdr_rd_data"):
             getattr(self.dut, name).value = 0
         self.dut.cfg_bg_cap.value = 1518
         await self.reset()
@@ -132,7 +132,7 @@ class Bench:
         self.dut.rst.value = 1
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
-            assert int(self.dut.host_ready.value) == 0, "host_ready high in reset"
+            assert int(self.dut.s_host_ready.value) == 0, "s_host_ready high in reset"
             assert int(self.dut.m_rtx_tvalid.value) == 0
         self.dut.rst.value = 0
         self.beats.clear()
@@ -140,7 +140,7 @@ class Bench:
         self.pending.clear()
 
         # Offer a read right after reset, which must wait a cycle
-        assert int(self.dut.host_ready.value) == 0, "host_ready high in the first cycle after reset"
+        assert int(self.dut.s_host_ready.value) == 0, "s_host_ready high in the first cycle after reset"
 
     def idle(self):
         self.dut.tap_valid.value = 0
@@ -193,10 +193,10 @@ class Bench:
         self.model.settle(self.cycle_count)
 
         # Check against the request's snapshot
-        if int(dut.host_rsp_valid.value):
+        if int(dut.s_host_rsp_valid.value):
             assert self.pending, "host response with no request"
             session, word, expected = self.pending.popleft()
-            value = int(dut.host_rsp_data.value)
+            value = int(dut.s_host_rsp_data.value)
             for lane, byte in enumerate(expected):
                 if byte is not None:
                     got = (value >> (8 * lane)) & 0xFF
@@ -208,15 +208,15 @@ class Bench:
             self.request = self.new_request(sessions)
         if self.request is not None:
             session, word = self.request
-            dut.host_valid.value = 1
-            dut.host_addr.value = (session << (self.ring_width - 2)) | word
-            if int(dut.host_ready.value):
+            dut.s_host_valid.value = 1
+            dut.s_host_addr.value = (session << (self.ring_width - 2)) | word
+            if int(dut.s_host_ready.value):
                 self.pending.append((session, word, self.model.expected_word(session, word)))
                 self.stats["reads"] += 1
                 self.request = None
         else:
-            dut.host_valid.value = 0
-            dut.host_addr.value = self.rng.getrandbits(self.session_width + self.ring_width - 2)
+            dut.s_host_valid.value = 0
+            dut.s_host_addr.value = self.rng.getrandbits(self.session_width + self.ring_width - 2)
 
         # Drive the next tap beat
         beat = self.beats.popleft() if self.beats else None

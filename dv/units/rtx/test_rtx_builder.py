@@ -187,10 +187,10 @@ class Env:
         dut = self.dut
         start_in_reset(dut)
         for name in ("tap_valid", "tap_session", "tap_seq", "tap_data", "tap_keep", "tap_first", "tap_last",
-                     "tap_commit", "host_valid", "host_addr", "rto_valid", "rto_session", "seg_valid",
+                     "tap_commit", "s_host_valid", "s_host_addr", "rto_valid", "rto_session", "seg_valid",
                      "seg_session", "seg_una_en", "seg_una", "seg_dup_third", "init_valid", "init_session",
                      "init_isn", "reset_valid", "reset_session", "state_wr_valid", "state_wr_session", "state_wr_state",
-                     "hdr_rd_grant", "hdr_rd_data", *TABLE_PORTS):
+                     "m_hdr_rd_grant", "m_hdr_rd_data", *TABLE_PORTS):
             self.drive(name, 0)
         self.drive("m_rtx_tready", 1)
         self.drive("cfg_bg_cap", self.cap)
@@ -344,18 +344,18 @@ class Env:
         dut = self.dut
         if self.hdr_pending is not None:
             session, word = self.hdr_pending
-            self.drive("hdr_rd_data", self.sessions[session].words[word] if word < HEADER_WORDS else 0)
+            self.drive("m_hdr_rd_data", self.sessions[session].words[word] if word < HEADER_WORDS else 0)
             self.hdr_pending = None
         else:
-            self.drive("hdr_rd_data", self.rng.getrandbits(32))
-        if int(dut.hdr_rd_en.value):
+            self.drive("m_hdr_rd_data", self.rng.getrandbits(32))
+        if int(dut.m_hdr_rd_en.value):
             grant = int(self.rng.random() < self.grant_rate)
             if grant:
-                address = int(dut.hdr_rd_addr.value)
+                address = int(dut.m_hdr_rd_addr.value)
                 self.hdr_pending = (address >> 4, address & 0xF)
         else:
             grant = int(self.rng.random() < 0.3)
-        self.drive("hdr_rd_grant", grant)
+        self.drive("m_hdr_rd_grant", grant)
 
     def serve_table(self):
         """Drive the entry addressed by st_rd_session as written up to the previous edge."""
@@ -499,11 +499,11 @@ class Env:
         if self.host_request is None and self.rng.random() < self.host_rate:
             self.host_request = self.rng.getrandbits(self.session_width + self.ring_width - 2)
         if self.host_request is None:
-            self.drive("host_valid", 0)
+            self.drive("s_host_valid", 0)
             return
-        self.drive("host_valid", 1)
-        self.drive("host_addr", self.host_request)
-        if int(self.dut.host_ready.value):
+        self.drive("s_host_valid", 1)
+        self.drive("s_host_addr", self.host_request)
+        if int(self.dut.s_host_ready.value):
             self.host_request = None
 
     # Output checks
@@ -967,9 +967,9 @@ async def restart_at(env, session, condition, label):
         if int(sched.plan_state_reg.value) == PLAN_TABLE and int(sched.plan_session_reg.value) == session.index:
             chained_read = (int(sched.build_valid_reg.value)
                             and int(sched.build_session_reg.value) == session.index)
-        if (int(sched.job_valid.value) and int(sched.job_ready.value)
-                and int(sched.job_session.value) == session.index):
-            return int(sched.job_start.value), chained_read
+        if (int(sched.m_job_valid.value) and int(sched.m_job_ready.value)
+                and int(sched.m_job_session.value) == session.index):
+            return int(sched.m_job_start.value), chained_read
     raise AssertionError(f"{label}: no segment planned after the restart")
 
 

@@ -122,7 +122,7 @@ class HostRequest:
 
 
 class HostAgent:
-    """Drives host_* with valid/ready: at most one read and one write outstanding."""
+    """Drives s_host_* with valid/ready: at most one read and one write outstanding."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -153,28 +153,28 @@ class HostAgent:
                 and self.can_present(self.queue[0])):
             self.current = self.queue.popleft()
         request = self.current
-        self.dut.host_valid.value = int(request is not None)
+        self.dut.s_host_valid.value = int(request is not None)
         if request is not None:
-            self.dut.host_write.value = int(request.write)
-            self.dut.host_desc.value = int(request.desc)
-            self.dut.host_addr.value = request.address
-            self.dut.host_wdata.value = request.wdata
+            self.dut.s_host_write.value = int(request.write)
+            self.dut.s_host_desc.value = int(request.desc)
+            self.dut.s_host_addr.value = request.address
+            self.dut.s_host_wdata.value = request.wdata
 
     def sample(self):
         cycle = self.bench.cycle
-        if int(self.dut.host_rsp_valid.value):
+        if int(self.dut.s_host_rsp_valid.value):
             # With both outstanding the response is the read's
             if self.read_out is not None:
                 request, self.read_out = self.read_out, None
             else:
                 assert self.write_out is not None, f"cycle {cycle}: host response with no request"
                 request, self.write_out = self.write_out, None
-            assert int(self.dut.host_rsp_error.value) == 0, f"cycle {cycle}: host response error"
+            assert int(self.dut.s_host_rsp_error.value) == 0, f"cycle {cycle}: host response error"
             request.replied = cycle
-            request.data = int(self.dut.host_rsp_data.value)
+            request.data = int(self.dut.s_host_rsp_data.value)
             self.longest_wait = max(self.longest_wait, cycle - request.accepted)
             request.check(request)
-        if self.current is not None and int(self.dut.host_ready.value):
+        if self.current is not None and int(self.dut.s_host_ready.value):
             request = self.current
             assert not self.bench.in_reset, f"cycle {cycle}: host request taken in reset"
             request.accepted = cycle
@@ -324,19 +324,19 @@ class ArbiterAgent:
         if self.current is None and self.addresses and self.bench.rng.random() < self.rate:
             self.current = self.bench.rng.choice(self.addresses)
         self.asking = self.current is not None
-        self.dut.arb_rd_en.value = int(self.asking)
-        self.dut.arb_rd_addr.value = self.current if self.current is not None else 0
+        self.dut.s_arb_rd_en.value = int(self.asking)
+        self.dut.s_arb_rd_addr.value = self.current if self.current is not None else 0
 
     def sample(self):
         cycle = self.bench.cycle
         if self.previous is not None:
             address, expected = self.previous
-            value = int(self.dut.arb_rd_data.value)
+            value = int(self.dut.s_arb_rd_data.value)
             assert value == expected, (
                 f"cycle {cycle}: arbiter read {address:#x} gave {value:#010x}, expected {expected:#010x}"
             )
             self.previous = None
-        grant = int(self.dut.arb_rd_grant.value)
+        grant = int(self.dut.s_arb_rd_grant.value)
         launch = self.bench.launch.hdr_now
         requested = self.current is not None
         assert not (grant and launch), f"cycle {cycle}: arbiter granted with a launch header read"
@@ -370,17 +370,17 @@ class HeaderWriter:
     def drive(self):
         if self.current is None and self.queue:
             self.current = self.queue.popleft()
-        self.dut.hdr_wr_valid.value = int(self.current is not None)
+        self.dut.s_hdr_wr_valid.value = int(self.current is not None)
         if self.current is not None:
-            self.dut.hdr_wr_addr.value = self.current[0]
-            self.dut.hdr_wr_data.value = self.current[1]
+            self.dut.s_hdr_wr_addr.value = self.current[0]
+            self.dut.s_hdr_wr_data.value = self.current[1]
 
     def sample(self):
         if self.bench.in_reset:
             self.pending = False
         elif self.pending and not self.bench.launch.hdr_now:
             self.pending = False
-        if self.current is not None and int(self.dut.hdr_wr_ready.value):
+        if self.current is not None and int(self.dut.s_hdr_wr_ready.value):
             assert not self.bench.in_reset, f"cycle {self.bench.cycle}: header write taken in reset"
             self.bench.model.header[self.current[0]] = self.current[1]
             self.current = None
@@ -409,26 +409,26 @@ class RetransmitAgent:
         if self.current is None and self.addresses and self.bench.rng.random() < self.rate:
             self.current = self.bench.rng.choice(self.addresses)
             self.asked_at = self.bench.cycle
-        self.dut.rtx_hdr_rd_en.value = int(self.current is not None)
-        self.dut.rtx_hdr_rd_addr.value = self.current if self.current is not None else 0
+        self.dut.s_rtx_hdr_rd_en.value = int(self.current is not None)
+        self.dut.s_rtx_hdr_rd_addr.value = self.current if self.current is not None else 0
 
     def sample(self):
         cycle = self.bench.cycle
         if self.previous is not None:
             address, expected = self.previous
-            value = int(self.dut.rtx_hdr_rd_data.value)
+            value = int(self.dut.s_rtx_hdr_rd_data.value)
             assert value == expected, (
                 f"cycle {cycle}: retransmit read {address:#x} gave {value:#010x}, "
                 f"expected {expected:#010x}"
             )
             self.previous = None
-        grant = int(self.dut.rtx_hdr_rd_grant.value)
+        grant = int(self.dut.s_rtx_hdr_rd_grant.value)
         arbiter = self.bench.arbiter.asking
         launch = self.bench.launch.hdr_now
         requested = self.current is not None
         assert not (grant and launch), f"cycle {cycle}: retransmit granted with a launch header read"
         assert not (grant and arbiter), f"cycle {cycle}: retransmit granted while the arbiter asks"
-        assert not (grant and int(self.dut.arb_rd_grant.value)), f"cycle {cycle}: two grants"
+        assert not (grant and int(self.dut.s_arb_rd_grant.value)), f"cycle {cycle}: two grants"
         assert not grant or requested, f"cycle {cycle}: retransmit granted with no request"
         if self.bench.in_reset or self.bench.after_reset:
             assert not grant, f"cycle {cycle}: retransmit granted in or just after reset"
@@ -602,10 +602,10 @@ class Bench:
             agent.drive()
         await ReadOnly()
         if self.in_reset or self.after_reset:
-            assert not int(self.dut.host_ready.value), f"cycle {self.cycle}: host_ready in reset"
-            assert not int(self.dut.hdr_wr_ready.value), f"cycle {self.cycle}: hdr_wr_ready in reset"
+            assert not int(self.dut.s_host_ready.value), f"cycle {self.cycle}: s_host_ready in reset"
+            assert not int(self.dut.s_hdr_wr_ready.value), f"cycle {self.cycle}: s_hdr_wr_ready in reset"
         if self.in_reset:
-            assert not int(self.dut.host_rsp_valid.value), f"cycle {self.cycle}: response in reset"
+            assert not int(self.dut.s_host_rsp_valid.value), f"cycle {self.cycle}: response in reset"
             self.host.drop_outstanding()
         for agent in self.agents:
             agent.sample()

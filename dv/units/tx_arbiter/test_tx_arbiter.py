@@ -251,7 +251,7 @@ class Bench:
         d = self.dut
         for name in ("s_order_tvalid", "s_order_tlast", "s_order_tuser", "order_wait", "order_checked", "s_rtx_tvalid",
                      "s_rtx_tlast", "s_rtx_tuser", "ctl_req_valid", "rx_req_valid", "rx_req_seq_valid", "reset_valid",
-                     "nxt_wr_valid", "hdr_rd_grant", "ctl_req_session", "ctl_req_type", "rx_req_session",
+                     "nxt_wr_valid", "m_hdr_rd_grant", "ctl_req_session", "ctl_req_type", "rx_req_session",
                      "rx_req_type", "reset_session", "nxt_wr_session", "tmr_req_valid", "tmr_req_session",
                      "tmr_req_type", "rtx_req_valid", "rtx_req_session", "rtx_req_type"):
             getattr(d, name).value = 0
@@ -261,7 +261,7 @@ class Bench:
         d.s_rtx_tkeep.value = 0
         d.rx_req_seq.value = 0
         d.nxt_wr_value.value = 0
-        d.hdr_rd_data.value = 0
+        d.m_hdr_rd_data.value = 0
         for port in ST_PORTS:
             getattr(d, port).value = 0
         d.m_axis_tx_tready.value = 0
@@ -286,7 +286,7 @@ class Bench:
         d = self.dut
         assert int(d.m_axis_tx_tvalid.value) == 0, f"tvalid high {when}"
         assert int(d.pending.value) == 0, f"pending not clear {when}"
-        assert int(d.hdr_rd_en.value) == 0, f"header read {when}"
+        assert int(d.m_hdr_rd_en.value) == 0, f"header read {when}"
 
     # Stimulus for one cycle
 
@@ -458,7 +458,7 @@ class Bench:
 
         # MAC and header memory
         d.m_axis_tx_tready.value = int(rng.random() < self.ready_probability)
-        d.hdr_rd_grant.value = int(rng.random() < self.grant_probability)
+        d.m_hdr_rd_grant.value = int(rng.random() < self.grant_probability)
 
         # Record inputs and table state
         states = {s.index: s.snapshot() for s in self.sessions}
@@ -493,10 +493,10 @@ class Bench:
             "tlast": int(d.m_axis_tx_tlast.value),
             "order_transfer": int(d.s_order_tvalid.value) and int(d.s_order_tready.value),
             "rtx_transfer": int(d.s_rtx_tvalid.value) and int(d.s_rtx_tready.value),
-            "hdr_en": int(d.hdr_rd_en.value),
+            "hdr_en": int(d.m_hdr_rd_en.value),
             "ack_sent": int(d.ack_sent_valid.value),
         }
-        hdr_addr = int(d.hdr_rd_addr.value)
+        hdr_addr = int(d.m_hdr_rd_addr.value)
 
         # Expect the build's header read
         sample["word0"] = sample["hdr_en"] and (hdr_addr & 15) == 0
@@ -504,11 +504,11 @@ class Bench:
         # Answer the header read granted last cycle
         if self.grant_read is not None:
             s, word = self.grant_read
-            d.hdr_rd_data.value = self.sessions[s].words()[word] if word < 14 else 0
+            d.m_hdr_rd_data.value = self.sessions[s].words()[word] if word < 14 else 0
         else:
-            d.hdr_rd_data.value = self.rng.getrandbits(32)
+            d.m_hdr_rd_data.value = self.rng.getrandbits(32)
         self.grant_read = None
-        if sample["hdr_en"] and int(d.hdr_rd_grant.value):
+        if sample["hdr_en"] and int(d.m_hdr_rd_grant.value):
             self.grant_read = (hdr_addr >> 4, hdr_addr & 15)
 
         # Show the table entry

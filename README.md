@@ -308,10 +308,17 @@ as the specification does.
 17. `coa_fifo` needs a power-of-two depth; the design uses 2 and 4.
 18. Some ports break the naming rules. Registered outputs of several units
     (for example the launch's `nxt_wr_*` and the receive segment's
-    `rx_wr_*`) are not named with `_reg`, and a few handshakes between
-    units (`fin_req_*`, `host_*`, `hdr_wr_*`) have no `s_` or `m_` prefix.
-    Renaming them touches the top level, the testbenches and mutant texts,
-    so it was left for a later version.
+    `rx_wr_*`) are not named with `_reg`. Strobes that have no ready or
+    grant (for example `nxt_wr_*`, `fin_done_*` and `req_*`) have no `s_`
+    or `m_` prefix, and neither do a few strobe pairs between the
+    submodules of one unit, whose names do not form one bus: control's
+    `command_start` with `busy` and `command_port_request` with
+    `take_command`, `frame_ready` with `frame_start` in the arbiter's
+    control frame builder, `word_valid` with `pop` in the launch reader,
+    and `visit_take` with `visit_hold` in the timer slots. Renaming the
+    strobes touches the top level, the testbenches and mutant texts, and
+    the pairs need new names rather than a prefix, so both were left for a
+    later version.
 19. `RTO_TIMEOUTS` is exact only while RTO_MIN and the tick leave at least
     1,100 cycles between two RTOs of one session (24 cycles per microsecond
     at an RTO_MIN of 50 us), a limit that the specification states and the
