@@ -159,6 +159,14 @@ Outside CI:
 Each figure names the make target that measured it. Targets are those of
 the requirements.
 
+The figures were measured before the handshake ports were given their
+`s_` and `m_` prefixes. That rename changes no logic. Yosys proves the
+five units that contain renamed ports (control, launch, the template
+store, the retransmit unit and the arbiter) equivalent to their previous
+versions at the small build's sizes, and lint, elab, the 38 formal tasks,
+the unit tests of those units and 76 small-build top-level tests were run
+again on the renamed code and pass.
+
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Trigger to first valid beat, idle line | 3 cycles | 3 cycles, beat k in cycle 3 + k (`trigger_latency`, large and small) | `make test` |
