@@ -11,12 +11,41 @@ CLOSE_WAIT = "CLOSE_WAIT"
 LAST_ACK = "LAST_ACK"
 FIN_WAIT_1 = "FIN_WAIT_1"
 FIN_WAIT_2 = "FIN_WAIT_2"
+CLOSING = "CLOSING"
 TIME_WAIT = "TIME_WAIT"
 CLOSED = "CLOSED"
 
 
+DROP = "drop"
+DUPLICATE = "duplicate"
+DELAY = "delay"
+
+
+@dataclass
+class Targeted:
+    """A fault for the next frame that match(frame) accepts; cycle is set when a frame took it."""
+
+    match: object
+    action: str
+    cycles: int = 0
+    cycle: int = None
+    frame: bytes = None
+
+
+def with_flags(flags, payload=False):
+    """Match a TCP frame whose flags are exactly flags, with or without payload."""
+    def match(frame):
+        seg = parse_frame(frame)
+        return seg is not None and seg.flags == flags and bool(seg.payload) == payload
+    return match
+
+
 class Faults:
-    """Loss, duplication and reordering of frames on one direction of the link (seeded rng)."""
+    """Loss, duplication and reordering of frames on one direction of the link (seeded rng).
+
+    events lists every fault as (cycle, action, frame), the action being DROP, DUPLICATE or DELAY
+    (a frame held back for reordering counts as delayed).
+    """
 
     def __init__(self, rng=None, loss=0.0, duplicate=0.0, reorder=0.0, hold_cycles=400):
         self.rng = rng or random.Random(0)
@@ -27,41 +56,91 @@ class Faults:
         self.hold_cycles = hold_cycles
         self.held = None
         self.held_until = 0
+        self.targets = []
+        self.later = []
+        self.events = []
         self.lost = 0
         self.duplicated = 0
         self.reordered = 0
+
+    def on_next(self, match, action, cycles=0):
+        """Drop, duplicate or delay the next frame that match(frame) accepts; returns its Targeted.
+
+        A duplicate's copy follows cycles later (at once with 0), and a delayed frame passes cycles
+        later. Targeted faults are taken in the order they were set, and a frame that takes one
+        skips the random faults.
+        """
+        target = Targeted(match, action, cycles)
+        self.targets.append(target)
+        return target
 
     def push(self, item, cycle=0):
         """Return the frames to deliver now for one frame entering the link.
 
         drop_if, when set, is called with the frame and drops it when it returns True.
         """
+        target = next((t for t in self.targets if t.match(item)), None)
+        if target is not None:
+            return self._take(target, item, cycle)
         if self.drop_if is not None and self.drop_if(item):
             self.lost += 1
+            self.events.append((cycle, DROP, item))
             return []
         if self.loss and self.rng.random() < self.loss:
             self.lost += 1
+            self.events.append((cycle, DROP, item))
             return []
         copies = [item]
         if self.duplicate and self.rng.random() < self.duplicate:
             self.duplicated += 1
+            self.events.append((cycle, DUPLICATE, item))
             copies.append(item)
         if self.held is not None:
             held, self.held = self.held, None
             return copies + [held]
         if self.reorder and self.rng.random() < self.reorder:
             self.reordered += 1
+            self.events.append((cycle, DELAY, copies[0]))
             self.held = copies[0]
             self.held_until = cycle + self.hold_cycles
             return copies[1:]
         return copies
 
-    def flush(self, cycle=None):
-        """Release a frame held back for reordering (with cycle, only once its hold time is over)."""
-        if self.held is None or (cycle is not None and cycle < self.held_until):
+    def _take(self, target, item, cycle):
+        self.targets.remove(target)
+        target.cycle = cycle
+        target.frame = item
+        self.events.append((cycle, target.action, item))
+        if target.action == DROP:
+            self.lost += 1
             return []
-        held, self.held = self.held, None
-        return [held]
+        if target.action == DUPLICATE:
+            self.duplicated += 1
+            if not target.cycles:
+                return [item, item]
+            self.later.append((cycle + target.cycles, item))
+            return [item]
+        self.later.append((cycle + target.cycles, item))
+        return []
+
+    def next_release(self):
+        """First cycle at which a held or delayed frame is due, or None."""
+        due = [c for c, _ in self.later]
+        if self.held is not None:
+            due.append(self.held_until)
+        return min(due) if due else None
+
+    def flush(self, cycle=None):
+        """Release a frame held back for reordering and delayed frames (with cycle, only once due)."""
+        out = []
+        if self.held is not None and (cycle is None or cycle >= self.held_until):
+            out.append(self.held)
+            self.held = None
+        if self.later:
+            due = [(c, f) for c, f in self.later if cycle is None or c <= cycle]
+            self.later = [(c, f) for c, f in self.later if cycle is not None and c > cycle]
+            out += [f for _, f in sorted(due, key=lambda d: d[0])]
+        return out
 
 
 @dataclass
@@ -148,6 +227,10 @@ class Peer:
     poll(cycle). Both directions go through Faults (to_peer, to_engine). Every connection records
     errors: a bad checksum, data outside the advertised window, a retransmitted byte that differs
     from the byte first received, and segments the peer cannot place.
+
+    With resend_syn_ack set, a SYN-ACK that is not acknowledged is sent again every rto_cycles. With
+    reset_closed set, a segment for no connection is answered with an RST as RFC 9293 asks of a
+    CLOSED connection, instead of being recorded as an error; rst_replies lists them as (cycle, port).
     """
 
     def __init__(self, mac, ip, rng=None, delay=0, log=None):
@@ -166,6 +249,9 @@ class Peer:
         self.on_output = None
         self.errors = []
         self.rto_cycles = 20000
+        self.resend_syn_ack = False
+        self.reset_closed = False
+        self.rst_replies = []
 
     # Configuration
 
@@ -245,12 +331,13 @@ class Peer:
         """First cycle after cycle at which the peer may act on its own (timers, held frames)."""
         due = [cycle + 100000]
         for link in (self.to_engine, self.to_peer):
-            if link.held is not None:
-                due.append(link.held_until)
+            release = link.next_release()
+            if release is not None:
+                due.append(release)
         for conn in self.connections.values():
             if conn.ack_due is not None:
                 due.append(conn.ack_due)
-            if conn.state != SYN_RCVD and conn.snd_una != conn.snd_nxt:
+            if conn.snd_una != conn.snd_nxt and (conn.state != SYN_RCVD or self.resend_syn_ack):
                 due.append(conn.last_send_cycle + self.rto_cycles + 1)
         return max(cycle + 1, min(due))
 
@@ -295,7 +382,7 @@ class Peer:
             self.closed.append(conn)
 
     def _transmit(self, conn, cycle):
-        if conn.state not in (ESTABLISHED, CLOSE_WAIT):
+        if conn.state not in (ESTABLISHED, CLOSE_WAIT, FIN_WAIT_1, CLOSING, LAST_ACK):
             return
         sent = seq_diff(conn.snd_nxt, seq_add(conn.iss, 1))
         while sent < len(conn.send_buffer):
@@ -313,16 +400,21 @@ class Peer:
             conn.snd_nxt = seq_add(conn.snd_nxt, 1)
             conn.fin_sent = True
             conn.last_send_cycle = cycle
-            conn.state = LAST_ACK if conn.state == CLOSE_WAIT else FIN_WAIT_1
+            if conn.state == ESTABLISHED:
+                conn.state = FIN_WAIT_1
+            elif conn.state == CLOSE_WAIT:
+                conn.state = LAST_ACK
 
     def _timers(self, cycle):
         for conn in list(self.connections.values()):
             if conn.ack_due is not None and cycle >= conn.ack_due:
                 self.ack_now(conn, cycle)
-            if conn.state == SYN_RCVD or conn.snd_una == conn.snd_nxt:
+            if conn.snd_una == conn.snd_nxt or cycle - conn.last_send_cycle <= self.rto_cycles:
                 continue
-            if cycle - conn.last_send_cycle > self.rto_cycles:
+            if conn.state != SYN_RCVD:
                 self._go_back(conn, cycle)
+            elif self.resend_syn_ack:
+                self._syn_ack(conn, cycle)
 
     def _go_back(self, conn, cycle):
         conn.snd_nxt = conn.snd_una
@@ -355,7 +447,11 @@ class Peer:
             self._syn(seg, key, conn, cycle)
             return
         if conn is None:
-            if not seg.flags & RST:
+            if seg.flags & RST:
+                return
+            if self.reset_closed:
+                self._reset_reply(seg, cycle)
+            else:
                 self.errors.append(f"cycle {cycle}: segment for no connection, port {seg.dport} flags {seg.flags:02x}")
             return
         conn.log.append(("rx", cycle, seg.seq, seg.flags, len(seg.payload)))
@@ -390,6 +486,12 @@ class Peer:
                 conn.syn_count += 1
                 self._syn_ack(conn, cycle)
                 return
+            # Answer an old duplicate of the opening SYN with an ACK, as for any unacceptable segment
+            if seg.seq == conn.irs:
+                conn.log.append(("rx", cycle, seg.seq, seg.flags, len(seg.payload)))
+                conn.syn_count += 1
+                self.ack_now(conn, cycle)
+                return
             conn.errors.append(f"cycle {cycle}: SYN on a live connection")
             return
         options = self.ports.get(seg.dport)
@@ -416,6 +518,20 @@ class Peer:
         conn.snd_nxt = seq_add(conn.iss, 1)
         conn.last_send_cycle = cycle
         conn.max_right = max(conn.max_right, min(conn.window, 0xFFFF))
+
+    def _reset_reply(self, seg, cycle):
+        """Answer a segment for no connection: RST at SEG.ACK, or RST ACK of the segment without ACK."""
+        if seg.flags & ACK:
+            seq, ack, flags = seg.ack, 0, RST
+        else:
+            length = len(seg.payload) + int(bool(seg.flags & SYN)) + int(bool(seg.flags & FIN))
+            seq, ack, flags = 0, seq_add(seg.seq, length), RST | ACK
+        frame = build_frame(seg.src_mac, self.mac, self.ip, seg.src_ip, seg.dport, seg.sport, seq, ack, flags, 0)
+        self.rst_replies.append((cycle, seg.dport))
+        for item in self.to_engine.push(frame, cycle):
+            self.outbox.append((cycle + self.delay, item))
+        if self.on_output is not None:
+            self.on_output()
 
     def _rst(self, conn, seg, cycle):
         offset = seq_diff(seg.seq, conn.rcv_nxt)
@@ -456,6 +572,8 @@ class Peer:
                 return
             if conn.state == FIN_WAIT_1:
                 conn.state = FIN_WAIT_2
+            elif conn.state == CLOSING:
+                conn.state = TIME_WAIT
         self._transmit(conn, cycle)
 
     def _data(self, conn, seg, cycle):
@@ -508,7 +626,9 @@ class Peer:
             fin_taken = True
             if conn.state == ESTABLISHED:
                 conn.state = CLOSE_WAIT
-            elif conn.state in (FIN_WAIT_1, FIN_WAIT_2):
+            elif conn.state == FIN_WAIT_1:
+                conn.state = CLOSING
+            elif conn.state == FIN_WAIT_2:
                 conn.state = TIME_WAIT
 
         # Acknowledge at once unless this is new in-order data that a delayed ACK may cover

@@ -268,6 +268,76 @@ def test_fault_link_drop_hook_and_hold_time():
     assert link.flush(10) == [b"a"]
 
 
+def test_fault_link_targets_the_next_match():
+    from tb.peer import DELAY, DROP, DUPLICATE, Faults, with_flags
+    link = Faults(random.Random(1))
+    syn = engine_frame(1000, 0, m.SYN)
+    fin = engine_frame(1001, 7001, m.ACK | m.FIN)
+    ack = engine_frame(1001, 7001, m.ACK)
+    dropped = link.on_next(with_flags(m.SYN), DROP)
+    copied = link.on_next(with_flags(m.ACK | m.FIN), DUPLICATE, 50)
+    late = link.on_next(with_flags(m.ACK), DELAY, 30)
+    assert link.push(ack, 5) == [] and late.cycle == 5
+    assert link.push(syn, 10) == [] and dropped.cycle == 10
+    assert link.push(syn, 20) == [syn]
+    assert link.push(fin, 20) == [fin] and copied.cycle == 20
+    assert link.next_release() == 35
+    assert link.flush(34) == [] and link.flush(35) == [ack]
+    assert link.flush(69) == [] and link.flush(70) == [fin]
+    assert link.next_release() is None and link.targets == []
+    assert [(cycle, action) for cycle, action, _ in link.events] == [(5, DELAY), (10, DROP), (20, DUPLICATE)]
+
+
+def test_peer_resends_its_fin_and_passes_closing():
+    peer, conn = connected_peer(PeerOptions(isn=7000))
+    peer.rto_cycles = 100
+    peer.send_fin(conn, cycle=10)
+    assert conn.state == "FIN_WAIT_1" and m.parse_frame(peer.outbox[-1][1]).flags == m.ACK | m.FIN
+    peer.outbox.clear()
+    due = peer.poll(111)
+    assert conn.state == "FIN_WAIT_1" and len(due) == 1
+    assert m.parse_frame(due[0]).flags == m.ACK | m.FIN and m.parse_frame(due[0]).seq == 7001
+    peer.receive(engine_frame(1001, 7001, m.ACK | m.FIN), 120)
+    assert conn.state == "CLOSING"
+    peer.receive(engine_frame(1002, 7002, m.ACK), 130)
+    assert conn.state == "TIME_WAIT"
+    assert conn.errors == [] and peer.errors == []
+
+
+def test_peer_resends_syn_ack_and_answers_an_old_syn():
+    peer = Peer(PEER_MAC, PEER_IP)
+    peer.listen(PEER_PORT, PeerOptions(isn=7000))
+    peer.rto_cycles = 100
+    peer.receive(engine_frame(1000, 0, m.SYN, options=m.options_syn(1460)), 0)
+    assert len(peer.poll(0)) == 1
+    assert peer.poll(300) == []
+    peer.resend_syn_ack = True
+    due = peer.poll(301)
+    assert len(due) == 1 and m.parse_frame(due[0]).flags == m.SYN | m.ACK
+    peer.receive(engine_frame(1001, 7001, m.ACK), 310)
+    conn = peer.connection(PEER_PORT)
+    assert conn.state == "ESTABLISHED"
+    peer.receive(engine_frame(1000, 0, m.SYN, options=m.options_syn(1460)), 320)
+    reply = m.parse_frame(peer.outbox[-1][1])
+    assert reply.flags == m.ACK and reply.seq == 7001 and reply.ack == 1001
+    assert conn.errors == [] and peer.errors == []
+
+
+def test_peer_resets_segments_for_no_connection():
+    peer, conn = connected_peer(PeerOptions(isn=7000))
+    peer.send_rst(conn, cycle=10)
+    peer.outbox.clear()
+    peer.receive(engine_frame(1001, 7001, m.ACK | m.PSH, b"late"), 20)
+    assert peer.errors and peer.outbox == []
+    peer.errors.clear()
+    peer.reset_closed = True
+    peer.receive(engine_frame(1005, 7001, m.ACK | m.PSH, b"late"), 30)
+    reply = m.parse_frame(peer.outbox[-1][1])
+    assert reply.flags == m.RST and reply.seq == 7001 and peer.rst_replies == [(30, PEER_PORT)]
+    peer.receive(engine_frame(1005, 7001, m.RST | m.ACK), 40)
+    assert len(peer.outbox) == 1 and peer.errors == []
+
+
 def dup_ack(ack, window=65535, seq=5000):
     """A bare segment of the peer for the duplicate-ACK model."""
     return m.Segment(dst_mac=0, src_mac=0, src_ip=0, dst_ip=0, sport=0, dport=0, seq=seq, ack=ack, flags=m.ACK,
