@@ -19,6 +19,17 @@ cycle can fall anywhere in a microsecond, to the deadline plus the wheel's
 tick (fewer than 160 cycles per microsecond) the wheel has no bound, and the
 tests allow 1% of the timer on top.
 
+The connection tests under loss set a fault on the next frame of one kind
+(the SYN, the SYN-ACK, a FIN, an ACK or an RST) in one direction of the peer
+model's link, which loses it, duplicates it back to back or delays it past
+the RTO of either end. The engine's state is read from ``SESSION_STATE``
+and checked with the peer model's against RFC 9293 while the frame is
+missing and again at the end. In these tests the peer resends an
+unanswered SYN-ACK and answers a segment for no connection with an RST, as
+RFC 9293 asks of it. They run the tick at 160 cycles per microsecond, the
+fewest at which the wheel keeps its 2 us bound, to halve the simulated
+cycles.
+
 The timer tests let the clock run without the cycle loop while every port
 is idle. Even so, ``rto_one_second`` takes about six minutes on the small
 build, so it is not run on the large one. It runs under ``make test-long``
@@ -146,6 +157,18 @@ Top level
      - ``loss_reorder_duplicate`` (two seeds at 1%), ``heavy_loss`` (10%),
        ``ack_loss_only`` (small build in ``make test``, large build in
        ``make test-long``)
+   * - Connection states under loss
+     - ``syn_fault``, ``syn_ack_fault``, ``handshake_ack_fault`` (the ACK
+       of the SYN-ACK), ``our_fin_fault``, ``peer_fin_fault`` (the peer
+       closes first), ``peer_fin_ack_fault`` (our ACK of the peer FIN in
+       TIME_WAIT), ``peer_rst_fault`` (a lost RST leaves a half-open
+       connection that our next order ends), ``abort_rst_fault`` (the RST
+       of a host abort), each with the frame lost, duplicated and delayed,
+       and with the resent SYN, FIN and TIME_WAIT timed;
+       ``close_reopen_under_loss`` (two seeds at 1% loss, reordering and
+       duplication, three rounds of orders, closes from either end and
+       reopens on four sessions, with at least one SYN, FIN or RST frame
+       faulted)
    * - Timers
      - ``tick_rate``, ``tick_change_while_running`` (the rate of
        ``TIME_NOW`` and an RTO armed across a smaller and a larger
@@ -272,16 +295,3 @@ hit each point, and the table names the tests that hit it on purpose.
    * - Caps 64 and 1,518
      - ``cover_cap_64``, ``cover_cap_1518``: a retransmitted frame ends at that cap
      - ``caps_mss_scale``, ``latency_under_retransmission``
-
-Not yet covered
----------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Part
-   * - Every peer transition of RFC 9293 for an active open and close under
-       loss, reordering and duplication (the data transfer is covered by
-       ``test_loss``, the transitions without loss by ``test_control``).
-     - close

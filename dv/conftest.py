@@ -6,6 +6,7 @@ from collections import OrderedDict
 # Simulations of a minute or more start first, so that no worker is left alone on one at the end
 SLOW = (
     "test_loss",
+    "test_connection_loss",
     "test_retransmit",
     "test_timers",
     "random",
