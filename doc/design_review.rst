@@ -247,8 +247,9 @@ T25 in the integrated design.
        peer.
      - serious
      - Resent data ends at SND.UNA + SND.WND. With a zero window the
-       expiry sends a probe and does not count a retry.
-     - Unit tests ``peer_window`` (retransmit builder) and ``rto_into_zero_window`` (timer wheel) with the ``segment_in_window`` and ``zero_window_no_retry`` assertions. Top test ``zero_window_with_data_outstanding``.
+       expiry sends a probe and does not count a retry. SYN_SENT, where
+       SND.WND is still 0, resends the SYN instead.
+     - Unit tests ``peer_window`` (retransmit builder), ``rto_into_zero_window`` and ``rto_in_syn_sent`` (timer wheel) with the ``segment_in_window``, ``zero_window_no_retry`` and ``syn_sent_no_request`` assertions. Top tests ``zero_window_with_data_outstanding`` and ``syn_fault``.
    * - T5
      - After 2^31 acknowledged bytes without a fast retransmit, the
        recovery point compares as ahead of SND.UNA and every later fast

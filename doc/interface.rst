@@ -767,9 +767,10 @@ lets a sender retransmit old data beyond ``SND.UNA + SND.WND`` after the
 window shrinks. A segment can wait behind orders for any time once built,
 so the overrun is not bounded in time, but it never passes the right edge
 of any window the peer accepted, and the next segment is planned with the
-new window. When the window leaves nothing to send because it is zero,
-the expiry sends a probe instead of data and the retry count does not
-increase, so a peer that holds its window at zero is never reset.
+new window. When the window of a synchronized session (any state but
+SYN_SENT) leaves nothing to send because it is zero, the expiry sends a
+probe instead of data and the retry count does not increase, so a peer
+that holds its window at zero is never reset.
 
 An ACK that covers a segment while it is being read from the ring
 discards that segment, and the go-back continues at the new SND.UNA,
@@ -897,12 +898,14 @@ that time plus its interval (the current RTO for a probe,
 at now plus the doubled interval, and a keepalive expiry the next
 keepalive at now plus ``KEEPALIVE_INTERVAL``. The probe interval doubles
 with the RTO backoff and returns to the RTO when the probe condition ends. A
-retransmission-timer expiry that finds the peer's window zero sends a
-probe, doubles the RTO (up to ``RTO_MAX``) and takes precedence over the
-retry limit. A refusal for credit marks the probe due until a segment of
-the session finds the credit at or above the effective MSS. A use chosen
-again after a state write or a refusal can start its timer up to 1 us
-late. Every timer delay is at least 1 us.
+retransmission-timer expiry that finds the peer's window zero in any
+state but SYN_SENT sends a probe, doubles the RTO (up to ``RTO_MAX``) and
+takes precedence over the retry limit. In SYN_SENT no window has been
+received yet, so every expiry resends the SYN and counts toward the retry
+limit, and no ACK or probe is sent. A refusal for credit marks the probe
+due until a segment of the session finds the credit at or above the
+effective MSS. A use chosen again after a state write or a refusal can
+start its timer up to 1 us late. Every timer delay is at least 1 us.
 
 FIN_WAIT_2 has no timer. A session whose peer never sends its FIN stays
 in FIN_WAIT_2 until you end it with a host abort (command 3), which

@@ -718,7 +718,8 @@ wheel), ``coa_timer_expiry`` (the expiry pipeline) and ``coa_timer_rtt``
      - snoop of launch's results: ``REFUSED_CREDIT`` starts the probe
    * - ``rto_valid``, ``rto_session``
      - pulse at an RTO expiry that neither gives up nor finds the peer's
-       window zero (then the wheel requests a probe itself)
+       window zero outside SYN_SENT (then the wheel requests a probe
+       itself)
    * - ``req_valid``, ``req_session``, ``req_type``
      - ``REQUEST_ACK``, ``REQUEST_PROBE`` or ``REQUEST_KEEPALIVE`` to the
        arbiter, one-cycle pulse
@@ -864,10 +865,12 @@ specification. When it matches, the expiry acts:
    * - Use
      - At expiry
    * - RTO
-     - If ``st_wnd_zero`` is set, request a probe, double the RTO up to
-       ``RTO_MAX`` and re-arm with it. The retry count stays, so a zero
-       window is never given up, even at the retry limit. Otherwise, if
-       the retry count equals ``RETRY_LIMIT`` or more, expire with
+     - If ``st_wnd_zero`` is set and the state is not SYN_SENT, request a
+       probe, double the RTO up to ``RTO_MAX`` and re-arm with it. The
+       retry count stays, so a zero window is never given up, even at the
+       retry limit. SYN_SENT ignores ``st_wnd_zero``, because SND.WND is 0
+       from the open until the SYN-ACK. Otherwise, if the retry count
+       equals ``RETRY_LIMIT`` or more, expire with
        ``EXPIRE_RTX_GIVE_UP``. Otherwise pulse ``rto_valid``, increment
        the retry count, double the RTO up to ``RTO_MAX`` and re-arm with
        the new RTO. ``RETRY_LIMIT`` go-backs therefore come before the
@@ -916,9 +919,10 @@ order.
 
 The checker asserts one expiry per cycle with a known code, that an
 expiry was due when it was decided, that an expiry into a zero window
-counts no retry, that only transmit items re-evaluate and only ACK
-items clear the ACK timer, and that a segment that found TIME_WAIT never
-writes the transmit timer. The wheel checker asserts that every armed
+outside SYN_SENT counts no retry, that a transmit timer in SYN_SENT
+requests no ACK or probe, that only transmit items re-evaluate and only
+ACK items clear the ACK timer, and that a segment that found TIME_WAIT
+never writes the transmit timer. The wheel checker asserts that every armed
 timer has a bit in the wheel or is being visited, that visits keep up at
 the reset tick, that no armed timer is more than 2 us past its deadline
 once they do, and that no TIME_WAIT expiry comes sooner than

@@ -293,6 +293,11 @@ module coa_timer_expiry #(
     wire two_outstanding = two_una_reg != two_nxt_reg;
     wire two_idle_state = two_state_reg == STATE_ESTABLISHED || two_state_reg == STATE_CLOSE_WAIT;
     wire two_time_wait = two_mode_reg == MODE_TIME_WAIT || two_state_reg == STATE_TIME_WAIT;
+
+    // Probe a zero window only once synchronized
+    // SND.WND is 0 from the open until the SYN-ACK, so an expiry in SYN_SENT resends the SYN instead.
+    wire two_window_closed = two_wnd_zero_reg && two_state_reg != STATE_SYN_SENT;
+
     wire [20:0] rto_doubled = {two_rto_reg, 1'b0};
     wire [20:0] probe_doubled = {two_probe_reg, 1'b0};
     wire [19:0] rto_backoff = rto_doubled > {1'b0, rto_high} ? rto_high : rto_doubled[19:0];
@@ -376,7 +381,7 @@ module coa_timer_expiry #(
                     case (two_use)
                         MODE_RTO: begin
                             act_drop = 1'b1;
-                            if (two_wnd_zero_reg) begin
+                            if (two_window_closed) begin
                                 // Probe a closed window, without a retry
                                 act_mode      = MODE_RTO;
                                 act_delay     = {12'd0, rto_backoff};

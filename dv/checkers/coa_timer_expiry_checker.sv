@@ -16,11 +16,13 @@ module coa_timer_expiry_checker #(
     input wire [              1:0] two_kind_reg,
     input wire [             31:0] two_deadline_reg,
     input wire                     two_wnd_zero_reg,
+    input wire [              3:0] two_state_reg,
     input wire                     two_time_wait,
     input wire                     three_valid_reg,
     input wire [              1:0] three_kind_reg,
     input wire                     act_retry_write,
     input wire                     act_rto_out,
+    input wire                     act_req_out,
     input wire                     write_tx,
     input wire                     write_recheck,
     input wire                     write_ack_clear
@@ -75,10 +77,16 @@ module coa_timer_expiry_checker #(
     assert property (@(posedge clk) disable iff (rst)
         (rto_valid || req_valid || expire_valid) && kind_out_reg != KIND_SEGMENT |-> !late[31]);
 
-    // An expiry into a zero window neither goes back nor counts a retry
+    // An expiry into a zero window of a synchronized session neither goes back nor counts a retry
     zero_window_no_retry :
     assert property (@(posedge clk) disable iff (rst)
-        two_valid_reg && two_kind_reg == KIND_TX && two_wnd_zero_reg |-> !act_retry_write && !act_rto_out);
+        two_valid_reg && two_kind_reg == KIND_TX && two_wnd_zero_reg && two_state_reg != STATE_SYN_SENT |->
+            !act_retry_write && !act_rto_out);
+
+    // A transmit timer in SYN_SENT requests no ACK or probe, whatever the window
+    syn_sent_no_request :
+    assert property (@(posedge clk) disable iff (rst)
+        two_valid_reg && two_kind_reg == KIND_TX && two_state_reg == STATE_SYN_SENT |-> !act_req_out);
 
     // A write taken after an action re-evaluates only the transmit timer
     recheck_transmit_only :
@@ -115,11 +123,13 @@ bind coa_timer_expiry coa_timer_expiry_checker #(
     .two_kind_reg    (two_kind_reg),
     .two_deadline_reg(two_deadline_reg),
     .two_wnd_zero_reg(two_wnd_zero_reg),
+    .two_state_reg   (two_state_reg),
     .two_time_wait   (two_time_wait),
     .three_valid_reg (three_valid_reg),
     .three_kind_reg  (three_kind_reg),
     .act_retry_write (act_retry_write),
     .act_rto_out     (act_rto_out),
+    .act_req_out     (act_req_out),
     .write_tx        (write_tx),
     .write_recheck   (write_recheck),
     .write_ack_clear (write_ack_clear)

@@ -271,8 +271,10 @@ async def syn_ack_fault(dut, fault):
     syn_acks = peer_frames(env, 0, m.SYN | m.ACK)
     acks = env.engine_segments(0, ("ack",)) if opened else []
     env.log(f"SYN-ACKs in cycles {[c for c, _ in syn_acks]}, ACKs in cycles {[s.cycle for s in acks]}")
-    if len(syn_acks) != 2:
-        faults.append(f"{len(syn_acks)} SYN-ACKs reached the engine, expected 2")
+    # A lost SYN-ACK never reaches the engine, so only the one drawn by the resent SYN does
+    expected = 1 if fault == DROP else 2
+    if len(syn_acks) != expected:
+        faults.append(f"{len(syn_acks)} SYN-ACKs reached the engine, expected {expected}")
     elif fault != DROP and not [s for s in acks if s.cycle > syn_acks[1][0]]:
         faults.append(f"no ACK after the second SYN-ACK in cycle {syn_acks[1][0]} (RFC 9293, a SYN in"
                       f" ESTABLISHED draws an ACK)")

@@ -26,12 +26,7 @@ LONG = {
 
 # Tests that fail on the design as it stands: the builds, the reason and a text that the failure
 # must contain, in the failed check or in the simulation output; delete a line once its fix is merged
-SYN_NOT_RESENT = "a retransmission timeout in SYN_SENT sends an ACK at the ISN (a zero-window probe) instead of the SYN"
-KNOWN_ISSUES = {
-    "syn_fault": ({"large", "small"}, SYN_NOT_RESENT, "1 SYNs, expected 2"),
-    "syn_ack_fault": ({"large", "small"}, SYN_NOT_RESENT, "1 SYNs, expected 2"),
-    "close_reopen_under_loss": ({"large", "small"}, SYN_NOT_RESENT, "bad ACK 00000000 in SYN_RCVD"),
-}
+KNOWN_ISSUES = {}
 
 
 class KnownIssue(AssertionError):

@@ -19,6 +19,7 @@ from timer_model import DEFAULT_CONFIG, DEFS, MASK32, Table, TimerModel  # noqa:
 CLOSED = DEFS["STATE_CLOSED"]
 SYN_SENT = DEFS["STATE_SYN_SENT"]
 ESTABLISHED = DEFS["STATE_ESTABLISHED"]
+FIN_WAIT_1 = DEFS["STATE_FIN_WAIT_1"]
 TIME_WAIT = DEFS["STATE_TIME_WAIT"]
 CLOSE_WAIT = DEFS["STATE_CLOSE_WAIT"]
 REQUEST_ACK = DEFS["REQUEST_ACK"]
@@ -209,10 +210,12 @@ class Bench:
     # Events
 
     async def open(self, session, isn):
+        """Open as control does: SYN_SENT, the SYN outstanding, no credit and SND.WND zero until the SYN-ACK."""
         self.table.state[session] = SYN_SENT
         self.table.una[session] = isn
         self.table.nxt[session] = (isn + 1) & MASK32
         self.table.credit[session] = 0
+        self.table.wnd_zero[session] = True
         now = await self.drive(table=session, init_valid=1, init_session=session)
         self.model.init(session, now)
         return now
@@ -295,7 +298,7 @@ class Bench:
         self.table.mss[session] = mss
         await self.open(session, isn)
         await self.wait_us(rtt, chunk=16)
-        await self.segment(session, una=(isn + 1) & MASK32, credit=credit)
+        await self.segment(session, una=(isn + 1) & MASK32, credit=credit, wnd_zero=False)
         await self.set_state(session, ESTABLISHED)
 
     def log(self, text):
@@ -488,7 +491,7 @@ async def rtt_estimate_and_karn(dut):
     await bench.wait_us(1)
     await bench.open(other, 77)
     await bench.wait_for(lambda: bench.take({("rto", 0)}, other), 70, chunk=16)
-    await bench.segment(other, una=78, credit=4096)
+    await bench.segment(other, una=78, credit=4096, wnd_zero=False)
     await bench.set_state(other, ESTABLISHED)
     await bench.idle(SEG_ACTION_CYCLES + 1)
     assert bench.model.timers[other].estimator.srtt8 is None
@@ -852,7 +855,7 @@ async def use_chosen_again(dut):
             # Go quiet after the SYN-ACK
             await bench.open(session, 1000 * offset)
             await bench.wait_us(5, chunk=16)
-            await bench.segment(session, una=(1000 * offset + 1) & MASK32, credit=credit)
+            await bench.segment(session, una=(1000 * offset + 1) & MASK32, credit=credit, wnd_zero=False)
             await bench.idle(offset)
             await bench.set_state(session, ESTABLISHED)
             kind = ("req", REQUEST_PROBE if credit == 0 else REQUEST_KEEPALIVE)
@@ -902,6 +905,51 @@ async def rto_into_zero_window(dut):
     await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}, session), 1400)
     assert len(bench.take({("rto", 0)}, session)) == 2
     bench.log("RTO into a zero window")
+
+
+@cocotb.test(**watchdog(2_500_000))
+async def rto_in_syn_sent(dut):
+    """In SYN_SENT the peer's window is still zero, and every RTO expiry resends the SYN, backs off and counts
+    toward the give-up. Once synchronized, the same zero window makes the RTO probe without a limit."""
+    bench = Bench(dut)
+    await bench.start(**FAST_TICK, rto_min=50, rto_initial=60, rto_max=400, retry_limit=3)
+    session = 3 % bench.sessions
+    resends = {("rto", 0), ("expire", EXPIRE_RTX_GIVE_UP)}
+    requests = {("req", REQUEST_ACK), ("req", REQUEST_PROBE), ("req", REQUEST_KEEPALIVE)}
+
+    # Lose every SYN
+    start = await bench.open(session, 0xFFFFFFFF)
+    await bench.wait_for(lambda: bench.take({("expire", EXPIRE_RTX_GIVE_UP)}, session), 1200)
+    fired = bench.take(resends, session)
+    gaps = intervals([start] + [o[3] for o in fired])
+    bench.log(f"SYN_SENT expiries {[o[0] for o in fired]}, intervals {gaps}")
+    assert [o[0] for o in fired] == ["rto", "rto", "rto", "expire"], f"expiries {fired}, expected 3 RTOs and a give-up"
+    for gap, expected in zip(gaps, [60, 120, 240, 400]):
+        assert expected <= gap <= expected + 3, f"SYN_SENT RTO interval {gap}, expected {expected}"
+    assert not bench.take(requests, session), f"requests in SYN_SENT: {bench.take(requests, session)}"
+    await bench.set_state(session, CLOSED)
+    await bench.wait_us(5, chunk=16)
+
+    # Lose the first SYN, then take a SYN-ACK that opens no window
+    await bench.open(session, 700)
+    await bench.wait_for(lambda: len(bench.take(resends, session)) == 5, 80, chunk=16)
+    assert not bench.take(requests, session)
+    await bench.segment(session, una=701, credit=0)
+    await bench.set_state(session, ESTABLISHED)
+    await bench.idle(SEG_ACTION_CYCLES + 1)
+    assert bench.table.wnd_zero[session]
+
+    # Send the FIN into the zero window
+    await bench.set_state(session, FIN_WAIT_1)
+    await bench.send(session, 1)
+    probes = len(bench.take({("req", REQUEST_PROBE)}, session))
+    await bench.wait_for(lambda: len(bench.take({("req", REQUEST_PROBE)}, session)) >= probes + 6, 2500)
+    times = [o[3] for o in bench.take({("req", REQUEST_PROBE)}, session)][probes:]
+    bench.log(f"FIN_WAIT_1 zero-window RTO probes, intervals {intervals(times)}")
+    assert len(bench.take(resends, session)) == 5, "RTO or give-up once synchronized into a zero window"
+    assert all(400 <= gap <= 403 for gap in intervals(times)[-2:])
+    await bench.set_state(session, CLOSED)
+    bench.log("RTO in SYN_SENT")
 
 
 @cocotb.test(**watchdog(2_000_000))
@@ -1266,7 +1314,7 @@ GROUPS = {
                "reset_in_mid_run", "delayed_ack_holds_deadline", "shortest_delays", "ack_report_meets_arm"],
     "transmit": ["rto_backoff_and_give_up", "rtt_estimate_and_karn", "zero_window_probe", "keepalive",
                  "time_wait_and_close", "ack_meets_order_end", "use_chosen_again", "rto_into_zero_window",
-                 "ack_clears_backoff", "time_wait_restart"],
+                 "rto_in_syn_sent", "ack_clears_backoff", "time_wait_restart"],
     "expiry_against_writes": ["expiry_against_writes"],
     "meets_expiry": ["time_wait_fin_meets_expiry", "close_meets_expiry", "refusal_meets_keepalive",
                      "send_meets_time_wait"],

@@ -116,6 +116,10 @@ class TimerModel:
     def outstanding(self, s):
         return self.table.una[s] != self.table.nxt[s]
 
+    def window_closed(self, s):
+        """The peer's window is zero in a synchronized state; in SYN_SENT no window is known yet."""
+        return self.table.wnd_zero[s] and self.table.state[s] != DEFS["STATE_SYN_SENT"]
+
     def use(self, s):
         state = self.table.state[s]
         idle = state in IDLE_STATES and not self.outstanding(s)
@@ -298,7 +302,7 @@ class TimerModel:
             return
         if kind == "req" and code == DEFS["REQUEST_PROBE"] and timer.mode == RTO:
             # An RTO expiry into a zero window probes and counts no retry
-            assert self.table.wnd_zero[s], f"{what}: probe from the RTO with the window open"
+            assert self.window_closed(s), f"{what}: probe from the RTO with the window open or in SYN_SENT"
             self.due(timer.deadline, now, what)
             timer.sample = None
             timer.rto = min(2 * timer.rto, high)
@@ -312,7 +316,7 @@ class TimerModel:
         assert timer.mode == expected, f"{what}: timer is {timer.mode}, expected {expected}"
         self.due(timer.deadline, now, what)
         if expected == RTO:
-            assert not self.table.wnd_zero[s], f"{what}: RTO expiry into a zero window"
+            assert not self.window_closed(s), f"{what}: RTO expiry into a zero window"
             give_up = timer.retry >= self.config["retry_limit"]
             assert give_up == (kind == "expire"), f"{what}: retry count {timer.retry}"
             timer.sample = None

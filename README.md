@@ -339,11 +339,3 @@ as the specification does.
 22. `bash .ci/run` took 43 minutes on this version, on a machine shared
     with four layout runs. Its time on an idle machine was not measured,
     so the 30-minute aim is not shown.
-23. A retransmission timeout in SYN_SENT sends an empty ACK at the ISN
-    with acknowledgment 0 (a zero-window probe) and doubles the RTO,
-    where the interface specification (section Go-back) and RFC 9293
-    resend the SYN. A lost SYN is therefore never resent, and the session
-    stays in SYN_SENT until a host abort. A lost SYN-ACK is recovered only
-    when the peer resends it, and the peer sees an ACK of 0. `syn_fault`,
-    `syn_ack_fault` and `close_reopen_under_loss` (seed 93 loses a
-    SYN-ACK) fail on both builds and are marked as expected failures.
