@@ -161,6 +161,52 @@ Top level
        carrying RCV.NXT), ``time_wait_fin_again`` (a FIN again in
        TIME_WAIT restarts its time)
 
+System level
+------------
+
+``dv/system`` puts the risk gate in front of the engine. The wrapper
+``coa_risk_system`` (testbench only) runs both on one clock with separate
+resets, passes the strategy's decisions through the gate, and shows the
+decision strobes that the engine took in the previous cycle. The tests reuse
+the top-level environment, peer model and tshark check, check every order on
+the engine side with the decision the engine took, and check the gate's
+forwarded decisions, verdicts, counters, exposures and used notional against
+an expectation written from the risk gate specification
+(``dv/system/gate_model.py``). Each test runs on both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``line_rate``
+     - 64-byte orders over every session, committed in time through the
+       gate, leave no MAC-ready cycle idle while an order waits; prints the
+       fraction of MAC-ready cycles that carry a beat
+   * - ``trigger_latency``
+     - first beat 3 cycles after the trigger on an idle line, beat k in
+       cycle 3 + k, commits forwarded in cycle max(c + 1, 9)
+   * - ``verdict_mix``
+     - passing and failing orders on every session with every verdict
+       code (disabled, kills, descriptors, instruments, tokens, fields,
+       limits, 64-bit notional, position and credit), refusals and engine
+       forced aborts; only passing orders reach the peer, every failed one
+       ends with ``tuser``
+   * - ``loss_reorder_duplicate``
+     - orders committed through the gate reach the peer byte-exact under
+       1% loss, reordering and duplication
+   * - ``late_commit``
+     - price rewrites that hold the commit, in time up to the last beat
+       and ``FORCED_UNDECIDED`` after it, with the undo in the exposure
+   * - ``gate_reset_in_traffic``
+     - the drain ends an open order, ``SETTLED`` gates the enable, what the
+       reset keeps and clears, and an access on every port in the first
+       cycle after the reset
+   * - ``engine_reset_in_traffic``
+     - the gate drops its records and keeps the exposure, a decision in
+       the reset is counted, and an access on every port in the first cycle
+       after the reset
+
 Coverage
 --------
 

@@ -10,6 +10,8 @@ SLOW = (
     "test_timers",
     "random",
     "all_sessions_line_rate",
+    "verdict_mix",
+    "line_rate",
     "test_tx_arbiter",
     "test_rx_parser",
     "test_ctrl",
@@ -23,6 +25,8 @@ def model(item):
     size = re.search(r"\[(large|small)", item.nodeid)
     if item.nodeid.startswith("dv/tests/test_top.py"):
         return f"top-{size.group(1)}"
+    if item.nodeid.startswith("dv/system/"):
+        return f"system-{size.group(1)}"
     if item.nodeid.startswith("dv/units/"):
         return f"{item.nodeid.split('::')[0]}-{size.group(1) if size else ''}"
     return "python"

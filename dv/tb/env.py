@@ -348,10 +348,16 @@ class TopEnv:
     Attributes for tests: mac (TxMac), rx (RxSource), peer (Peer), capture (Capture), strategy
     (Strategy), results (list of Result), host_packets (list of (session, bytes)), orders (every
     handshaken OrderRequest), sessions (SessionInfo by index), errors (testbench-detected faults).
+
+    reset_name names the reset port, for a wrapper with more than one. Callables in samplers run at
+    the end of every cycle the loop runs, like monitors, but leave the idle fast-forward on, so a
+    sampler must not need the cycles that the loop skips.
     """
 
-    def __init__(self, dut, seed=1, mac_backpressure=0.0, host_ready=1.0, rx_gap_max=0, log=None):
+    def __init__(self, dut, seed=1, mac_backpressure=0.0, host_ready=1.0, rx_gap_max=0, log=None,
+                 reset_name="rst"):
         self.dut = dut
+        self.reset_port = getattr(dut, reset_name)
         self.seed = seed
         self.rng = random.Random(seed)
         self.log = log or dut._log.info
@@ -385,6 +391,7 @@ class TopEnv:
         self.handshake_log = []
         self.errors = []
         self.monitors = []
+        self.samplers = []
         self.gap_cycles = 0
         self.gap_log = []
         self.measure_gaps = False
@@ -395,7 +402,7 @@ class TopEnv:
         self.mac.on_frame.append(self._tx_frame)
         self.peer.on_output = self.wake.set
         self.rx.on_start.append(lambda f: self.capture.add(f.start_cycle, "rx", f.data))
-        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, self.reset_port)
         self.axil.write_if.log.setLevel(logging.WARNING)
         self.axil.read_if.log.setLevel(logging.WARNING)
         warnings.filterwarnings("ignore", category=DeprecationWarning)
@@ -416,7 +423,7 @@ class TopEnv:
         """Start the clock and the cycle loop, apply reset and wait until the ports accept transfers."""
         dut = self.dut
         # Drive reset before the first rising edge, which comes half a period in
-        dut.rst.value = 1
+        self.reset_port.value = 1
         cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_PERIOD_PS // 2)
                           .start(start_high=False))
         for name in ("m_axis_tx_tready", "s_axis_rx_tvalid", "s_axis_rx_tdata", "s_axis_rx_tkeep",
@@ -481,7 +488,7 @@ class TopEnv:
             last_time = now
             cycle = self.loop_cycle
             in_reset = self._rst
-            dut.rst.value = in_reset
+            self.reset_port.value = in_reset
 
             # Read the outputs of this cycle
             tx_valid = int(tx_valid_h.value)
@@ -550,6 +557,8 @@ class TopEnv:
                 self.rx.send(pad_frame(frame))
             for monitor in self.monitors:
                 monitor(cycle)
+            for sampler in self.samplers:
+                sampler(cycle)
 
     @property
     def cycle(self):
