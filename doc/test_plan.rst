@@ -198,6 +198,10 @@ an expectation written from the risk gate specification
    * - ``late_commit``
      - price rewrites that hold the commit, in time up to the last beat
        and ``FORCED_UNDECIDED`` after it, with the undo in the exposure
+   * - ``kill_while_held``
+     - a global kill, a session kill or a disable written while a commit
+       waits for a rewritten price, on both sides of the first evaluation
+       that sees it
    * - ``gate_reset_in_traffic``
      - the drain ends an open order, ``SETTLED`` gates the enable, what the
        reset keeps and clears, and an access on every port in the first

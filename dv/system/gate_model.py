@@ -229,6 +229,7 @@ class GateModel:
         self.enable = False
         self.kill = False
         self.session_kill = set()
+        self.control_log = []
         self.descriptors = {}
         self.instruments = {}
         self.limits = {}
@@ -246,6 +247,7 @@ class GateModel:
         self.enable = False
         self.kill = False
         self.session_kill = set()
+        self.control_log = []
         for descriptor in self.descriptors.values():
             descriptor.valid = False
         for instrument in self.instruments.values():
@@ -258,6 +260,24 @@ class GateModel:
     def reset_counters(self):
         self.counters = {address: 0 for address in COUNTER_NAMES}
         self.verdict_counts = [0] * VERDICT_CODES
+
+    def set_control(self, cycle, enable=None, kill=None, session_kill=None):
+        """Change the enable, global kill or session kill bits; evaluations from cycle on see them."""
+        if enable is not None:
+            self.enable = enable
+        if kill is not None:
+            self.kill = kill
+        if session_kill is not None:
+            self.session_kill = set(session_kill)
+        self.control_log.append((cycle, self.enable, self.kill, frozenset(self.session_kill)))
+
+    def control_at(self, cycle):
+        """(enable, kill, killed sessions) as held in a cycle."""
+        state = (False, False, frozenset())
+        for start, enable, kill, killed in self.control_log:
+            if start <= cycle:
+                state = (enable, kill, killed)
+        return state
 
     def descriptor(self, session, template):
         return self.descriptors.setdefault((session, template), Descriptor())
@@ -325,9 +345,10 @@ class GateModel:
 
     def check(self, order, descriptor, instrument, limits, fields, verdict_cycle):
         """Code of the evaluation whose verdict is ready in verdict_cycle, and its quantity and notional."""
-        if not self.enable or self.kill:
+        enable, kill, killed = self.control_at(verdict_cycle - 6)
+        if not enable or kill:
             return DISABLED, 0, 0
-        if order.session in self.session_kill:
+        if order.session in killed:
             return SESSION_KILLED, 0, 0
         price, quantity, fault = self.values(descriptor, fields, verdict_cycle - FIELD_TO_VERDICT)
         if price is None or quantity is None or fault:
@@ -369,9 +390,10 @@ class GateModel:
 
         # Trigger-time checks
         code = None
-        if not (self.enable and settled) or self.kill:
+        enable, kill, killed = self.control_at(t0 + 1)
+        if not (enable and settled) or kill:
             code = DISABLED
-        elif order.session in self.session_kill:
+        elif order.session in killed:
             code = SESSION_KILLED
         elif not descriptor.valid:
             code = NO_DESCRIPTOR

@@ -85,6 +85,7 @@ class SystemEnv(TopEnv):
         self.raw_fields = []
         self.override_decisions = []
         self.overrides = {}
+        self.actions = {}
         self.resets = []
         self.first_cycle_actions = {"gate": [], "engine": []}
         self.ready_log = {}
@@ -151,6 +152,10 @@ class SystemEnv(TopEnv):
         self._engine_rst_seen = engine_reset
         self._gate_rst_seen = gate_reset
 
+        # Run the actions timed for this cycle
+        for action in self.actions.pop(cycle, []):
+            action(cycle)
+
         # Drive the strobes chosen for this cycle over the strategy's
         strobes = self.overrides.pop(cycle, None)
         if strobes is not None:
@@ -184,7 +189,7 @@ class SystemEnv(TopEnv):
 
     def _quiet(self):
         # Keep every cycle while the gate may still forward, decide or count
-        if self._gate_rst or self._gate_request is not None or self.overrides \
+        if self._gate_rst or self._gate_request is not None or self.overrides or self.actions \
                 or any(self.first_cycle_actions.values()):
             return False
         if any(o.final is None for o in self.orders):
@@ -237,6 +242,11 @@ class SystemEnv(TopEnv):
     def at_first_cycle(self, which, action):
         """Run action(cycle) in the first cycle after the next end of the engine's or the gate's reset."""
         self.first_cycle_actions[which].append(action)
+
+    def at_cycle(self, cycle, action):
+        """Run action(cycle) in the cycle loop in an exact cycle."""
+        self.actions.setdefault(cycle, []).append(action)
+        self.wake.set()
 
     def override(self, cycle, field=None, decision=None):
         """Present a field (offset, data) and/or a decision in one cycle, also during the engine's reset."""
@@ -344,18 +354,17 @@ class SystemEnv(TopEnv):
         return value
 
     async def set_control(self, enable=None, kill=None):
-        if enable is not None:
-            self.gate.enable = enable
-        if kill is not None:
-            self.gate.kill = kill
-        await self.gwrite(g.REG_CONTROL, int(self.gate.enable) | int(self.gate.kill) << 1)
+        value = int(self.gate.enable if enable is None else enable)
+        value |= int(self.gate.kill if kill is None else kill) << 1
+        await self.gwrite(g.REG_CONTROL, value)
+        self.gate.set_control(self.cycle, enable=enable, kill=kill)
 
     async def set_session_kill(self, sessions):
-        self.gate.session_kill = set(sessions)
         bits = sum(1 << s for s in sessions)
         await self.gwrite(g.REG_SESSION_KILL_LO, bits & g.MASK32)
         if self.build.sessions > 32:
             await self.gwrite(g.REG_SESSION_KILL_HI, bits >> 32)
+        self.gate.set_control(self.cycle, session_kill=sessions)
 
     async def set_descriptor(self, session, template, descriptor):
         """Write a descriptor, words first, and keep the model's copy."""

@@ -608,7 +608,7 @@ async def install_late_template(env, layout, rng):
 
 @cocotb.test()
 async def late_commit(dut):
-    """A price rewrite holds the commit for a new verdict: in time up to the last beat, else FORCED_UNDECIDED."""
+    """Price rewrites hold the commit for a new verdict: in time up to the last beat, else FORCED_UNDECIDED."""
     env, layouts = await setup(dut, SEED + 7, sessions=(0,), templates=(0,), pacing=False)
     rng = random.Random(SEED + 8)
     layout = layouts[0]
@@ -617,45 +617,113 @@ async def late_commit(dut):
     faults = []
     orders = []
     last_load = 2 + beats_of(MESSAGE) - 1
-    # Rewrite cycle, rewritten price, and the results the engine must give
-    cases = [(None, None), (8, 2000), (9, 2000), (9, None), (21, 3000), (22, 3000), (23, 3000), (24, 3000),
-             (25, 3000), (25, PRICE_HIGH + 1), (24, PRICE_LOW - 1)]
-    for rewrite, price in cases:
+    # Each rewrite comes before the commit it holds is forwarded, so the chain keeps it held
+    cases = [[], [(10, 2000)], [(9, 2000)], [(9, None)], [(9, 1100), (16, 1200), (22, 3000)],
+             [(9, 1100), (16, 1200), (23, 3000)], [(9, 1100), (16, 1200), (24, 3000)],
+             [(9, 1100), (17, 1200), (25, 3000)], [(9, 1100), (16, 1200), (23, PRICE_LOW - 1)],
+             [(9, 1100), (16, 1200), (24, PRICE_HIGH + 1)]]
+    for rewrites in cases:
         await env.cycles(40)
-        fields = [Field(LATE_PRICE, 1000, cycle=2)]
-        order = env.order(0, LATE_TEMPLATE, fields=fields, decision=COMMIT, decision_cycle=4)
+        order = env.order(0, LATE_TEMPLATE, fields=[Field(LATE_PRICE, 1000, cycle=2)], decision=COMMIT,
+                          decision_cycle=4)
         await env.wait_for(lambda: order.t0 is not None, 1000, "handshake")
-        if rewrite is not None:
-            offset = LATE_PRICE if price is not None else 80
-            env.raw_field(order.t0 + rewrite, offset, price if price is not None else 0x5A5A5A5A)
+        for cycle, price in rewrites:
+            if price is None:
+                env.raw_field(order.t0 + cycle, 80, 0x5A5A5A5A)
+            else:
+                env.raw_field(order.t0 + cycle, LATE_PRICE, price)
         await env.wait_order(order)
         orders.append(order)
-        env.log(f"rewrite in cycle {rewrite} to {price}: {[str(r) for r in order.results]}")
+        env.log(f"rewrites {rewrites}: {[str(r) for r in order.results]}")
     await env.drain()
     faults += env.check_orders(orders)
     env.expect_gate(orders)
     faults += env.compare_gate(orders)
-    for (rewrite, price), order in zip(cases, orders):
+    for rewrites, order in zip(cases, orders):
         expected = order.gate
         in_time = expected.cycle is not None and expected.cycle <= order.t0 + last_load
-        if expected.kind == COMMIT:
-            want = [m.COMMITTED] if in_time else [m.FORCED_UNDECIDED, m.ABORTED]
-        else:
-            want = [m.ABORTED] if in_time else [m.FORCED_UNDECIDED, m.ABORTED]
+        want = ([m.COMMITTED] if expected.kind == COMMIT else [m.ABORTED]) if in_time \
+            else [m.FORCED_UNDECIDED, m.ABORTED]
         got = [r.code for r in order.results]
-        env.log(f"rewrite {rewrite} price {price}: gate {expected.kind} in cycle"
+        env.log(f"rewrites {rewrites}: gate {expected.kind} in cycle"
                 f" {None if expected.cycle is None else expected.cycle - order.t0}"
                 f" ({g.VERDICT_NAMES[expected.code]}), last beat loaded in cycle {last_load}, engine {got}")
         if got != want:
-            faults.append(f"rewrite in cycle {rewrite}: results {got}, expected {want}")
-    undos = [o for o in orders if o.gate.forwarded_commit and o.final.code != m.COMMITTED]
-    if len(undos) < 2:
-        faults.append(f"testbench: only {len(undos)} late commits were undone")
+            faults.append(f"rewrites {rewrites}: results {got}, expected {want}")
+    undone = [o for o in orders if o.gate.forwarded_commit and o.final.code != m.COMMITTED]
+    late = [o for o in orders if o.gate.cycle > o.t0 + last_load]
+    if len(undone) < 2 or len(late) < 3:
+        faults.append(f"testbench: {len(late)} decisions came late and {len(undone)} commits were undone")
     faults += await env.check_gate_registers(env.epoch.start, instruments=(instrument,), sessions=(0,))
     events = await env.gread(g.REG_EVENTS)
     if events & g.EVENT_MISMATCH:
         faults.append(f"EVENTS {events:#x}: MISMATCH set by a late commit")
     report(env, faults, "system_late_commit")
+
+
+@cocotb.test()
+async def kill_while_held(dut):
+    """A kill or disable written while a commit is held reaches the evaluations from the cycle after its write."""
+    env, layouts = await setup(dut, SEED + 13, sessions=(0, 1), templates=(0,), pacing=False)
+    rng = random.Random(SEED + 14)
+    for layout in layouts.values():
+        await install_late_template(env, layout, rng)
+    faults = []
+    orders = []
+    # Rewrites in cycles 9 and 16 hold the commit to cycle 24, decided by the evaluation of cycle 17
+    cases = [("kill", 14), ("kill", 15), ("kill", 16), ("kill", 17), ("kill", 18), ("session", 15),
+             ("session", 16), ("session", 17), ("disable", 15), ("disable", 16), ("disable", 17)]
+    for what, cycle in cases:
+        await env.cycles(40)
+        session = 1 if what == "session" else 0
+        order = env.order(session, LATE_TEMPLATE, fields=[Field(LATE_PRICE, 1000, cycle=2)], decision=COMMIT,
+                          decision_cycle=4)
+        await env.wait_for(lambda: order.t0 is not None, 1000, "handshake")
+        env.raw_field(order.t0 + 9, LATE_PRICE, 1500)
+        env.raw_field(order.t0 + 16, LATE_PRICE, 1600)
+        if what == "kill":
+            address, value = g.REG_CONTROL, g.CONTROL_ENABLE | g.CONTROL_KILL
+        elif what == "disable":
+            address, value = g.REG_CONTROL, 0
+        else:
+            address, value = g.REG_SESSION_KILL_LO, 1 << session
+        writes = []
+        env.at_cycle(order.t0 + cycle, lambda c: writes.append(env.raw_access("s_gaxil", "write", address, value)))
+        await env.wait_order(order)
+        await writes[0].done.wait()
+        handshake = writes[0].address_cycle
+        if what == "kill":
+            env.gate.set_control(handshake + 1, kill=True)
+        elif what == "disable":
+            env.gate.set_control(handshake + 1, enable=False)
+        else:
+            env.gate.set_control(handshake + 1, session_kill=(session,))
+        if writes[0].response != 0:
+            faults.append(f"{what} write answered {writes[0].response}")
+        orders.append(order)
+        env.log(f"{what} written in order cycle {handshake - order.t0} (presented in {cycle}): results"
+                f" {[str(r) for r in order.results]}")
+        await env.drain()
+        env.expect_gate([order])
+        await env.set_control(enable=True, kill=False)
+        await env.set_session_kill(())
+    faults += env.check_orders(orders)
+    faults += env.compare_gate(orders)
+    seen = set()
+    for (what, cycle), order in zip(cases, orders):
+        expected = order.gate
+        seen.add(expected.code)
+        env.log(f"{what} presented in cycle {cycle}: gate {expected.kind} in cycle {expected.cycle - order.t0}"
+                f" ({g.VERDICT_NAMES[expected.code]}), engine {[r.code for r in order.results]}")
+        want = [m.COMMITTED] if expected.code == g.PASS else [m.ABORTED]
+        if [r.code for r in order.results] != want:
+            faults.append(f"{what} in cycle {cycle}: results {[r.code for r in order.results]}, expected {want}")
+    for code in (g.PASS, g.DISABLED, g.SESSION_KILLED):
+        if code not in seen:
+            faults.append(f"testbench: no held commit ended {g.VERDICT_NAMES[code]}")
+    faults += await env.check_gate_registers(env.epoch.start, instruments=(layouts[0].ordinary[0],),
+                                             sessions=(0, 1))
+    report(env, faults, "system_kill_while_held")
 
 
 def first_cycle_accesses(env, which, log, field=None):
@@ -890,7 +958,7 @@ async def engine_reset_in_traffic(dut):
 BUILDS = {"large": dict(SESSION_WIDTH=6, TEMPLATE_WIDTH=5, RING_WIDTH=13, INSTRUMENT_WIDTH=8),
           "small": dict(SESSION_WIDTH=2, TEMPLATE_WIDTH=3, RING_WIDTH=12, INSTRUMENT_WIDTH=4)}
 TESTS = ("line_rate", "trigger_latency", "verdict_mix", "loss_reorder_duplicate", "late_commit",
-         "gate_reset_in_traffic", "engine_reset_in_traffic")
+         "kill_while_held", "gate_reset_in_traffic", "engine_reset_in_traffic")
 LONG = {}
 
 
