@@ -172,7 +172,9 @@ the top-level environment, peer model and tshark check, check every order on
 the engine side with the decision the engine took, and check the gate's
 forwarded decisions, verdicts, counters, exposures and used notional against
 an expectation written from the risk gate specification
-(``dv/system/gate_model.py``). Each test runs on both builds.
+(``dv/system/gate_model.py``, with its own plain pytest cases in
+``test_gate_model.py``). Each test runs on both builds, and
+``loss_reorder_duplicate`` runs on the large build under ``make test-long``.
 
 .. list-table::
    :header-rows: 1

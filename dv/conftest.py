@@ -25,7 +25,7 @@ def model(item):
     size = re.search(r"\[(large|small)", item.nodeid)
     if item.nodeid.startswith("dv/tests/test_top.py"):
         return f"top-{size.group(1)}"
-    if item.nodeid.startswith("dv/system/"):
+    if item.nodeid.startswith("dv/system/") and size:
         return f"system-{size.group(1)}"
     if item.nodeid.startswith("dv/units/"):
         return f"{item.nodeid.split('::')[0]}-{size.group(1) if size else ''}"

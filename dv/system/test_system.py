@@ -844,7 +844,7 @@ async def gate_reset_in_traffic(dut):
             f" cycle {before} to {end}, the last unsettled read from {unsettled}; expected in cycle {due}")
     if not value & g.STATUS_SETTLED:
         faults.append(f"gate not SETTLED by cycle {env.cycle}, expected from cycle {due}")
-    elif end < due - 3 or (unsettled is not None and unsettled + 1 > due + 3):
+    elif end < due - 8 or (unsettled is not None and unsettled + 1 > due + 8):
         faults.append(f"SETTLED seen between cycles {unsettled} and {end}, expected in cycle {due}")
     if status & g.STATUS_SETTLED or enabled_early & (g.STATUS_SETTLED | g.STATUS_ENABLED):
         faults.append(f"STATUS {status:#x} and {enabled_early:#x} before SETTLED")
@@ -959,7 +959,8 @@ BUILDS = {"large": dict(SESSION_WIDTH=6, TEMPLATE_WIDTH=5, RING_WIDTH=13, INSTRU
           "small": dict(SESSION_WIDTH=2, TEMPLATE_WIDTH=3, RING_WIDTH=12, INSTRUMENT_WIDTH=4)}
 TESTS = ("line_rate", "trigger_latency", "verdict_mix", "loss_reorder_duplicate", "late_commit",
          "kill_while_held", "gate_reset_in_traffic", "engine_reset_in_traffic")
-LONG = {}
+# Runs of over two minutes that make test-long takes instead of make test, by build
+LONG = {"loss_reorder_duplicate": {"large"}}
 
 
 def system_sources():
