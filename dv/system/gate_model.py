@@ -195,6 +195,7 @@ class GateOrder:
     instrument: int = 0
     side: int = 0
     forwarded_commit: bool = False
+    trigger_time: bool = False
     notes: list = field(default_factory=list)
 
     @property
@@ -403,6 +404,7 @@ class GateModel:
             code = RATE
         if code is not None:
             order.kind, order.cycle, order.code = ABORT, t0 + FIRST_DECISION, code
+            order.trigger_time = True
             return order
         if decision is None:
             order.notes.append("never decided by the strategy")

@@ -518,7 +518,7 @@ class SystemEnv(TopEnv):
             settled = self.settled_from is not None and order.t0 + 1 >= self.settled_from
             self.gate.decide(expected, settled, None if decision is None else (decision[1], decision[0]),
                              order_fields)
-            if expected.code in g.TRIGGER_TIME and decision is not None and decision[0] > order.t0 + 3:
+            if expected.trigger_time and decision is not None and decision[0] > order.t0 + 3:
                 decision = None
                 if window[0][0] == order.t0 + 4:
                     expected.notes.append("strategy decision in the cycle of the forwarded abort")
