@@ -156,6 +156,17 @@ class SystemEnv(TopEnv):
         for action in self.actions.pop(cycle, []):
             action(cycle)
 
+        # Present the fields the newest order has after its decision, on a free port
+        handshakes = self.strategy.handshakes
+        newest = handshakes[-1] if handshakes else None
+        later = getattr(newest, "later_fields", None)
+        if later and newest.t0 < cycle and not engine_reset:
+            due = [item for item in later if newest.t0 + item[0] <= cycle]
+            port_free = not (self.field_log and self.field_log[-1][0] == cycle)
+            if due and port_free:
+                later.remove(due[0])
+                self.strobe_now(cycle, field=due[0][1:])
+
         # Drive the strobes chosen for this cycle over the strategy's
         strobes = self.overrides.pop(cycle, None)
         if strobes is not None:
@@ -189,8 +200,9 @@ class SystemEnv(TopEnv):
 
     def _quiet(self):
         # Keep every cycle while the gate may still forward, decide or count
+        newest = self.strategy.handshakes[-1] if self.strategy.handshakes else None
         if self._gate_rst or self._gate_request is not None or self.overrides or self.actions \
-                or any(self.first_cycle_actions.values()):
+                or any(self.first_cycle_actions.values()) or getattr(newest, "later_fields", None):
             return False
         if any(o.final is None for o in self.orders):
             return False

@@ -354,13 +354,19 @@ async def trigger_latency(dut):
 
 
 async def mix_round(env, layouts, rng, cases, intended, delay=(0, 40)):
-    """Queue one case per session, session by session, and return the orders."""
+    """Queue one case per session, session by session, and return the orders.
+
+    The order after a refused one has no delay, so that it meets cycle 3 of the refusal.
+    """
     orders = []
     for session, layout in layouts.items():
         name = cases(session) if callable(cases) else cases
         if name is None:
             continue
-        orders.append(queue_case(env, layout, name, rng, intended, delay=rng.randint(*delay)))
+        pending = env.strategy.pending
+        after_refusal = pending and intended.get(id(pending[-1]), (None,))[0] == "refused"
+        wait = 0 if after_refusal else rng.randint(*delay)
+        orders.append(queue_case(env, layout, name, rng, intended, delay=wait))
     return orders
 
 
@@ -374,6 +380,8 @@ async def verdict_mix(dut):
 
     env, layouts = await setup(dut, SEED + 4, templates=templates, enable=False)
     rng = random.Random(SEED + 5)
+    # Trigger again in the cycle of a refusal, so that a handshake can meet cycle 3 of a refused order
+    env.strategy.retry_at_once = True
     intended = {}
     faults = []
     every = list(layouts.values())
@@ -410,6 +418,11 @@ async def verdict_mix(dut):
     faults += await finish_phase(env, orders, "mixed cases")
     faults += check_intent(env, orders, intended)
     mixed = orders
+    refused = {o.t0 for o in orders if o.refused}
+    meets = [o for o in orders if o.t0 - 3 in refused]
+    env.log(f"{len(meets)} handshakes in cycle 3 of a refused order")
+    if not meets:
+        faults.append("testbench: no handshake met cycle 3 of a refused order")
 
     # Position and credit limits close to the modelled exposure
     orders = []
@@ -661,6 +674,74 @@ async def late_commit(dut):
     report(env, faults, "system_late_commit")
 
 
+class HeldLastBeat:
+    """MAC ready that holds the beat first valid in a chosen cycle for a number of extra cycles."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ready = env.mac.ready
+        self.first = None
+        self.extra = 0
+        env.mac.ready = self
+
+    def __call__(self, cycle):
+        ready = self.ready(cycle)
+        if self.first is not None and self.first <= cycle < self.first + self.extra:
+            ready = False
+        self.env.mac.tready = ready
+        return ready
+
+
+@cocotb.test()
+async def undo_meets_verdict(dut):
+    """The next order's position check sees the undo of a late commit only from 5 cycles before its verdict."""
+    env, layouts = await setup(dut, SEED + 16, sessions=(0,), templates=(0,), pacing=False)
+    rng = random.Random(SEED + 17)
+    layout = layouts[0]
+    await install_late_template(env, layout, rng)
+    held = HeldLastBeat(env)
+    instrument = layout.ordinary[0]
+    faults = []
+    pairs = []
+    for extra in range(6):
+        await env.cycles(60)
+
+        # Leave room for one order of 40 on the buy side
+        limits = env.gate.instrument(instrument)
+        limits.buy_limit = env.gate.exposure(instrument, 0) + 40
+        await env.gwrite(g.instr_address(instrument) + 0x18, limits.buy_limit)
+
+        # Hold the last beat of a commit forwarded after it was loaded, so that its undo comes later
+        late = env.order(0, LATE_TEMPLATE, fields=[Field(LATE_PRICE, 1000, cycle=2)], decision=COMMIT,
+                         decision_cycle=4)
+        late.later_fields = [(9, LATE_PRICE, 1100), (16, LATE_PRICE, 1200), (24, LATE_PRICE, 1300)]
+        follower = env.order(0, 0, fields=quantity_fields(layout, 0, 1000, 40, (0, 1)), decision=COMMIT,
+                             decision_cycle=2)
+        await env.wait_for(lambda: late.t0 is not None, 1000, "handshake")
+        held.first, held.extra = late.t0 + 3 + beats_of(MESSAGE) - 1, extra
+        await env.wait_order(follower)
+        await env.drain()
+        held.first = None
+        env.expect_gate([late, follower])
+        pairs.append((extra, late, follower))
+    faults += env.check_orders()
+    faults += env.compare_gate([o for _, late, follower in pairs for o in (late, follower)])
+    outcomes = set()
+    for extra, late, follower in pairs:
+        undo = [u.cycle for u in env.gate.updates if u.kind == "undo" and u.cycle > late.t0]
+        env.log(f"last beat held {extra} cycles: late commit t0 {late.t0}, results"
+                f" {[(r.code, r.cycle - late.t0) for r in late.results]}, undo in cycle"
+                f" {undo[0] - late.t0 if undo else None}; next order in cycle {follower.t0 - late.t0}, verdict"
+                f" in {follower.gate.verdict_cycle - late.t0}: {g.VERDICT_NAMES[follower.gate.code]}")
+        outcomes.add(follower.gate.code)
+        if [r.code for r in late.results] != [m.FORCED_UNDECIDED, m.ABORTED]:
+            faults.append(f"late commit t0 {late.t0} gave {[r.code for r in late.results]}")
+    if outcomes != {g.PASS, g.POSITION}:
+        faults.append(f"testbench: the sweep gave only {[g.VERDICT_NAMES[c] for c in outcomes]}")
+    faults += await env.check_gate_registers(env.epoch.start, instruments=(instrument,), sessions=(0,))
+    report(env, faults, "system_undo_meets_verdict")
+
+
 @cocotb.test()
 async def kill_while_held(dut):
     """A kill or disable written while a commit is held reaches the evaluations from the cycle after its write."""
@@ -724,6 +805,61 @@ async def kill_while_held(dut):
     faults += await env.check_gate_registers(env.epoch.start, instruments=(layouts[0].ordinary[0],),
                                              sessions=(0, 1))
     report(env, faults, "system_kill_while_held")
+
+
+@cocotb.test()
+async def random_mix(dut):
+    """Random cases, price rewrite chains and strategy decisions under MAC backpressure on every side."""
+    seed = SEED + 15
+    large = len(dut.s_trig_session) == 6
+    env, layouts = await setup(dut, seed, sessions=range(8) if large else None, templates=(0, 1, 2, 3, 4, 5),
+                               mac_backpressure=0.2)
+    rng = random.Random(seed + 1)
+    for layout in layouts.values():
+        await install_late_template(env, layout, rng)
+    env.strategy.retry_at_once = True
+    orders = []
+    names = list(MIX) + ["pass_late", "pass_constant", "rewrite_chain", "rewrite_chain", "rewrite_chain"]
+    for index in range(160):
+        session = rng.choice(list(layouts))
+        layout = layouts[session]
+        name = rng.choice(names)
+        if name == "rewrite_chain":
+            decide = rng.randint(1, 8)
+            order = env.order(session, LATE_TEMPLATE, fields=[Field(LATE_PRICE, rng.randint(PRICE_LOW, 5000), cycle=1)],
+                              decision=rng.choice((COMMIT, COMMIT, COMMIT, ABORT)), decision_cycle=decide,
+                              delay=rng.randint(0, 30))
+            cycle = decide + rng.randint(1, 9)
+            later = []
+            for _ in range(rng.randint(1, 3)):
+                price = rng.randint(PRICE_LOW, 5000) if rng.random() < 0.8 else rng.choice((0, PRICE_HIGH + 1))
+                later.append((cycle, LATE_PRICE, price))
+                cycle += rng.randint(3, 9)
+            # Fields after the decision, presented while the order is the newest one
+            order.later_fields = later
+        else:
+            order = queue_case(env, layout, name, rng, {}, delay=rng.randint(0, 30))
+        orders.append(order)
+    await env.drain(timeout=400000)
+    faults = env.check_orders(orders)
+    env.expect_gate(orders)
+    faults += env.compare_gate(orders)
+    codes = {}
+    for order in orders:
+        key = "REFUSED" if order.gate.refused else g.VERDICT_NAMES[order.gate.code]
+        codes[key] = codes.get(key, 0) + 1
+    undone = sum(1 for o in orders if o.gate.forwarded_commit and o.final.code != m.COMMITTED)
+    env.log(f"{len(orders)} orders, verdicts {codes}, {undone} forwarded commits undone")
+    leaked = [o for o in orders if not o.gate.refused and o.gate.code != g.PASS and o.final.code == m.COMMITTED]
+    faults += [f"order {o.session}/{o.template} t0 {o.t0} failed {g.VERDICT_NAMES[o.gate.code]} but was COMMITTED"
+               for o in leaked]
+    instruments = sorted({i for layout in layouts.values() for i in layout.ordinary + (layout.wide,)})
+    faults += await env.check_gate_registers(env.epoch.start, instruments=instruments, sessions=list(layouts))
+    events = await env.gread(g.REG_EVENTS)
+    if events & g.EVENT_MISMATCH:
+        faults.append(f"EVENTS {events:#x}: MISMATCH set")
+    faults += env.unexpected_verdicts()
+    report(env, faults, "system_random_mix")
 
 
 def first_cycle_accesses(env, which, log, field=None):
@@ -958,7 +1094,8 @@ async def engine_reset_in_traffic(dut):
 BUILDS = {"large": dict(SESSION_WIDTH=6, TEMPLATE_WIDTH=5, RING_WIDTH=13, INSTRUMENT_WIDTH=8),
           "small": dict(SESSION_WIDTH=2, TEMPLATE_WIDTH=3, RING_WIDTH=12, INSTRUMENT_WIDTH=4)}
 TESTS = ("line_rate", "trigger_latency", "verdict_mix", "loss_reorder_duplicate", "late_commit",
-         "kill_while_held", "gate_reset_in_traffic", "engine_reset_in_traffic")
+         "undo_meets_verdict", "kill_while_held", "random_mix", "gate_reset_in_traffic",
+         "engine_reset_in_traffic")
 # Runs of over two minutes that make test-long takes instead of make test, by build
 LONG = {"loss_reorder_duplicate": {"large"}}
 
