@@ -191,15 +191,23 @@ an expectation written from the risk gate specification
    * - ``verdict_mix``
      - passing and failing orders on every session with every verdict
        code (disabled, kills, descriptors, instruments, tokens, fields,
-       limits, 64-bit notional, position and credit), refusals and engine
-       forced aborts; only passing orders reach the peer, every failed one
-       ends with ``tuser``
+       limits, 64-bit notional, position and credit), refusals met by a
+       trigger in their cycle 3, and engine forced aborts; only passing
+       orders reach the peer, every failed one ends with ``tuser``
    * - ``loss_reorder_duplicate``
      - orders committed through the gate reach the peer byte-exact under
        1% loss, reordering and duplication
    * - ``late_commit``
      - price rewrites that hold the commit, in time up to the last beat
        and ``FORCED_UNDECIDED`` after it, with the undo in the exposure
+   * - ``undo_meets_verdict``
+     - the undo of a commit forwarded after the last beat, delayed by a
+       held last beat, is seen by the next order's position check exactly
+       when it is taken 5 cycles before that check's verdict
+   * - ``random_mix``
+     - random cases, strategy aborts and price rewrite chains under MAC
+       backpressure, on every session of the small build and eight of the
+       large, with retriggers in the cycle of a refusal
    * - ``kill_while_held``
      - a global kill, a session kill or a disable written while a commit
        waits for a rewritten price, on both sides of the first evaluation

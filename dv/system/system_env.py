@@ -4,7 +4,7 @@ import bisect
 import logging
 import os
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
@@ -15,7 +15,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import gate_model as g  # noqa: E402
 from tb import model as m  # noqa: E402
-from tb.env import ABORT, BOTH, COMMIT, TopEnv  # noqa: E402
+from tb.env import ABORT, BOTH, COMMIT, Field, TopEnv  # noqa: E402
+from tb.pcap import ALLOWED_WARNINGS  # noqa: E402
 
 FINAL_CODES = (m.COMMITTED, m.ABORTED) + g.ENGINE_REFUSALS
 
@@ -47,14 +48,6 @@ class ResetWindow:
 
     def covers(self, cycle):
         return self.first <= cycle and (self.end is None or cycle < self.end)
-
-
-@dataclass
-class Epoch:
-    """What the gate saw since its last reset, for its counters."""
-
-    start: int
-    expected: list = field(default_factory=list)
 
 
 class SystemEnv(TopEnv):
@@ -97,7 +90,8 @@ class SystemEnv(TopEnv):
         self.line_log = []
         self.measure_line = False
         self.irq_high = []
-        self.epoch = Epoch(start=0)
+        self.irq_enabled = False
+        self.counters_from = 0
         self.settled_from = 0
         self.samplers.append(self._sample_gate)
 
@@ -200,6 +194,8 @@ class SystemEnv(TopEnv):
 
     def _quiet(self):
         # Keep every cycle while the gate may still forward, decide or count
+        if self.record_ready or self.measure_line:
+            return False
         newest = self.strategy.handshakes[-1] if self.strategy.handshakes else None
         if self._gate_rst or self._gate_request is not None or self.overrides or self.actions \
                 or any(self.first_cycle_actions.values()) or getattr(newest, "later_fields", None):
@@ -287,7 +283,7 @@ class SystemEnv(TopEnv):
     # Hand-driven AXI4-Lite transfers
 
     def raw_access(self, prefix, kind, address, data=0):
-        """Drive an AXI4-Lite transfer from this cycle on; call from a first-cycle action.
+        """Drive an AXI4-Lite transfer from this cycle on; call from an action in the cycle loop.
 
         The transfer bypasses cocotbext-axi, whose master for that port must be idle. Its response is
         taken from the master's own B or R sink.
@@ -341,6 +337,8 @@ class SystemEnv(TopEnv):
     # Gate registers
 
     async def gwrite(self, address, value, expect=AxiResp.OKAY):
+        if address == g.REG_IRQ_ENABLE and value:
+            self.irq_enabled = True
         response = await self.gaxil.write(address, (value & g.MASK32).to_bytes(4, "little"))
         if expect is not None and response.resp != expect:
             raise AssertionError(f"gate write {address:#07x} answered {response.resp}, expected {expect}")
@@ -466,7 +464,6 @@ class SystemEnv(TopEnv):
 
     def check_order(self, order, check_timing=True):
         """Check an order on the engine side, with the decision the engine took and every raw field."""
-        from tb.env import Field
         for cycle, offset, data in self.raw_fields:
             if offset is None or cycle < order.t0:
                 continue
@@ -691,9 +688,10 @@ class SystemEnv(TopEnv):
 
     def finish(self, name, extra=(), peer=True, allowed=None):
         """TopEnv.finish with every fault logged, not only the first ones."""
-        from tb.pcap import ALLOWED_WARNINGS
         faults = list(extra) + self.check_mac()
         faults += self.check_peer() if peer else list(self.peer.all_errors())
+        if self.irq_high and not self.irq_enabled:
+            faults.append(f"gate irq high in cycle {self.irq_high[0]} with IRQ_ENABLE clear")
         try:
             self.pcap(name, allowed=allowed or ALLOWED_WARNINGS)
         except AssertionError as error:
@@ -711,8 +709,3 @@ class SystemEnv(TopEnv):
         self.measure_line = False
         window = [valid for cycle, valid in self.line_log if first <= cycle <= last]
         return sum(window), len(window)
-
-
-def both_strobes(decision):
-    """The strategy's decision kind as the gate counts it."""
-    return ABORT if decision in (ABORT, BOTH) else COMMIT

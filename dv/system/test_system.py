@@ -127,6 +127,8 @@ async def setup(dut, seed, sessions=None, templates=(0,), pacing=True, peer=None
     started = time.monotonic()
     env = SystemEnv(dut, seed=seed, **kwargs)
     env.mac.pacing = pacing
+    # Let the clock run without the cycle loop while every port is idle
+    env.fast_forward = True
     await env.start()
     await env.configure()
     rng = random.Random(seed + 1000)
@@ -314,7 +316,7 @@ async def line_rate(dut):
     passed = sum(1 for o in orders if o.final is not None and o.final.code == m.COMMITTED)
     if passed != len(orders):
         faults.append(f"{len(orders) - passed} of {len(orders)} orders did not commit")
-    faults += await env.check_gate_registers(env.epoch.start, instruments={layouts[s].ordinary[0] for s in layouts},
+    faults += await env.check_gate_registers(env.counters_from, instruments={layouts[s].ordinary[0] for s in layouts},
                                              sessions=list(layouts)[:8])
     report(env, faults, "system_line_rate")
 
@@ -520,10 +522,28 @@ async def verdict_mix(dut):
     if missing:
         faults.append(f"testbench: verdicts never reached: {missing}")
     instruments = sorted({i for layout in every for i in layout.ordinary + (layout.wide,)})
-    faults += await env.check_gate_registers(env.epoch.start, instruments=instruments, sessions=sessions)
+    faults += await env.check_gate_registers(env.counters_from, instruments=instruments, sessions=sessions)
     events = await env.gread(g.REG_EVENTS)
     if events & g.EVENT_MISMATCH or not events & g.EVENT_REJECT or not events & g.EVENT_DECISION_DROP:
         faults.append(f"EVENTS {events:#x}: expected REJECT and DECISION_DROP set and MISMATCH clear")
+
+    # Raise irq with the sticky REJECT bit, then clear the bit
+    quiet_until = env.cycle
+    await env.gwrite(g.REG_IRQ_ENABLE, g.EVENT_REJECT)
+    await env.cycles(4)
+    raised = int(dut.gate_irq.value)
+    await env.gwrite(g.REG_EVENTS, g.EVENT_REJECT)
+    await env.cycles(4)
+    lowered = not int(dut.gate_irq.value)
+    events_after = await env.gread(g.REG_EVENTS)
+    env.log(f"irq {raised} with REJECT enabled, {int(not lowered)} after the clear; EVENTS {events_after:#x}")
+    if not raised or not lowered or events_after & g.EVENT_REJECT \
+            or events_after & ~g.EVENT_REJECT != events & ~g.EVENT_REJECT:
+        faults.append(f"irq {raised} then {int(not lowered)} with REJECT enabled and cleared, EVENTS"
+                      f" {events:#x} then {events_after:#x}")
+    early = [c for c in env.irq_high if c <= quiet_until]
+    if early:
+        faults.append(f"gate irq high in cycle {early[0]} before IRQ_ENABLE was written")
     faults += env.unexpected_verdicts()
     env.log(f"mixed run checked with {len(faults)} faults; {len(mixed)} mixed-case orders")
     report(env, faults, "system_verdict_mix")
@@ -543,7 +563,6 @@ async def loss_reorder_duplicate(dut):
 
     count = min(1 << len(dut.s_trig_session), 8)
     env, layouts = await setup(dut, seed, sessions=range(count), templates=(0, 1), peer=peer)
-    env.fast_forward = True
     await env.configure_timers(rto_min=50, rto_initial=50, rto_max=800, retry_limit=30, delack_time=50)
     for link in (env.peer.to_peer, env.peer.to_engine):
         link.loss = link.duplicate = link.reorder = 0.01
@@ -599,7 +618,7 @@ async def loss_reorder_duplicate(dut):
         faults.append(f"{len(orders) - committed} orders did not commit")
     if not resent:
         faults.append("no segment was resent")
-    faults += await env.check_gate_registers(env.epoch.start, sessions=list(layouts),
+    faults += await env.check_gate_registers(env.counters_from, sessions=list(layouts),
                                              instruments=sorted({i for l in layouts.values() for i in l.ordinary}))
     env.finish("system_loss", extra=faults, allowed=LOSS_WARNINGS)
 
@@ -667,7 +686,7 @@ async def late_commit(dut):
     late = [o for o in orders if o.gate.cycle > o.t0 + last_load]
     if len(undone) < 2 or len(late) < 3:
         faults.append(f"testbench: {len(late)} decisions came late and {len(undone)} commits were undone")
-    faults += await env.check_gate_registers(env.epoch.start, instruments=(instrument,), sessions=(0,))
+    faults += await env.check_gate_registers(env.counters_from, instruments=(instrument,), sessions=(0,))
     events = await env.gread(g.REG_EVENTS)
     if events & g.EVENT_MISMATCH:
         faults.append(f"EVENTS {events:#x}: MISMATCH set by a late commit")
@@ -738,7 +757,7 @@ async def undo_meets_verdict(dut):
             faults.append(f"late commit t0 {late.t0} gave {[r.code for r in late.results]}")
     if outcomes != {g.PASS, g.POSITION}:
         faults.append(f"testbench: the sweep gave only {[g.VERDICT_NAMES[c] for c in outcomes]}")
-    faults += await env.check_gate_registers(env.epoch.start, instruments=(instrument,), sessions=(0,))
+    faults += await env.check_gate_registers(env.counters_from, instruments=(instrument,), sessions=(0,))
     report(env, faults, "system_undo_meets_verdict")
 
 
@@ -802,7 +821,7 @@ async def kill_while_held(dut):
     for code in (g.PASS, g.DISABLED, g.SESSION_KILLED):
         if code not in seen:
             faults.append(f"testbench: no held commit ended {g.VERDICT_NAMES[code]}")
-    faults += await env.check_gate_registers(env.epoch.start, instruments=(layouts[0].ordinary[0],),
+    faults += await env.check_gate_registers(env.counters_from, instruments=(layouts[0].ordinary[0],),
                                              sessions=(0, 1))
     report(env, faults, "system_kill_while_held")
 
@@ -854,7 +873,7 @@ async def random_mix(dut):
     faults += [f"order {o.session}/{o.template} t0 {o.t0} failed {g.VERDICT_NAMES[o.gate.code]} but was COMMITTED"
                for o in leaked]
     instruments = sorted({i for layout in layouts.values() for i in layout.ordinary + (layout.wide,)})
-    faults += await env.check_gate_registers(env.epoch.start, instruments=instruments, sessions=list(layouts))
+    faults += await env.check_gate_registers(env.counters_from, instruments=instruments, sessions=list(layouts))
     events = await env.gread(g.REG_EVENTS)
     if events & g.EVENT_MISMATCH:
         faults.append(f"EVENTS {events:#x}: MISMATCH set")
@@ -932,7 +951,7 @@ async def gate_reset_in_traffic(dut):
     env.gate.reset()
     env.settled_from = None
     first = log["cycle"]
-    env.epoch.start = first
+    env.counters_from = first
     env.log(f"gate reset in cycles {window.first} to {first - 1}, order open since {held.t0}")
     await env.wait_for(lambda: held.final is not None and after.final is not None, 5000, "the orders")
 
@@ -1084,7 +1103,7 @@ async def engine_reset_in_traffic(dut):
     if not kept or not cut:
         faults.append(f"testbench: the engine reset met {len(kept)} committed and {len(cut)} open orders")
     instruments = sorted({i for layout in layouts.values() for i in layout.ordinary})
-    faults += await env.check_gate_registers(env.epoch.start, instruments=instruments, sessions=(0, 1))
+    faults += await env.check_gate_registers(env.counters_from, instruments=instruments, sessions=(0, 1))
     faults += env.unexpected_verdicts()
     report(env, faults, "system_engine_reset")
 
