@@ -330,7 +330,11 @@ decision applies to the newest order, if that order is open and the
 strategy has not yet decided it. A decision in a handshake cycle applies
 to the new order. Any other strategy decision is dropped and counted
 (``DECISION_DROPS``). A decision given in cycles 0 to 2 of an order that
-turns out refused is discarded without a count, as the engine does. Late fields apply to the open order in the same
+turns out refused is discarded without a count, as the engine does, and
+a decision in cycle 3 of a refused order with no handshake in that
+cycle is dropped and counted. A decision in the cycle in which the gate
+forwards the order's decision still applies to that order and is not
+counted. Late fields apply to the open order in the same
 way, and fields with no open order are ignored. A field in cycle 3 of a
 refused order, with no handshake in that cycle, is ignored.
 
@@ -455,7 +459,8 @@ visit of one session in one cycle are all applied: the visit's rate and
 the give are added and capped at 256 x burst, and then the take
 subtracts 256, never below zero. A rate or burst write is used by gives
 from the cycle after it lands and by refill visits from the second
-cycle after it. A tick needs at least
+cycle after it. A lower burst therefore trims a fuller bucket at its
+session's next visit or give. A tick needs at least
 2^SESSION_WIDTH cycles per microsecond. With fewer, a tick during a pass
 starts a new pass when the current one ends, and further ticks in that
 pass are lost, so refill is slower than the rates say, never faster.
