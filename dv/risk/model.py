@@ -760,7 +760,7 @@ class GateModel:
         kind, key = self.decode(address)
         first -= READ_SLACK
         if kind == "slverr":
-            return SLVERR, [0], None
+            return SLVERR, [None], None
         if kind == "reserved":
             return OKAY, [0], None
         if kind == "register":

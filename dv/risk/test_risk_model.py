@@ -489,3 +489,53 @@ def test_settled_after_clear_and_quiet_time(build):
         bench.step()
     assert bench.model.settled_cycle >= build.clear_cycles + 20
     print(f"{build.name}: SETTLED in cycle {bench.model.settled_cycle}")
+
+
+@pytest.mark.parametrize("build", [m.LARGE, m.SMALL], ids=["large", "small"])
+def test_testbench_against_the_model(build):
+    """Strategy, engine and register traffic keep every rule the model relies on, with the model as design."""
+    import random
+
+    from env import Bench, ModelLoop, random_config, setup_writes
+
+    config = random_config(random.Random(5), build)
+    bench = Bench(build, 5, config)
+    loop = ModelLoop(bench)
+    bench.rst_left = 3
+    bench.hold_triggers = True
+    loop.run(4)
+    for address, value in setup_writes(config) + [(m.IRQ_ENABLE, 0x1F)]:
+        loop.write(address, value)
+    while not loop.idle() or not bench.model.settled:
+        loop.run(1)
+    loop.write(m.CONTROL, 1)
+    bench.hold_triggers = False
+    rng = random.Random(6)
+    for block in range(12):
+        loop.run(1000)
+        for address in rng.sample(sorted(m.COUNTER_ADDRESSES), 4):
+            loop.read(address)
+        target = 2 * rng.choice(sorted(config.instruments))
+        loop.write(m.ADJUST_TARGET, target)
+        loop.write(m.ADJUST_DELTA_LO, -bench.model.exposure_values[target] & m.MASK32)
+        loop.write(m.ADJUST_DELTA_HI, (-bench.model.exposure_values[target] >> 32) & m.MASK32)
+        loop.write(m.ADJUST_COMMAND, 1)
+        if block == 5:
+            bench.request_engine_reset(3)
+        if block == 8:
+            while not loop.idle():
+                loop.run(1)
+            bench.model.stale_possible = True
+            bench.rst_left = 2
+            loop.run(3)
+            for address, value in setup_writes(config):
+                loop.write(address, value)
+            while not loop.idle() or not bench.model.settled:
+                loop.run(1)
+            loop.write(m.COUNTER_CLEAR, 1)
+            loop.write(m.EVENTS, 0x1F)
+            loop.write(m.CONTROL, 1)
+    engine = bench.engine.stats
+    print(f"{build.name}: {bench.cycle} cycles, engine {engine}, verdicts {bench.counts['verdicts']}")
+    assert engine["accepted"] > 200 and engine["refused"] > 10 and engine["decision_drops"] >= 0
+    assert bench.counts["verdicts"][m.PASS] > 20 and engine["max_waiting"] >= 2
