@@ -23,6 +23,8 @@ def model(item):
     size = re.search(r"\[(large|small)", item.nodeid)
     if item.nodeid.startswith("dv/tests/test_top.py"):
         return f"top-{size.group(1)}"
+    if item.nodeid.startswith("dv/risk/test_risk_gate.py"):
+        return f"risk-{size.group(1)}"
     if item.nodeid.startswith("dv/units/"):
         return f"{item.nodeid.split('::')[0]}-{size.group(1) if size else ''}"
     return "python"

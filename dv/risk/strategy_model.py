@@ -188,7 +188,7 @@ class StrategyModel:
                 self._actions(current, age, out)
                 if age >= current.last_action:
                     self.current = None
-        elif rng.random() < self.options.stray:
+        elif rng.random() < self.options.stray and not self.paused:
             self._stray(out)
 
         # Next trigger, once the current order is decided or known refused

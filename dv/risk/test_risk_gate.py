@@ -199,7 +199,16 @@ async def host_activity(env, rng, stop):
             await env.write(m.IRQ_ENABLE, rng.getrandbits(5))
             kind = "events"
         elif pick < 0.82:
+            # Clear the counters with no order in flight, because a count in the cycles around a clear
+            # may land on either side of it
+            env.bench.hold_triggers = True
+            env.strategy.paused = True
+            await env.until(lambda: env.model.quiet() and env.engine.idle(), 5000, "quiet gate")
+            await env.cycles(4)
             await env.write(m.COUNTER_CLEAR, 1)
+            await env.cycles(4)
+            env.bench.hold_triggers = False
+            env.strategy.paused = False
             kind = "counter clear"
         else:
             await env.cycles(rng.randint(5, 60))
