@@ -220,7 +220,9 @@ class EngineModel:
         self.queue += caused
         if len(self.queue) > 4:
             raise AssertionError("engine model: result queue overflow")
-        self.stats["max_waiting"] = max(self.stats["max_waiting"], len(self.awaiting_results()))
+        waiting = len(self.finishing) + sum(1 for r in self.queue if r.rank == 1 and r.code in (COMMITTED, ABORTED))
+        if waiting > self.stats["max_waiting"]:
+            self.stats["max_waiting"] = waiting
 
     def _clear(self):
         self.pending = self.open = self.staged = self.line = self.bus = None

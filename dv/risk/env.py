@@ -450,13 +450,19 @@ class GateEnv:
         commit, abort, irq = dut.m_decision_commit, dut.m_decision_abort, dut.irq
         verdict_valid, verdict_code = dut.m_verdict_valid, dut.m_verdict_code
         verdict_session, verdict_template = dut.m_verdict_session, dut.m_verdict_template
-        handles = self.inputs
+        handles = list(zip(self.inputs, INPUT_KEYS))
+        written = {key: None for key in INPUT_KEYS}
         while True:
             await FallingEdge(dut.clk)
             pending = bool(int(awvalid.value)) and TABLE_FIRST <= int(awaddr.value) < TABLE_END
             values = bench.drive(pending)
-            for handle, key in zip(handles, INPUT_KEYS):
-                handle.value = values[key]
+
+            # Write only the inputs that change
+            for handle, key in handles:
+                value = values[key]
+                if written[key] != value:
+                    handle.value = value
+                    written[key] = value
             await ReadOnly()
             try:
                 axi = {}
