@@ -38,6 +38,9 @@ class Config:
 
     def descriptor_writes(self, session, template):
         desc = self.descriptors[(session, template)]
+        for name in ("price", "quantity"):
+            if desc.get(name + "_value") is not None:
+                desc[name + "_word"] = encode(desc, desc[name + "_value"])
         base = m.DESC_BASE + 0x200 * session + 0x10 * template
         control = m.desc_control(desc["instrument"], desc["side"], desc["big_endian"], desc["price_offset"],
                                  desc["quantity_offset"], desc["price_constant"], desc["quantity_constant"],
@@ -85,7 +88,7 @@ def random_limits(rng):
     if rng.random() < 0.05:
         quantity = m.MASK32
     typical = min(quantity, 5000) * min(high, 30000)
-    notional = rng.choice([typical, typical // 2, typical // 10, rng.getrandbits(64), (1 << 64) - 1])
+    notional = rng.choice([typical * 2, typical * 2, typical, typical // 2, rng.getrandbits(64), (1 << 64) - 1])
     return {"enable": rng.random() < 0.95, "max_quantity": quantity, "price_low": low, "price_high": high,
             "max_notional": notional,
             "buy_limit": rng.choice([rng.randint(0, 20000), rng.randint(0, 2000000), m.MASK32]),
@@ -127,8 +130,10 @@ def random_config(rng, build, sessions=None, templates=4, instruments=None):
         for template in rng.sample(range(build.templates), min(templates, build.templates)):
             desc = random_descriptor(rng, build, chosen_instruments)
             limits = config.instruments[desc["instrument"]]
-            desc["price_word"] = encode(desc, rng.randint(limits["price_low"], min(limits["price_high"], 1 << 20)))
-            desc["quantity_word"] = encode(desc, rng.randint(1, min(limits["max_quantity"], 1000)))
+            desc["price_value"] = rng.randint(limits["price_low"], min(limits["price_high"], 1 << 20))
+            desc["quantity_value"] = rng.randint(1, min(limits["max_quantity"], 1000))
+            desc["price_word"] = encode(desc, desc["price_value"])
+            desc["quantity_word"] = encode(desc, desc["quantity_value"])
             config.descriptors[(session, template)] = desc
     config.active_sessions = chosen_sessions
     return config
@@ -606,4 +611,5 @@ class GateEnv:
                              if count)
         return (f"cycle {self.cycle}: {bench.strategy.stats['triggers']} triggers, {bench.engine.stats['accepted']} "
                 f"accepted, {bench.engine.stats['refused']} refused, {bench.counts['commits']} commits and "
-                f"{bench.counts['aborts']} aborts forwarded; verdicts {verdicts}")
+                f"{bench.counts['aborts']} aborts forwarded, {self.model.masked_total} commits masked; "
+                f"verdicts {verdicts}")

@@ -391,6 +391,7 @@ class GateModel:
         self.token_log = []
         self.tick_log = []
         self.forward_log = []
+        self.masked_total = 0
 
         # Results of orders from before a reset of the gate alone can be matched to new records
         self.stale_possible = False
@@ -904,6 +905,7 @@ class GateModel:
         if self.commit_flop:
             if touch_now:
                 order.masked_cycles.append(n)
+                self.masked_total += 1
             else:
                 forwarded = "commit"
         elif self.abort_flop:

@@ -75,11 +75,11 @@ class StrategyModel:
     def _value(self, low, high, bound=MASK32):
         rng = self.rng
         pick = rng.random()
-        if pick < 0.7 and low <= high:
+        if pick < 0.85 and low <= high:
             return rng.randint(low, high)
-        if pick < 0.8:
+        if pick < 0.93:
             return rng.choice([low, high, max(low - 1, 0), min(high + 1, bound)])
-        if pick < 0.9:
+        if pick < 0.96:
             return 0
         return rng.getrandbits(32)
 
@@ -88,12 +88,14 @@ class StrategyModel:
             cycle += 1
         return cycle
 
-    def _field_cycle(self):
+    def _field_cycle(self, style):
         rng = self.rng
+        if style == "fast":
+            return rng.randint(0, 2)
         pick = rng.random()
         if pick < 0.35:
             return rng.randint(0, 2)
-        if pick < 0.75:
+        if pick < 0.75 or style == "normal":
             return rng.randint(3, 12)
         return rng.randint(13, 35)
 
@@ -108,6 +110,18 @@ class StrategyModel:
         plan = OrderPlan(session=session, template=template)
         desc = config.descriptors.get((session, template))
         line_rate = options.mode == "line_rate"
+
+        # Fast orders decide early after early fields, normal ones after their last field, slow ones
+        # late, and racy ones while fields still come
+        pick = rng.random()
+        if line_rate or pick < 0.25:
+            style = "fast"
+        elif pick < 0.75:
+            style = "normal"
+        elif pick < 1 - options.late_decision:
+            style = "racy"
+        else:
+            style = "slow"
         last_field = 0
         if desc is not None:
             limits = config.instruments[desc["instrument"]]
@@ -121,18 +135,21 @@ class StrategyModel:
                 writes = rng.choice([0] + [1] * 14 + [2] * 4 + [3] * 2) if not line_rate else 1
                 if line_rate and rng.random() < 0.02:
                     writes = 0
-                for index in range(writes):
-                    cycle = rng.randint(0, 1) if line_rate else self._field_cycle()
+                cycles = []
+                for _ in range(writes):
+                    cycle = rng.randint(0, 1) if line_rate else self._field_cycle(style)
                     cycle = self._free_cycle(plan, cycle)
-                    last = index == writes - 1
-                    data = value if last else self._value(0, 2 * value + 1)
-                    plan.fields[cycle] = (offset, encode(desc, data))
-                    if not last:
-                        self.stats["rewrites"] += 1
+                    plan.fields[cycle] = None
+                    cycles.append(cycle)
+                for cycle in sorted(cycles)[:-1]:
+                    plan.fields[cycle] = (offset, encode(desc, self._value(0, 2 * value + 1)))
+                    self.stats["rewrites"] += 1
+                if cycles:
+                    plan.fields[max(cycles)] = (offset, encode(desc, value))
             if rng.random() < options.touching_field and not line_rate:
                 target = rng.choice([desc["price_offset"], desc["quantity_offset"]])
                 offset = max(0, min(511, target + rng.choice([-3, -2, -1, 1, 2, 3])))
-                cycle = self._free_cycle(plan, self._field_cycle())
+                cycle = self._free_cycle(plan, self._field_cycle(style))
                 plan.fields[cycle] = (offset, rng.getrandbits(32))
                 self.stats["touching"] += 1
             if rng.random() < options.unrelated_field:
@@ -143,7 +160,7 @@ class StrategyModel:
                 else:
                     offset = None
                 if offset is not None:
-                    cycle = self._free_cycle(plan, self._field_cycle())
+                    cycle = self._free_cycle(plan, self._field_cycle(style))
                     plan.fields[cycle] = (offset, rng.getrandbits(32))
             last_field = max(plan.fields, default=0)
         elif rng.random() < 0.3:
@@ -154,16 +171,14 @@ class StrategyModel:
         kind = "commit" if pick < options.commit else ("both" if pick < options.commit + options.both else "abort")
         if line_rate:
             cycle = rng.randint(0, 2)
+        elif style == "fast":
+            cycle = rng.randint(max(0, last_field - 2), 3) if last_field <= 3 else last_field
+        elif style == "normal":
+            cycle = last_field + rng.randint(0, 12)
+        elif style == "racy":
+            cycle = rng.randint(0, max(last_field, 4))
         else:
-            pick = rng.random()
-            if pick < 0.25:
-                cycle = rng.randint(0, 3)
-            elif pick < 0.75:
-                cycle = last_field + rng.randint(0, 12)
-            elif pick < 1 - options.late_decision:
-                cycle = rng.randint(4, 20)
-            else:
-                cycle = rng.randint(30, 90)
+            cycle = rng.randint(30, 90)
         plan.decision = (cycle, kind)
         if rng.random() < options.extra_decision and not line_rate:
             plan.extra.append((cycle + rng.randint(1, 10), rng.choice(["commit", "abort"])))

@@ -247,8 +247,7 @@ async def random_traffic(dut):
     failing = sum(1 for code in range(1, 12) if counts["verdicts"][code])
     assert failing >= 7, f"only {failing} failing verdict codes reached: {env.summary()}"
     assert env.engine.stats["delayed_refusals"] > 0 or env.engine.stats["refused"] < 10
-    masked = sum(len(o.masked_cycles) for o in env.model.orders)
-    dut._log.info("random traffic: %s; masked commits in the last orders %d", env.summary(), masked)
+    dut._log.info("random traffic: %s; engine %s", env.summary(), env.engine.stats)
 
 
 @cocotb.test(**WATCHDOG)
