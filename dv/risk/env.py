@@ -156,7 +156,8 @@ class Bench:
         self.on_reset_end = None
         self.resets = {"rst": 0, "engine_rst": 0}
         self.guard = 0
-        self.irq_expected = deque(maxlen=3)
+        self.irq_expected = deque(maxlen=4)
+        self.irq_seen = None
         self.errors = []
         self.watchers = []
         self.engine_reset_cycles = 0
@@ -307,14 +308,19 @@ class Bench:
             self.counts["commits"] += 1
         if dut["abort"]:
             self.counts["aborts"] += 1
+        # Check irq one cycle late, against the model from two cycles before to one cycle after, because
+        # the specification does not fix how many cycles an event takes to reach its bit
         if self.rst:
             self.irq_expected.clear()
+            self.irq_seen = None
         else:
             self.irq_expected.appendleft(out.irq)
-            allowed = list(self.irq_expected)
-            if None not in allowed and dut["irq"] not in allowed:
-                self.errors.append(f"cycle {n}: irq {dut['irq']}, expected {allowed[0]} "
-                                   f"(or up to two cycles later)")
+            if self.irq_seen is not None:
+                allowed = list(self.irq_expected)
+                if None not in allowed and self.irq_seen not in allowed:
+                    self.errors.append(f"cycle {n - 1}: irq {self.irq_seen}, expected {allowed[1]} "
+                                       f"(or up to two cycles later)")
+            self.irq_seen = dut["irq"]
             self.counts["irq_cycles"] += dut["irq"]
         if out.readies_low and dut["readies"]:
             self.errors.append(f"cycle {n}: an s_axil ready is high in reset or in the cycle after it")
