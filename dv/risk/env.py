@@ -286,6 +286,15 @@ class Bench:
         self.cycle += 1
         self.counts["cycles"] += 1
 
+    def bucket_context(self, session):
+        """The model's recent bucket updates of one session, for a failure report."""
+        model = self.model
+        updates = [f"{cycle}:{'take ' if take else ''}{'give ' if give else ''}{'visit ' if visit else ''}-> {tokens}"
+                   for cycle, s, take, give, visit, tokens in model.token_log[-4000:] if s == session][-10:]
+        ticks = model.tick_log[-4:]
+        return (f"session {session} bucket (model): {', '.join(updates)}; last ticks {ticks}; rate "
+                f"{model.rate[session]}, burst {model.burst[session]}")
+
     def _describe(self, order):
         if order is None:
             return "no tracked order"
@@ -299,6 +308,8 @@ class Bench:
             order = self.model.flop_order or (self.model.orders[-1] if self.model.orders else None)
             self.errors.append(f"cycle {n}: m_decision {seen or 'none'}, expected {expected or 'none'}; "
                                f"{self._describe(order)}")
+            if order is not None and not self.errors[:-1]:
+                self.errors.append(self.bucket_context(order.session))
         if out.check_verdict and out.verdict != dut["verdict"]:
             self.errors.append(f"cycle {n}: m_verdict {self._verdict(dut['verdict'])}, expected "
                                f"{self._verdict(out.verdict)}")

@@ -623,27 +623,27 @@ class GateModel:
             if tick:
                 self.tick_pending = True
 
-        # Take, give and visit of one session are all applied
+        # Take, give and visit of one session are all applied: the give and the visit are capped at the
+        # burst, and the take comes off the capped sum
         for session in {s for s in (take, give, visited) if s is not None}:
             tokens = self.token_values[session]
             burst = self.burst[session]
-            capped = session == give or session == visited
             if session == visited and self.rate[session] is None:
                 tokens = None
             if tokens is not None:
-                tokens += (256 if session == give else 0) - (256 if session == take else 0)
-                if session == visited:
-                    tokens += self.rate[session]
-                if tokens < 0:
-                    self._error(f"session {session}: token taken from an empty bucket")
-                    tokens = 0
-            if capped:
+                tokens += (256 if session == give else 0) + (self.rate[session] if session == visited else 0)
+            if session == give or session == visited:
                 if burst is None:
                     tokens = None
                 elif tokens is None:
                     tokens = 0 if burst == 0 else None
                 else:
                     tokens = min(tokens, 256 * burst)
+            if session == take and tokens is not None:
+                tokens -= 256
+                if tokens < 0:
+                    self._error(f"session {session}: token taken from an empty bucket")
+                    tokens = 0
             self.token_values[session] = tokens
             self.tokens[session].set(self.cycle + 1, tokens)
             self.token_log.append((self.cycle, session, session == take, session == give,
@@ -686,6 +686,10 @@ class GateModel:
         if strobes != 0xF or kind == "slverr":
             return SLVERR
         if kind == "register":
+            if address == ADJUST_TARGET:
+                used, index = data >> 31, data & 0x1FF
+                if index >= (self.build.sessions if used else 2 * self.build.instruments):
+                    return SLVERR
             self._write_register(address, data)
         elif kind == "desc":
             session, template, word = key

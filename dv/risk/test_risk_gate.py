@@ -618,7 +618,7 @@ async def settle_and_enable(dut):
     logging.getLogger("cocotb.coa_risk_gate.s_axil").setLevel(logging.WARNING)
     await env.start()
     await env.write(m.TICK_INCREMENT, 0)
-    await env.write(m.SETTLE_TIME, 200)
+    await env.write(m.SETTLE_TIME, 0xFFFF)
     await env.write(m.CONTROL, 1)
     await env.write_all(env.config.writes() + [(m.TICK_MODULUS, 2000), (m.TICK_INCREMENT, 64)])
     env.bench.hold_triggers = False
@@ -628,6 +628,7 @@ async def settle_and_enable(dut):
         codes.append(order.verdict_code)
     dut._log.info("verdicts before SETTLED: %s", codes)
     assert all(code == m.DISABLED for code in codes)
+    await env.write(m.SETTLE_TIME, 200)
     await env.wait_settled()
     order = await run_order(env, plan(env, S0, T_CONSTANT))
     assert order.verdict_code in (m.PASS, m.RATE), describe(order)
@@ -737,11 +738,18 @@ async def registers(dut):
         dut._log.info("0x%05x = 0x%08x", address, value)
     assert await env.read(m.ID) == m.ID_VALUE
     assert await env.read(m.BUILD) == build.build_register
-    for address in (m.CONTROL, m.SETTLE_TIME, m.IRQ_ENABLE, m.SESSION_KILL_LO, m.SESSION_KILL_HI,
-                    m.ADJUST_TARGET):
+    for address in (m.CONTROL, m.SETTLE_TIME, m.IRQ_ENABLE, m.SESSION_KILL_LO, m.SESSION_KILL_HI):
         assert await env.write(address, m.MASK32) == m.OKAY
         await env.read(address)
         await env.write(address, 0)
+
+    # Adjustment target: unused bits read zero, and an entry beyond the build is refused
+    assert await env.write(m.ADJUST_TARGET, 0x7FFFFE00 | 2 * I0 + 1) == m.OKAY
+    assert await env.read(m.ADJUST_TARGET) == 2 * I0 + 1
+    assert await env.write(m.ADJUST_TARGET, 1 << 31 | build.sessions) == m.SLVERR
+    if 2 * build.instruments < 0x200:
+        assert await env.write(m.ADJUST_TARGET, 2 * build.instruments) == m.SLVERR
+    assert await env.read(m.ADJUST_TARGET) == 2 * I0 + 1
     for address in (0x00008, 0x0003C, 0x00134, 0x0013C, 0x00170, 0x0FFFC, 0x50000, 0xFFFFC,
                     m.DESC_BASE + 0xC, m.SESSION_BASE + 0x1C):
         assert await env.write(address, m.MASK32) == m.OKAY

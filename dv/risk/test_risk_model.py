@@ -539,3 +539,36 @@ def test_testbench_against_the_model(build):
     print(f"{build.name}: {bench.cycle} cycles, engine {engine}, verdicts {bench.counts['verdicts']}")
     assert engine["accepted"] > 200 and engine["refused"] > 10 and engine["decision_drops"] >= 0
     assert bench.counts["verdicts"][m.PASS] > 20 and engine["max_waiting"] >= 2
+
+
+def test_take_and_visit_in_one_cycle():
+    """A take meeting a refill visit comes off the visit's capped sum."""
+    bench = Bench()
+    bench.configure(price_constant=True, quantity_constant=True, price_word=150, quantity_word=10, burst=1,
+                    rate=300)
+    model = bench.model
+    assert model.token_values[SESSION] == 256
+    model.tick_increment = 10
+    while True:
+        # Look ahead for a trigger whose commit add in order cycle 10 meets the visit of the session
+        visit_in = None
+        phase, visit, pending = model.phase, model.visit, model.tick_pending
+        for ahead in range(1, 12):
+            total = phase + model.tick_increment
+            tick = total >= model.tick_modulus
+            phase = total - model.tick_modulus if tick else total
+            if visit is None:
+                visit = 0 if tick else None
+            elif visit == model.build.sessions - 1:
+                visit, pending = (0 if tick or pending else None), False
+            else:
+                visit, pending = visit + 1, pending or tick
+            if visit == SESSION:
+                visit_in = ahead + 1
+        if visit_in == 11:
+            break
+        bench.step()
+    bench.order(cycles=12, results=False)
+    entry = [e for e in model.token_log if e[1] == SESSION and e[2]][-1]
+    assert entry[4], "the take did not meet a visit"
+    assert entry[5] == 0 and model.token_values[SESSION] == 0
