@@ -96,17 +96,25 @@ def random_limits(rng):
 
 
 def random_descriptor(rng, build, instruments):
-    price_offset = rng.randint(54, 300)
-    while True:
-        quantity_offset = rng.choice([price_offset + 4, price_offset - 4, rng.randint(54, 300)])
-        if abs(quantity_offset - price_offset) >= 4 and 0 <= quantity_offset <= 508:
-            break
+    pick = rng.random()
+    if pick < 0.1:
+        price_offset = rng.choice([0, 1, 2, 3, 505, 506, 507, 508, 509, 510, 511])
+    else:
+        price_offset = rng.randint(54, 300)
+    pick = rng.random()
+    if pick < 0.06:
+        # Overlapping values: a field can supply one and touch the other
+        quantity_offset = max(0, min(511, price_offset + rng.choice([-3, -2, -1, 0, 1, 2, 3])))
+    else:
+        while True:
+            quantity_offset = rng.choice([price_offset + 4, price_offset - 4, rng.randint(0, 511)])
+            if abs(quantity_offset - price_offset) >= 4 and 0 <= quantity_offset <= 511:
+                break
     instrument = rng.choice(instruments)
-    desc = {"instrument": instrument, "side": rng.randint(0, 1), "big_endian": rng.random() < 0.5,
+    return {"instrument": instrument, "side": rng.randint(0, 1), "big_endian": rng.random() < 0.5,
             "price_offset": price_offset, "quantity_offset": quantity_offset,
             "price_constant": rng.random() < 0.25, "quantity_constant": rng.random() < 0.25,
             "price_word": 0, "quantity_word": 0}
-    return desc
 
 
 def random_config(rng, build, sessions=None, templates=4, instruments=None):

@@ -148,13 +148,13 @@ class StrategyModel:
                     plan.fields[max(cycles)] = (offset, encode(desc, value))
             if rng.random() < options.touching_field and not line_rate:
                 target = rng.choice([desc["price_offset"], desc["quantity_offset"]])
-                offset = max(0, min(511, target + rng.choice([-3, -2, -1, 1, 2, 3])))
+                offset = (target + rng.choice([-3, -2, -1, 1, 2, 3, 508, 509, 510, 511])) % 512
                 cycle = self._free_cycle(plan, self._field_cycle(style))
                 plan.fields[cycle] = (offset, rng.getrandbits(32))
                 self.stats["touching"] += 1
             if rng.random() < options.unrelated_field:
                 for _ in range(20):
-                    offset = rng.randrange(0, 509)
+                    offset = rng.choice([rng.randrange(0, 512), rng.choice([0, 1, 507, 508, 509, 510, 511])])
                     if not touches(offset, desc["price_offset"]) and not touches(offset, desc["quantity_offset"]):
                         break
                 else:
