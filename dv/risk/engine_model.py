@@ -41,6 +41,7 @@ class EngineOrder:
     last_transfer: int = None
     final_caused: bool = False
     late_commit: bool = False
+    result_delay: int = 0
     results: list = field(default_factory=list)
 
     @property
@@ -60,6 +61,7 @@ class Result:
     seq: int
     length: int
     deadline: int = None
+    hold: int = 0
 
 
 class EngineModel:
@@ -136,8 +138,9 @@ class EngineModel:
         # Issue one result, held back now and then while that keeps every final within 5 cycles
         if self.queue:
             head = self.queue[0]
-            stall = (self.rng.random() < self.options.result_stall
-                     and all(r.deadline is not None and r.deadline > n + len(self.queue) for r in self.queue))
+            stall = head.hold > n or (
+                self.rng.random() < self.options.result_stall
+                and all(r.deadline is not None and r.deadline > n + len(self.queue) for r in self.queue))
             if stall:
                 self.stats["stalls"] += 1
             else:
@@ -206,7 +209,8 @@ class EngineModel:
                 if max(order.decision_cycle, order.last_transfer) + 1 == n:
                     code = order.final_code
                     caused.append(Result(n, order.number, 1, code, order.session, 0, order.beats,
-                                         deadline=max(order.decision_cycle, order.last_transfer) + 5))
+                                         deadline=max(order.decision_cycle, order.last_transfer) + 5,
+                                         hold=n + 1 + order.result_delay))
                     self.stats["committed" if code == COMMITTED else "aborted"] += 1
                     continue
             still.append(order)
@@ -245,7 +249,7 @@ class EngineModel:
         order = EngineOrder(number=self.number, n0=n, session=session, template=template, refused=refused,
                             refuse_code=plan.get("refuse_code", self.rng.choice(REFUSAL_CODES)),
                             beats=max(MIN_BEATS, plan.get("beats", self.rng.randint(*options.beats))),
-                            forced_at=forced_at,
+                            forced_at=forced_at, result_delay=plan.get("result_delay", 0),
                             forced_code=plan.get("forced_code", self.rng.choice(FORCED_FIELD_CODES + (FORCED_RESET,))))
         self.orders.append(order)
         if len(self.orders) > 64:

@@ -173,6 +173,8 @@ class Bench:
         self.values = None
         self.last_out = None
         self.hold_triggers = False
+        self.trigger_with_table_write = False
+        self.last_write = None
         self.inject = None
         self.inject_after = None
         self.first_cycle = None
@@ -183,8 +185,9 @@ class Bench:
     def request_engine_reset(self, cycles):
         self.engine_reset_cycles = cycles
 
-    def drive(self, table_write_pending):
-        """Return the input values of this cycle."""
+    def drive(self, table_write_pending, table_write_now=False):
+        """Return the input values of this cycle. With trigger_with_table_write, a trigger is presented in
+        the cycle of a table write handshake instead of waiting for the write to land."""
         n = self.cycle
 
         # Resets, with a callback in the last cycle of each
@@ -203,6 +206,8 @@ class Bench:
             last_reset = "engine_rst"
         values = dict(self.engine.drive(n))
         hold = (table_write_pending or self.guard > 0 or self.model.trigger_hazard() or self.hold_triggers)
+        if self.trigger_with_table_write:
+            hold = not table_write_now or self.model.trigger_hazard()
         values.update(self.strategy.drive(n, values["trig_ready"], hold))
         values["rst"] = self.rst
 
@@ -278,6 +283,8 @@ class Bench:
         for error in self.model.errors:
             self.errors.append(error)
         self.model.errors = []
+        if axi.get("write") is not None:
+            self.last_write = (n, axi["write"][0])
 
         # Engine and strategy see the decision strobes of the design
         handshake = bool(values["trig_valid"] and values["trig_ready"])
@@ -485,7 +492,8 @@ class GateEnv:
         while True:
             await FallingEdge(dut.clk)
             pending = bool(int(awvalid.value)) and TABLE_FIRST <= int(awaddr.value) < TABLE_END
-            values = bench.drive(pending)
+            now = pending and bool(int(awready.value) and int(wvalid.value) and int(wready.value))
+            values = bench.drive(pending, now)
 
             # Write only the inputs that change
             for handle, key in handles:

@@ -555,6 +555,88 @@ async def latency_target(dut):
     assert not late, late
 
 
+@cocotb.test(**WATCHDOG)
+async def four_records(dut):
+    """A delayed result, an order on the line, a refused order and a new one keep four records."""
+    env = await directed_env(dut, 21)
+    records = []
+    env.bench.watchers.append(lambda n, values, dut_out, out: records.append(len(env.model.records)))
+    first, second = plan(env, S0, T_CONSTANT), plan(env, S0, T_CONSTANT)
+    refused, last = plan(env, S0, T_CONSTANT, decision=(0, "abort")), plan(env, S0, T_CONSTANT)
+    env.engine.plan_next(beats=30, result_delay=3)
+    env.engine.plan_next(beats=30)
+    env.engine.plan_next(refused=True, refuse_code=2)
+    env.engine.plan_next(beats=30)
+    for order_plan in (first, second, refused, last):
+        env.strategy.script(order_plan)
+    await env.until(lambda: last.n0 is not None, 2000, "fourth trigger")
+    await env.cycles(60)
+    orders = [model_order(env, p) for p in (first, second, refused, last)]
+    dut._log.info("triggers in cycles %s, results %s, most records %d", [p.n0 for p in (first, second, refused, last)],
+                  [(o.result_code, o.result_cycle) for o in orders], max(records))
+    assert max(records) == 4, max(records)
+    assert [o.result_code for o in orders] == [m.COMMITTED, m.COMMITTED, 2, m.COMMITTED]
+    assert not env.model.events[m.EVENT_MISMATCH] and env.model.counter_values["result_drops"] == 0
+
+
+@cocotb.test(**WATCHDOG)
+async def table_write_meets_trigger(dut):
+    """A trigger in the cycle of a table write handshake reads the old entry; the next order the new one."""
+    env = await directed_env(dut, 22)
+    desc = m.DESC_BASE + 0x200 * S0 + 0x10 * T_CONSTANT
+    instr = m.INSTR_BASE + 0x20 * I0
+    credit = m.SESSION_BASE + 0x20 * S0
+    control = env.model.desc_words[(S0, T_CONSTANT)][m.DESC_CONTROL]
+    cases = [
+        ("descriptor cleared", [(desc, control & 0x7FFFFFFF)], m.NO_DESCRIPTOR, [(desc, control)]),
+        ("instrument disabled", [(instr + m.INSTR_ENABLE, 0)], m.INSTRUMENT_BLOCKED, [(instr + m.INSTR_ENABLE, 1)]),
+        ("maximum quantity lowered", [(instr + m.INSTR_MAX_QUANTITY, 5)], m.QUANTITY,
+         [(instr + m.INSTR_MAX_QUANTITY, 1000)]),
+        ("buy limit lowered", [(instr + m.INSTR_BUY_LIMIT, 3)], m.POSITION, [(instr + m.INSTR_BUY_LIMIT, 1 << 30)]),
+        ("credit lowered", [(credit + m.SESSION_CREDIT_LO, 100), (credit + m.SESSION_CREDIT_HI, 0)], m.CREDIT,
+         [(credit + m.SESSION_CREDIT_LO, 10 ** 9 & m.MASK32), (credit + m.SESSION_CREDIT_HI, 10 ** 9 >> 32)]),
+    ]
+    for name, writes, code, restore in cases:
+        await env.write_all(writes[:-1])
+        order_plan = plan(env, S0, T_CONSTANT)
+        env.strategy.script(order_plan)
+        env.bench.trigger_with_table_write = True
+        await env.write(*writes[-1])
+        await env.until(lambda: order_plan.n0 is not None, 100, "trigger with the write")
+        env.bench.trigger_with_table_write = False
+        written = env.bench.last_write[0]
+        same = await run_order(env, order_plan)
+        after = await run_order(env, plan(env, S0, T_CONSTANT))
+        dut._log.info("%s in cycle %d: trigger in cycle %d gives %s, the next order %s", name, written, same.n0,
+                      m.VERDICT_NAMES[same.verdict_code], m.VERDICT_NAMES[after.verdict_code])
+        assert same.n0 == written and same.verdict_code == m.PASS, describe(same)
+        assert after.verdict_code == code, describe(after)
+        await env.write_all(restore)
+        await env.cycles(3 * env.build.sessions)
+
+
+@cocotb.test(**WATCHDOG)
+async def kill_reaches_held_commit(dut):
+    """A disable, kill or session kill written while a commit waits turns it into an abort."""
+    env = await directed_env(dut, 23)
+    fields = {0: (PRICE_OFFSET, 150), 1: (QUANTITY_OFFSET, 10), 5: (PRICE_OFFSET, 151), 8: (PRICE_OFFSET, 152),
+              11: (PRICE_OFFSET, 153), 14: (PRICE_OFFSET, 154)}
+    for register, value, code in ((m.CONTROL, 3, m.DISABLED), (m.CONTROL, 0, m.DISABLED),
+                                  (m.SESSION_KILL_LO, 1 << S0, m.SESSION_KILLED)):
+        order_plan = plan(env, S0, T_LATE, fields, decision=(0, "commit"))
+        env.strategy.script(order_plan)
+        await env.until(lambda: order_plan.n0 is not None, 2000, "trigger")
+        await env.cycles(6)
+        await env.write(register, value)
+        await env.cycles(30)
+        order = model_order(env, order_plan)
+        dut._log.info("0x%05x = %d in order cycle %d: %s", register, value, env.bench.last_write[0] - order.n0,
+                      describe(order))
+        assert order.forwarded == "abort" and order.verdict_code == code, describe(order)
+        await env.write_all([(m.CONTROL, 1), (m.SESSION_KILL_LO, 0)])
+        await env.until(lambda: not order.has_record, 2000, "final result")
+
+
 # Rate buckets
 
 @cocotb.test(**WATCHDOG)
@@ -574,6 +656,16 @@ async def rate_refill(dut):
             dut._log.info("increment %d: %s, bucket %s", increment, describe(order), env.model.token_values[S0])
         await env.write(m.TICK_INCREMENT, 0)
         await env.cycles(2 * build.sessions)
+
+    # A bucket of 65535 tokens refilled by 255 a microsecond holds more than 16 bits of 1/256 token
+    await env.write(base + m.SESSION_BURST, 0xFFFF)
+    await env.write(base + m.SESSION_RATE, 0xFFFF)
+    await env.write(m.TICK_INCREMENT, 640)
+    for _ in range(6):
+        await env.cycles(4 * build.sessions)
+        tokens = await env.read(base + m.SESSION_TOKENS)
+    dut._log.info("large bucket holds %d after %d ticks", tokens, len(env.model.tick_log))
+    assert tokens > 0xFFFF
     ticks = len(env.model.tick_log)
     assert ticks > 10, ticks
 
@@ -597,6 +689,9 @@ async def events_and_irq(dut):
         env.engine.tamper = None
         env.bench.inject_result(m.COMMITTED, S0)
         await env.cycles(10)
+        for code in (7, 15):
+            env.bench.inject_result(code, S0)
+            await env.cycles(3)
         await env.reset_engine(2)
         await env.cycles(10)
         events = await env.read(m.EVENTS)
@@ -606,6 +701,15 @@ async def events_and_irq(dut):
     await env.write(m.EVENTS, 0x1F)
     await env.cycles(4)
     assert int(dut.irq.value) == 0
+
+    # A COMMITTED result for an order whose abort was forwarded contradicts its record
+    env.engine.tamper = lambda result: result.__class__(**dict(result.__dict__, code=m.COMMITTED)) \
+        if result.code == m.ABORTED else result
+    order = await run_order(env, plan(env, S0, T_CONSTANT, decision=(2, "abort")))
+    env.engine.tamper = None
+    assert order.result_code == m.COMMITTED and await env.read(m.EVENTS) == 1 << m.EVENT_MISMATCH
+    counts = await read_counters(env)
+    assert counts["other"] == 4, counts
 
 
 # Settling, resets
@@ -791,7 +895,8 @@ BUILDS = ("large", "small")
 TESTS = ("random_traffic", "random_traffic_busy_line", "every_verdict_code", "rewrite_while_commit_held",
          "masked_commit", "constant_price_overwrite", "late_field_in_commit_cycle", "refusal_after_next_trigger",
          "three_orders_awaiting_results", "undo_meets_commit", "token_given_back_at_burst",
-         "adjustment_meets_check", "latency_target", "rate_refill", "events_and_irq", "settle_and_enable",
+         "adjustment_meets_check", "latency_target", "four_records", "table_write_meets_trigger",
+         "kill_reaches_held_commit", "rate_refill", "events_and_irq", "settle_and_enable",
          "gate_reset_with_open_order", "gate_reset_mid_traffic", "engine_reset_mid_traffic", "registers")
 
 
