@@ -8,8 +8,10 @@ module coa_risk_gate_checker #(
     input wire rst,
     input wire engine_rst,
 
-    input wire s_trig_valid,
-    input wire s_trig_ready,
+    input wire                      s_trig_valid,
+    input wire                      s_trig_ready,
+    input wire [ SESSION_WIDTH-1:0] s_trig_session,
+    input wire [TEMPLATE_WIDTH-1:0] s_trig_template,
 
     input wire m_decision_commit,
     input wire m_decision_abort,
@@ -73,6 +75,10 @@ module coa_risk_gate_checker #(
     // Decisions forwarded to the newest order, which may take one
     reg decided_reg;
 
+    // Session and template of the newest tracked order, the only one that can take a decision
+    reg [SESSION_WIDTH-1:0] session_reg;
+    reg [TEMPLATE_WIDTH-1:0] template_reg;
+
     // Register port transfers in flight
     reg write_open_reg;
     reg read_open_reg;
@@ -80,6 +86,8 @@ module coa_risk_gate_checker #(
     always @(posedge clk) begin
         if (rst) begin
             draining_reg   <= 1'b1;
+            session_reg    <= {SESSION_WIDTH{1'b0}};
+            template_reg   <= {TEMPLATE_WIDTH{1'b0}};
             age_reg        <= {AGE_W{1'b0}};
             age_valid_reg  <= 1'b0;
             decided_reg    <= 1'b1;
@@ -91,6 +99,8 @@ module coa_risk_gate_checker #(
                 age_valid_reg <= 1'b0;
                 decided_reg   <= 1'b1;
             end else if (tracked_start) begin
+                session_reg   <= s_trig_session;
+                template_reg  <= s_trig_template;
                 age_reg       <= 3'd1;
                 age_valid_reg <= 1'b1;
                 decided_reg   <= 1'b0;
@@ -151,6 +161,12 @@ module coa_risk_gate_checker #(
     assert property (@(posedge clk) disable iff (rst)
         m_verdict_valid |-> (m_verdict_code == 4'd0) == $past(m_decision_commit))
     else $error("verdict code %0d does not match the forwarded decision", m_verdict_code);
+
+    verdict_of_newest_order :
+    assert property (@(posedge clk) disable iff (rst)
+        m_verdict_valid |-> m_verdict_session == session_reg && m_verdict_template == template_reg)
+    else $error("verdict for session %0d template %0d, not the newest order's", m_verdict_session,
+                m_verdict_template);
 
     verdict_code_defined :
     assert property (@(posedge clk) disable iff (rst) m_verdict_valid |-> m_verdict_code <= LAST_VERDICT_CODE)
@@ -241,6 +257,8 @@ bind coa_risk_gate coa_risk_gate_checker #(
     .engine_rst        (engine_rst),
     .s_trig_valid      (s_trig_valid),
     .s_trig_ready      (s_trig_ready),
+    .s_trig_session    (s_trig_session),
+    .s_trig_template   (s_trig_template),
     .m_decision_commit (m_decision_commit),
     .m_decision_abort  (m_decision_abort),
     .m_verdict_valid   (m_verdict_valid),

@@ -493,7 +493,10 @@ class GateEnv:
             await FallingEdge(dut.clk)
             pending = bool(int(awvalid.value)) and TABLE_FIRST <= int(awaddr.value) < TABLE_END
             now = pending and bool(int(awready.value) and int(wvalid.value) and int(wready.value))
+            injected = bench.first_cycle
             values = bench.drive(pending, now)
+            if bench.first_cycle is not injected:
+                bench.first_cycle.update(awvalid=int(awvalid.value), arvalid=int(arvalid.value))
 
             # Write only the inputs that change
             for handle, key in handles:

@@ -771,6 +771,13 @@ async def gate_reset_with_open_order(dut):
     await read_counters(env)
 
 
+def assert_every_port(seen):
+    """A trigger, a field, a decision, a result and a register request were presented."""
+    assert seen["trig_valid"] and seen["field_valid"] and seen["result_valid"], seen
+    assert seen["decision_commit"] or seen["decision_abort"], seen
+    assert seen["awvalid"] or seen["arvalid"], seen
+
+
 @cocotb.test(**WATCHDOG)
 async def gate_reset_mid_traffic(dut):
     """Reset the gate alone in random traffic, access every port in the first cycle after it, and recover."""
@@ -786,6 +793,7 @@ async def gate_reset_mid_traffic(dut):
                                            accesses=[("write", m.TICK_INCREMENT, 0), ("read", m.ID)])
         assert int(write.resp) == m.OKAY and int.from_bytes(read.data, "little") == m.ID_VALUE
         dut._log.info("gate reset %d: first cycle after it %s", round_number, env.bench.first_cycle)
+        assert_every_port(env.bench.first_cycle)
         await env.cycles(50)
         env.bench.hold_triggers = True
         await env.write_all(env.config.writes() + [(m.TICK_MODULUS, 2000), (m.TICK_INCREMENT, 64),
@@ -818,6 +826,7 @@ async def engine_reset_mid_traffic(dut):
         assert int.from_bytes(read.data, "little") == 1
         dut._log.info("engine reset %d with %d records: first cycle after it %s", round_number, records,
                       env.bench.first_cycle)
+        assert_every_port(env.bench.first_cycle)
         await env.cycles(20)
         assert await env.read(m.EVENTS) & 1 << m.EVENT_ENGINE_RESET
         await env.write(m.EVENTS, 1 << m.EVENT_ENGINE_RESET)
