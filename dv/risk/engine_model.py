@@ -90,7 +90,7 @@ class EngineModel:
         self.stats = {"accepted": 0, "refused": 0, "committed": 0, "aborted": 0, "forced": 0,
                       "undecided": 0, "late_commits": 0, "decision_drops": 0, "decisions": 0,
                       "drain_aborts": 0, "resets": 0, "max_waiting": 0, "delayed_refusals": 0,
-                      "stalls": 0}
+                      "stalls": 0, "line_gaps": 0, "line_beats": 0}
         self.orders = []
         self.log = []
 
@@ -289,6 +289,13 @@ class EngineModel:
         caused = []
         mac_ready = self.rng.random() < self.options.mac_ready
         line = self.line
+
+        # Count beats, and cycles in which the MAC is ready and an order could have had a beat on the bus
+        staged = self.staged
+        if self.bus is not None:
+            self.stats["line_beats"] += int(mac_ready)
+        elif mac_ready and (line is not None or (staged is not None and n >= staged.n0 + 3)):
+            self.stats["line_gaps"] += 1
         if self.bus is not None and mac_ready:
             if line.last_loaded is not None and self.bus == line.loaded - 1:
                 line.last_transfer = n

@@ -425,11 +425,12 @@ async def three_orders_awaiting_results(dut):
     env.bench.hold_triggers = False
     await env.cycles(3000)
     engine = env.engine.stats
-    gaps = env.cycle
     dut._log.info("line rate: %s; most records %d, engine %s", env.summary(), max(records), engine)
+    dut._log.info("line rate: %d beats with %d cycles in which an order could have sent a beat and did not",
+                  engine["line_beats"], engine["line_gaps"])
     assert max(records) == 3, max(records)
     assert env.bench.counts["commits"] > 80
-    del gaps
+    assert engine["line_gaps"] == 0, engine
 
 
 async def full_bucket_above_burst(env):
