@@ -121,8 +121,8 @@ module coa_risk_gate_checker #(
     else $error("m_decision_commit and m_decision_abort high together");
 
     decision_low_in_reset :
-    assert property (@(posedge clk) rst |-> !m_decision_commit && !m_decision_abort)
-    else $error("a decision strobe is high during rst");
+    assert property (@(posedge clk) rst || engine_rst |-> !m_decision_commit && !m_decision_abort)
+    else $error("a decision strobe is high during rst or engine_rst");
 
     decision_not_in_handshake :
     assert property (@(posedge clk) disable iff (rst)
@@ -150,7 +150,7 @@ module coa_risk_gate_checker #(
     // Verdicts
     verdict_after_decision :
     assert property (@(posedge clk) disable iff (rst)
-        $past(forwarded) && !$past(engine_rst) && !$past(rst) |-> m_verdict_valid)
+        $past(forwarded) && !$past(rst) |-> m_verdict_valid)
     else $error("no verdict in the cycle after a forwarded decision");
 
     verdict_only_after_decision :

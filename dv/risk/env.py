@@ -199,7 +199,7 @@ class Bench:
                 last_reset = "rst"
         else:
             self.rst = 0
-        if self.engine_reset_cycles and not self.rst and not self.model.engine_reset_hazard():
+        if self.engine_reset_cycles and not self.rst:
             self.engine.request_reset(self.engine_reset_cycles)
             self.engine_reset_cycles = 0
         if self.engine.reset_left == 1:
@@ -615,7 +615,6 @@ class GateEnv:
         """Reset the gate alone while the engine and the strategy carry on. With first_cycle, every port
         is accessed in the first cycle after the reset; accesses are register requests raised then."""
         async with self.lock:
-            self.model.stale_possible = not self.engine.idle() or bool(self.model.records)
             if first_cycle:
                 self.bench.first_cycle_accesses("rst", m.ABORTED)
             tasks = []
@@ -628,7 +627,7 @@ class GateEnv:
         return results
 
     async def reset_engine(self, cycles=3, first_cycle=False, accesses=()):
-        """Reset the engine alone at the first cycle free of a forwarded decision and store update."""
+        """Reset the engine alone while the gate and the strategy carry on."""
         async with self.lock:
             if first_cycle:
                 self.bench.first_cycle_accesses("engine_rst", 13)

@@ -393,10 +393,6 @@ class GateModel:
         self.forward_log = []
         self.masked_total = 0
 
-        # Results of orders from before a reset of the gate alone can be matched to new records
-        self.stale_possible = False
-        self.drops_uncertain = False
-        self.events_uncertain = 0
         self.rst_prev = True
         self._reset_state()
 
@@ -416,8 +412,9 @@ class GateModel:
         self.irq_reg = 0
         self.session_kill = 0
         self.adjust_target = None
-        self.adjust_delta = None
-        self.held_low = None
+        self.adjust_delta_low = None
+        self.adjust_delta_high = None
+        self.held_low = {"notional": None, "credit": None}
         self.desc_valid = {}
         self.instr_enable = [0] * build.instruments
         self.token_values = [0] * build.sessions
@@ -453,13 +450,7 @@ class GateModel:
             history.set(self.cycle + 1, 0)
         self.events_history.set(self.cycle + 1, 0)
         self.held_cfg = (0, 0, 0)
-        self.stale_window = self.stale_possible
-        if self.stale_possible:
-            self.drops_uncertain = True
-            self.events_uncertain = 1 << EVENT_RESULT_DROP | 1 << EVENT_MISMATCH
-        else:
-            self.drops_uncertain = False
-            self.events_uncertain = 0
+        self.counter_base = dict(self.counter_values)
 
     # Tables
 
@@ -500,10 +491,6 @@ class GateModel:
     def trigger_hazard(self):
         """A trigger in this cycle would meet an edge of SETTLED that the specification leaves inexact."""
         return bool(self.enable) and self.settle_uncertain(6)
-
-    def engine_reset_hazard(self):
-        """An engine reset in this cycle would meet a forwarded decision or a store update in flight."""
-        return self.commit_flop or self.abort_flop or self.commit_add is not None or bool(self.undos)
 
     def quiet(self):
         """No order, decision or store update is in flight at the gate."""
@@ -640,10 +627,7 @@ class GateModel:
                 else:
                     tokens = min(tokens, 256 * burst)
             if session == take and tokens is not None:
-                tokens -= 256
-                if tokens < 0:
-                    self._error(f"session {session}: token taken from an empty bucket")
-                    tokens = 0
+                tokens = max(0, tokens - 256)
             self.token_values[session] = tokens
             self.tokens[session].set(self.cycle + 1, tokens)
             self.token_log.append((self.cycle, session, session == take, session == give,
@@ -693,6 +677,8 @@ class GateModel:
             self._write_register(address, data)
         elif kind == "desc":
             session, template, word = key
+            if word == DESC_CONTROL and (data >> 18 & 0xFF) >= self.build.instruments:
+                return SLVERR
             self.desc_words.setdefault((session, template), {})[word] = data
             if word == DESC_CONTROL:
                 self.desc_valid[(session, template)] = data >> 31 & 1
@@ -702,17 +688,18 @@ class GateModel:
             if word == INSTR_ENABLE:
                 self.instr_enable[instrument] = data & 1
             elif word == INSTR_MAX_NOTIONAL_LO:
-                self.held_low = data
+                self.held_low["notional"] = data
             elif word == INSTR_MAX_NOTIONAL_HI:
-                words["notional"] = None if self.held_low is None else data << 32 | self.held_low
+                low = self.held_low["notional"]
+                words["notional"] = None if low is None else data << 32 | low
             else:
                 words[word] = data
         elif kind == "session":
             session, word = key
             if word == SESSION_CREDIT_LO:
-                self.held_low = data
+                self.held_low["credit"] = data
             elif word == SESSION_CREDIT_HI:
-                low = self.held_low
+                low = self.held_low["credit"]
                 self.credit[session] = None if low is None else (data & 0x7FFFFFFF) << 32 | low
             elif word == SESSION_RATE:
                 self.rate[session] = data & 0xFFFF
@@ -725,7 +712,7 @@ class GateModel:
         if address == CONTROL:
             self.enable, self.kill = data & 1, data >> 1 & 1
         elif address == SETTLE_TIME:
-            self.settle_time = data & 0xFFFF
+            self.settle_time = data & 0xFFFFFF
         elif address == TICK_INCREMENT:
             self.tick_increment = data & 0xFFFF
         elif address == TICK_MODULUS:
@@ -747,16 +734,17 @@ class GateModel:
         elif address == ADJUST_TARGET:
             self.adjust_target = data & 0x800001FF
         elif address == ADJUST_DELTA_LO:
-            self.held_low = data
+            self.adjust_delta_low = data
         elif address == ADJUST_DELTA_HI:
-            self.adjust_delta = None if self.held_low is None else data << 32 | self.held_low
+            self.adjust_delta_high = data
         elif address == ADJUST_COMMAND:
-            if self.adjust_target is None or self.adjust_delta is None:
+            if self.adjust_target is None or self.adjust_delta_low is None or self.adjust_delta_high is None:
                 raise ModelError("ADJUST_COMMAND with its target or delta never written")
             used, index = self.adjust_target >> 31, self.adjust_target & 0x1FF
             if index >= (self.build.sessions if used else 2 * self.build.instruments):
                 raise ModelError(f"adjustment of entry {index} that the build does not have")
-            self.adjust_pending = (self.cycle + 1, used, index, to_signed64(self.adjust_delta))
+            delta = to_signed64(self.adjust_delta_high << 32 | self.adjust_delta_low)
+            self.adjust_pending = (self.cycle + 1, used, index, delta)
             self.adjust_taken = None
 
     def read_candidates(self, address, first, last):
@@ -803,20 +791,19 @@ class GateModel:
                  SETTLE_TIME: self.settle_time, TICK_INCREMENT: self.tick_increment,
                  TICK_MODULUS: self.tick_modulus, IRQ_ENABLE: self.irq_enable,
                  SESSION_KILL_LO: self.session_kill & MASK32, SESSION_KILL_HI: self.session_kill >> 32,
-                 ADJUST_TARGET: self.adjust_target, COUNTER_CLEAR: None, ADJUST_COMMAND: None}
+                 ADJUST_TARGET: self.adjust_target, ADJUST_DELTA_LO: self.adjust_delta_low,
+                 ADJUST_DELTA_HI: self.adjust_delta_high, COUNTER_CLEAR: None, ADJUST_COMMAND: None}
         if address in fixed:
             return [fixed[address]], None
         if address == STATUS:
             return self.status_history.window(first, last), None
         if address == EVENTS:
             return self.events_history.window(first, last), None
-        if address in (ADJUST_DELTA_LO, ADJUST_DELTA_HI):
-            return [self.adjust_delta], ("delta", 0, address == ADJUST_DELTA_HI)
         name = COUNTER_ADDRESSES.get(address)
         if name is not None:
-            if name == "result_drops" and self.drops_uncertain:
-                return [None], None
-            return self.counters[name].window(first, last), None
+            # A counter read counts the events up to two cycles before its read handshake
+            handshake = first + READ_SLACK
+            return self.counters[name].window(handshake - 1, handshake - 1), None
         return [0], None
 
     def _check_read(self, data, response):
@@ -873,6 +860,7 @@ class GateModel:
             self.rst_prev = True
             if inputs.write is not None or inputs.read is not None:
                 self._error("AXI4-Lite handshake while rst is high")
+            self.write_expect = self.read_address = self.captured = None
             self._reset_state()
             self._record_status()
             self.cycle += 1
@@ -882,6 +870,7 @@ class GateModel:
         self.new_events = 0
         self.events_clear = 0
         self.counter_clear = False
+        self.counter_base = dict(self.counter_values)
 
         # Interrupt of the next cycle from the bits and enables held in this one
         value, loose = self.events_value
@@ -890,6 +879,7 @@ class GateModel:
 
         # Drain after reset
         drain_abort = False
+        drain_cycle = self.draining
         if self.draining:
             if inputs.trig_ready:
                 self.draining = False
@@ -901,12 +891,15 @@ class GateModel:
         order = self.flop_order
         touch_now = bool(inputs.field_valid and order is not None and order.open
                          and self._field_touches(order, inputs.field_offset))
-        out.decision_commit = int(self.commit_flop and not touch_now)
-        out.decision_abort = int(self.abort_flop or drain_abort)
+        engine_rst = bool(inputs.engine_rst)
+        out.decision_commit = int(self.commit_flop and not touch_now and not engine_rst)
+        out.decision_abort = int((self.abort_flop or drain_abort) and not engine_rst)
         out.verdict = self.verdict_flop
         out.irq = self.irq_reg
         forwarded = None
-        if self.commit_flop:
+        if engine_rst:
+            pass
+        elif self.commit_flop:
             if touch_now:
                 order.masked_cycles.append(n)
                 self.masked_total += 1
@@ -919,7 +912,6 @@ class GateModel:
         self.held_cfg = (self.enabled, self.kill, self.session_kill)
 
         # Engine reset drops the records and the open order
-        engine_rst = bool(inputs.engine_rst)
         if engine_rst:
             self.new_events |= 1 << EVENT_ENGINE_RESET
             if inputs.trig_valid and inputs.trig_ready:
@@ -969,7 +961,6 @@ class GateModel:
                 del self.orders[:32]
             self.open_order = new_order
             self._count("triggers")
-            self.settle_count = 0
 
         # Late field, applied before a decision of the same cycle
         target = self.open_order
@@ -1009,7 +1000,7 @@ class GateModel:
             undo = self._result(inputs.result_code, inputs.result_session)
         if new_order is not None:
             self.records.append(new_order)
-            if len(self.records) > 4 and not self.stale_window:
+            if len(self.records) > 4:
                 self._error(f"{len(self.records)} orders await results, beyond the bound of four")
 
         # Exposure store: cycle 1 of an order, commit add, undo, adjustment
@@ -1061,11 +1052,11 @@ class GateModel:
         if self.open_order is not None and not engine_rst:
             self._decide(self.open_order, n, touch)
 
-        # Verdict port and verdict counts
+        # Verdict port, and the counts and events of this cycle's verdict
         self.verdict_flop = next_verdict
-        if next_verdict is not None:
-            self._count("verdict%d" % next_verdict[0], delay=2)
-            if 1 <= next_verdict[0] <= 11:
+        if out.verdict is not None:
+            self._count("verdict%d" % out.verdict[0])
+            if 1 <= out.verdict[0] <= 11:
                 self.new_events |= 1 << EVENT_REJECT
 
         # Host transfers
@@ -1087,26 +1078,25 @@ class GateModel:
         # Counter clear
         if self.counter_clear:
             for name in COUNTER_NAMES:
-                self.counter_values[name] = 0
-                self.counters[name].set(n + 1, 0)
-            if not self.stale_window:
-                self.drops_uncertain = False
+                self.counter_values[name] = (self.counter_values[name] - self.counter_base[name]) & MASK32
+                self.counters[name].set(n + 1, self.counter_values[name])
 
         self._events_cycle(n)
         self.irq_reg = next_irq
 
         # Store clear, drain and SETTLED
+        clear_cycle = self.clear_left > 0
         if self.clear_left > 0:
             self.clear_left -= 1
             if self.clear_left == 0:
                 self.clear_end = n + 1
-        if not self.draining and self.clear_left == 0 and not self.settled:
-            if not handshake:
-                self.settle_count += 1
-            if self.settle_count >= self.settle_time:
-                self.settled = True
-                self.settled_cycle = n + 1
-                self.stale_window = False
+        if drain_cycle or clear_cycle or handshake:
+            self.settle_count = 0
+        else:
+            self.settle_count += 1
+        if not self.settled and self.settle_count >= self.settle_time:
+            self.settled = True
+            self.settled_cycle = n + 1
         self._record_status()
         self.cycle += 1
         return out
@@ -1147,17 +1137,25 @@ class GateModel:
         age = n - order.n0
         if age < 3:
             return
-        if age == 3:
-            if order.early_code != PASS:
-                self._set_flop("abort", order, order.early_code)
-            elif order.strategy == "abort":
-                self._set_flop("abort", order, STRATEGY_ABORT)
+        if age == 3 and order.early_code != PASS:
+            self._set_flop("abort", order, order.early_code)
             return
         if order.strategy == "abort":
-            if order.strategy_cycle == n:
+            if order.strategy_cycle == n or age == 3:
                 self._set_flop("abort", order, STRATEGY_ABORT)
             return
-        if order.strategy != "commit" or touch:
+        if order.strategy != "commit":
+            return
+
+        # A disable or a kill stops a commit that the gate holds, whatever the verdict
+        enabled, kill, session_kill = self.held_cfg
+        if not enabled or kill:
+            self._set_flop("abort", order, DISABLED)
+            return
+        if session_kill >> order.session & 1:
+            self._set_flop("abort", order, SESSION_KILLED)
+            return
+        if touch:
             return
         verdict = order.verdicts.get(n)
         if verdict is None or verdict.version != order.version:
@@ -1186,13 +1184,19 @@ class GateModel:
             self.new_events |= 1 << EVENT_RESULT_DROP
             return None
         record = candidates[0]
+        if code in (COMMITTED, ABORTED) and record.forwarded is None:
+            # The oldest accepted record is undecided, so the result cannot be its own: dropped with its
+            # count and event, and a mismatch
+            self._count("result_drops")
+            self.new_events |= 1 << EVENT_MISMATCH | 1 << EVENT_RESULT_DROP
+            return None
         self.records.remove(record)
         record.has_record = False
         record.result_code = code
         record.result_cycle = self.cycle
         mismatch = record.session != session
-        if code in (COMMITTED, ABORTED):
-            mismatch |= record.forwarded is None or (code == COMMITTED and record.forwarded != "commit")
+        if code == COMMITTED and record.forwarded != "commit":
+            mismatch = True
         if mismatch:
             self.new_events |= 1 << EVENT_MISMATCH
         return record if record.forwarded == "commit" and code != COMMITTED else None
@@ -1210,13 +1214,11 @@ class GateModel:
                     self.events[bit] = None
                 else:
                     self.events[bit] = 0
-                if not self.stale_window:
-                    self.events_uncertain &= ~(1 << bit)
             if self.new_events >> bit & 1:
                 self.events[bit] = 1
         value, loose = 0, 0
         for bit in range(EVENT_BITS):
-            if self.events[bit] is None or (self.events_uncertain >> bit & 1):
+            if self.events[bit] is None:
                 loose |= 1 << bit
             elif self.events[bit]:
                 value |= 1 << bit

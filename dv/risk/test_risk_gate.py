@@ -703,6 +703,20 @@ async def events_and_irq(dut):
     await env.cycles(4)
     assert int(dut.irq.value) == 0
 
+    # A final result while the only accepted record is undecided is dropped with a mismatch, and the
+    # order still gets its decision
+    await env.write(m.EVENTS, 0x1F)
+    order_plan = plan(env, S0, T_CONSTANT, decision=(14, "commit"))
+    env.strategy.script(order_plan)
+    await env.until(lambda: order_plan.n0 is not None, 2000, "trigger")
+    await env.cycles(5)
+    env.bench.inject_result(m.ABORTED, S0)
+    await env.cycles(30)
+    order = model_order(env, order_plan)
+    assert order.forwarded == "commit" and order.result_code == m.COMMITTED, describe(order)
+    assert await env.read(m.EVENTS) == 1 << m.EVENT_MISMATCH | 1 << m.EVENT_RESULT_DROP
+    await env.write(m.EVENTS, 0x1F)
+
     # A COMMITTED result for an order whose abort was forwarded contradicts its record
     env.engine.tamper = lambda result: result.__class__(**dict(result.__dict__, code=m.COMMITTED)) \
         if result.code == m.ABORTED else result
@@ -878,6 +892,19 @@ async def registers(dut):
                         m.EXPOSURE_BASE + 0x10 * build.instruments):
             assert await env.write(address, 1) == m.SLVERR
             await env.read(address)
+
+    # The adjustment delta words are plain registers
+    await env.write(m.ADJUST_DELTA_LO, 0x89ABCDEF)
+    assert await env.read(m.ADJUST_DELTA_LO) == 0x89ABCDEF
+    await env.write(m.ADJUST_DELTA_HI, 0x01234567)
+    assert await env.read(m.ADJUST_DELTA_HI) == 0x01234567
+    assert await env.read(m.ADJUST_DELTA_LO) == 0x89ABCDEF
+
+    # A descriptor naming an instrument that the build does not have is refused
+    if build.instruments < 256:
+        control = m.desc_control(build.instruments, 0, False, 100, 200)
+        assert await env.write(m.DESC_BASE + 0x200 * S0 + 0x10 * 5, control) == m.SLVERR
+        await env.read(m.DESC_BASE + 0x200 * S0 + 0x10 * 5)
 
     # A 64-bit value changes only with its high word, and a read of the low word captures the high one
     notional = m.INSTR_BASE + 0x20 * I0 + m.INSTR_MAX_NOTIONAL_LO

@@ -260,16 +260,22 @@ def test_trigger_time_failures_abort_in_cycle_4():
 
 
 def test_kill_reaches_a_held_commit():
+    """A disable or kill held in cycle t - 1 turns a held commit into an abort in cycle t."""
     bench = Bench()
     bench.configure(quantity_constant=True, quantity_word=10)
     extra = {10: {"write": (m.CONTROL, 3, 0xF)}, 11: {"write_response": m.OKAY}}
     _, seen = bench.order(fields={6: (PRICE_OFFSET, 150)}, extra=extra)
-    # E(11) is the first evaluation that sees the kill; the verdict of E(7) is current and passes
-    assert forwarded(seen) == [(14, "commit")]
-    extra = {7: {"write": (m.CONTROL, 3, 0xF)}, 8: {"write_response": m.OKAY}}
+    assert forwarded(seen) == [(12, "abort")] and verdicts(seen) == [(13, m.DISABLED)]
     bench.write(m.CONTROL, 1)
-    _, seen = bench.order(fields={7: (PRICE_OFFSET, 150)}, extra=extra)
-    assert forwarded(seen) == [(15, "abort")] and verdicts(seen) == [(16, m.DISABLED)]
+    extra = {2: {"write": (m.SESSION_KILL_LO, 1 << SESSION, 0xF)}, 3: {"write_response": m.OKAY}}
+    _, seen = bench.order(fields={1: (PRICE_OFFSET, 150)}, extra=extra)
+    assert forwarded(seen) == [(4, "abort")] and verdicts(seen) == [(5, m.SESSION_KILLED)]
+    bench.write(m.SESSION_KILL_LO, 0)
+
+    # Without a strategy commit a kill forwards nothing, and a later commit is aborted at once
+    extra = {5: {"write": (m.CONTROL, 0, 0xF)}, 6: {"write_response": m.OKAY}}
+    _, seen = bench.order(fields={1: (PRICE_OFFSET, 150)}, decision=(15, "commit"), extra=extra)
+    assert forwarded(seen) == [(16, "abort")] and verdicts(seen) == [(17, m.DISABLED)]
 
 
 def test_refused_order_takes_no_decision():
@@ -525,7 +531,6 @@ def test_testbench_against_the_model(build):
         if block == 8:
             while not loop.idle():
                 loop.run(1)
-            bench.model.stale_possible = True
             bench.rst_left = 2
             loop.run(3)
             for address, value in setup_writes(config):
@@ -572,3 +577,51 @@ def test_take_and_visit_in_one_cycle():
     entry = [e for e in model.token_log if e[1] == SESSION and e[2]][-1]
     assert entry[4], "the take did not meet a visit"
     assert entry[5] == 0 and model.token_values[SESSION] == 0
+
+
+def test_result_for_an_undecided_record_is_dropped():
+    bench = Bench()
+    bench.configure(price_constant=True, quantity_constant=True, price_word=150, quantity_word=10)
+    extra = {6: {"result_valid": 1, "result_code": m.ABORTED, "result_session": SESSION}}
+    _, seen = bench.order(decision=(12, "commit"), extra=extra)
+    assert counter(bench, "result_drops") == 1 and bench.model.events[m.EVENT_MISMATCH] == 1
+    assert bench.model.events[m.EVENT_RESULT_DROP] == 1
+    assert forwarded(seen) == [(13, "commit")] and bench.model.orders[-1].result_code == m.COMMITTED
+
+
+def test_engine_reset_holds_the_decision_outputs_low():
+    bench = Bench()
+    bench.configure(price_constant=True, quantity_constant=True, price_word=150, quantity_word=10)
+    _, seen = bench.order(extra={9: {"engine_rst": 1}}, cycles=14, results=False)
+    assert forwarded(seen) == [] and verdicts(seen) == []
+    assert bench.model.open_order is None and not bench.model.records
+    _, seen = bench.order(extra={10: {"engine_rst": 1}}, cycles=14, results=False)
+    assert forwarded(seen) == [(9, "commit")] and verdicts(seen) == [(10, m.PASS)]
+    assert bench.model.store_log[-1][1] == "commit" and not bench.model.records
+
+
+def test_counter_clear_and_read_boundaries():
+    bench = Bench()
+    bench.configure(price_constant=True, quantity_constant=True, price_word=150, quantity_word=10)
+    bench.step(decision_commit=1)
+    bench.step(decision_commit=1, write=(m.COUNTER_CLEAR, 1, 0xF))
+    bench.step(decision_commit=1, write_response=m.OKAY)
+    assert counter(bench, "decision_drops") == 2
+
+    # A read counts the events up to two cycles before its handshake
+    bench.step(decision_commit=1)
+    assert bench.read(m.DECISION_DROPS, 2)
+    assert bench.read(m.DECISION_DROPS, 3)
+
+
+@pytest.mark.parametrize("settle", [1, 5, 20])
+def test_settled_rule(settle):
+    bench = Bench()
+    bench.reset()
+    bench.write(m.SETTLE_TIME, settle)
+    while bench.model.clear_left:
+        bench.step()
+    quiet_from = bench.now
+    while not bench.model.settled:
+        bench.step()
+    assert bench.model.settled_cycle == quiet_from + settle
