@@ -28,6 +28,8 @@ def model(item):
         return f"top-{size.group(1)}"
     if item.nodeid.startswith("dv/system/") and size:
         return f"system-{size.group(1)}"
+    if item.nodeid.startswith("dv/risk/test_risk_gate.py"):
+        return f"risk-{size.group(1)}"
     if item.nodeid.startswith("dv/units/"):
         return f"{item.nodeid.split('::')[0]}-{size.group(1) if size else ''}"
     return "python"
