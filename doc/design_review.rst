@@ -1,8 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed five times against the requirements, first
-before design work started. Each row is a concrete case that breaks the
+The engine's architecture was reviewed five times against the
+requirements, first before design work started. The risk gate's plan was
+reviewed before its design started, and its specification once more
+before integration (see Risk gate). Each row is a concrete case that breaks the
 design as it stood before the review, with its severity, the fix that the
 design carries or the reason for none, and the test, assertion or run
 that covers it.
@@ -714,3 +716,185 @@ alone.
      - minor
      - Both items were removed from the known issues.
      - The README known issues, read against the specification.
+
+Risk gate
+---------
+
+The gate's plan was reviewed before design work on the gate, with R1 to
+R5 as the result. Its specification, which changed the plan in places
+(the settle rule after a reset of the gate, the update order of the
+exposure store, kills reaching a held commit), was reviewed again before
+the units were joined, with G1 to G12 as the result. Test names without
+a file are cocotb tests of ``dv/risk/test_risk_gate.py`` (gate top) or
+``dv/system/test_system.py`` (gate in front of the engine), run on both
+builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - R1
+     - The descriptor takes the price as a constant, so the gate has no
+       offset for it. The strategy writes a late field of 5,000,000 over
+       the price bytes, the engine accepts it, and the gate passes a
+       notional of 1,000.
+     - serious
+     - Every descriptor holds the offset of both values. A field that
+       touches a constant value, or a late-sourced value at another
+       offset, fails the order with ``FIELD``.
+     - ``constant_price_overwrite``, ``verdict_mix`` (system); unit tests
+       ``overlap_offsets`` and ``each_code`` (check)
+   * - R2
+     - The verdict is ready in cycle 8 and the commit flop presents the
+       commit in cycle 9. In cycle 9 the strategy rewrites the price. The
+       engine applies the field first, then the commit, and sends an
+       unchecked price.
+     - serious
+     - The commit output is masked in any cycle in which a field touches
+       a checked value, and waits for the new version's verdict.
+     - ``late_field_in_commit_cycle``, ``masked_commit``,
+       ``rewrite_while_commit_held``; ``test_commit_masked`` (tracker);
+       tracker checker: no commit with ``field_touch``
+   * - R3
+     - N1 is aborted by a decision forwarded in cycle 2, then refused.
+       N2 triggers in cycle 3 and N1's refusal, issued in cycle 4, is
+       matched to N2. N2's commit is dropped and the engine stops taking
+       triggers.
+     - serious
+     - No decision is forwarded before cycle 4. The ready in cycle 3
+       tells refused from accepted, and a refusal goes to the oldest
+       order marked refused.
+     - ``refusal_after_next_trigger``; ``test_refusal_after_next_trigger``
+       (tracker); gate checker: no decision before cycle 4
+   * - R4
+     - The gate is reset while the engine holds an accepted open order.
+       The gate has no record and drops the strategy's commit, and the
+       engine's ready stays low for ever.
+     - serious
+     - From the end of its reset until it first sees the ready high, the
+       gate presents an abort in every cycle in which the ready is low.
+       Results with no record are dropped and counted.
+     - ``gate_reset_with_open_order``, ``gate_reset_mid_traffic``,
+       ``gate_reset_in_traffic`` (system); ``test_reset_drain`` (tracker)
+   * - R5
+     - At line rate, A's last beat is sent in cycle X, B leaves staging, C
+       triggers in X + 1 and A's result comes in X + 2. A two-entry
+       tracker loses C's record or matches every later result one order
+       off.
+     - serious
+     - The tracker holds four records, with the bound derived in the
+       specification and asserted.
+     - ``three_orders_awaiting_results``, ``four_records``,
+       ``line_rate`` (system); ``test_three_records_line_rate`` and
+       ``test_four_records`` (tracker); tracker checker: record bound
+   * - G1
+     - A has constant values, version 0, and its commit is forwarded in
+       its cycle 9. B triggers in the next cycle and the strategy commits.
+       In B's cycle 3 the pipeline still gives A's evaluation of version 0,
+       which passes, and B's out-of-band price is committed in cycle 4.
+     - serious
+     - A verdict is current only for the same order and version, and no
+       verdict of an order is used before its cycle 8. The check marks an
+       evaluation valid only when no handshake came during it.
+     - ``random_traffic``, ``random_traffic_busy_line`` (every decision
+       compared with the model); ``test_decision_cycles`` (tracker);
+       ``version_and_timing`` (check)
+   * - G2
+     - The commit flop is set again in the cycle of its own forward, so
+       the commit appears in the next cycle as well, where the engine
+       applies it to the next trigger. The commit add is taken twice.
+     - serious
+     - Neither decision flop is set in a cycle in which the order's
+       decision is forwarded.
+     - ``test_no_second_forward`` (tracker); tracker checker:
+       ``flops_clear_after_forward``, ``quiet_after_forward``
+   * - G3
+     - With a 2-bit version, four price fields after an evaluation's start
+       wrap the version, and a verdict of the old price counts as current.
+     - serious
+     - The version is 4 bits. At most 6 fields land between the start of
+       an evaluation and its verdict.
+     - ``version_and_timing`` (check), including a version wrap
+   * - G4
+     - After a gate reset an old order's ``COMMITTED`` result arrives in
+       cycle 3 of the first new order, is matched to its undecided record
+       and frees it. The new order gets no decision and the engine stops.
+     - serious
+     - A final result is never matched to an undecided record. It is
+       dropped, counted and sets ``MISMATCH``, and the open order keeps
+       its record.
+     - ``test_stale_result_undecided`` and ``test_reset_stale_results``
+       (tracker)
+   * - G5
+     - An old order is held by a MAC pause of 3,000 cycles after a gate
+       reset. ``SETTLED`` comes after 1,536 cycles, software enables the
+       gate, and the old result is matched to a new order, which leaves
+       the exposure understated.
+     - serious
+     - ``SETTLE_TIME`` is 24 bits, and the specification states the rule
+       as a timing assumption with how to set it for a MAC that pauses.
+       The limit stays (known issues).
+     - ``settle_and_enable``; ``test_settle_time_wide`` (registers)
+   * - G6
+     - A session kill is written while a commit is held for a verdict that
+       was started before the kill. The verdict passes and the commit goes
+       out three cycles after the kill took effect.
+     - serious
+     - The tracker takes the live enable and kill bits. A held commit
+       becomes an abort with ``DISABLED`` or ``SESSION_KILLED`` in the
+       cycle after the first killed cycle.
+     - ``kill_reaches_held_commit``, ``kill_while_held`` (system);
+       ``test_kill_stops_held_commit`` (tracker)
+   * - G7
+     - The burst of a session with one token is written to 0, the next
+       refill caps the bucket at 0, and the order's take wraps the token
+       count to 65,535 tokens.
+     - serious
+     - A take stops at zero.
+     - ``refill_take_give`` (rate), with bursts of 0 written during
+       traffic
+   * - G8
+     - An adjustment drives the used notional near 2^63 - 1 and a commit
+       add saturates it. The undo then leaves it 991 below its right
+       value.
+     - minor
+     - The specification states that an update which saturates is not
+       restored exactly by its undo. It needs adjustments near the
+       limits.
+     - ``one_entry_back_to_back`` (exposure), with saturation
+   * - G9
+     - The record bound was argued with frames of at least 14 beats, but
+       an order aborted before its second beat sends one beat, so two
+       finished orders can await their results together.
+     - minor
+     - The derivation counts one-beat frames, and the bound stays four.
+     - ``four_records``; ``test_four_records`` (tracker)
+   * - G10
+     - The in-time claim left out the strategy's own commit cycle. With no
+       checked field, a commit in the cycle of the last beat is in time
+       for the engine alone but forwarded a cycle late by the gate.
+     - minor
+     - The specification gives the condition: commit by L - 1 and the
+       last checked field by L - 8.
+     - ``late_commit`` (system), which sweeps commits up to and past the
+       last beat
+   * - G11
+     - The settle rule was worded from an order's decision, but the count
+       restarts at each handshake, so an order decided late could have
+       its result after ``SETTLED``.
+     - minor
+     - The rule is stated from the handshake, and for old orders from the
+       drain's end.
+     - ``settle_and_enable``
+   * - G12
+     - The loop from the engine's ready through the drain abort back into
+       the engine is timed by neither block alone.
+     - minor
+     - The engine contract asks for a ready from flops through a few
+       gates. The joined loop is not timed (known issues).
+     - Not covered by a run.

@@ -473,7 +473,8 @@ the open order and the decided ones. A final ``COMMITTED`` or
 ``ABORTED`` result is matched to the oldest record of an accepted order
 whose decision the gate has forwarded. When the oldest accepted record
 is still undecided, the result cannot be its own, so it is dropped,
-counted in ``RESULT_DROPS`` and sets the ``MISMATCH`` event, and the
+counted in ``RESULT_DROPS`` with the ``RESULT_DROP`` event, and sets the
+``MISMATCH`` event, and the
 open order keeps its record and still gets its decision.
 A refusal is matched to the oldest record marked refused, which can be
 an order marked in the same cycle. A result with no record to match is
