@@ -178,7 +178,7 @@ again on the renamed code and pass.
 | Background frames under refused retries | retransmissions, ACKs and probes fill idle time | triggers retried at the port rate into a full ring: the go-back leaves and the session recovers, and an accepted order waits at most 8 cycles behind a background frame against a bound of 34 (`refused_retries_during_go_back`, both builds) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +355.6 ps in the timer wheel alone and +532.5 ps with the units joined (table below) | `make synth` |
-| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | seven of eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC (worst setup +667 ps in launch at WC, worst hold +0.1 ps in the receive parser at BC); the template store did not finish detailed routing (known issue 1, table below) | `make pnr` |
+| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | seven of eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC (worst setup +667 ps in launch at WC, worst hold +0.1 ps in the receive parser at BC); the template store finished with every net routed and 0 DRC violations but misses hold at BC by 7.5 ps on 9 RAM data pins (known issue 1, table below) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,799 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 159 s of simulation after synthesis, 5 min 11 s in all | `make gate` |
 | Coverage of `rtl/` | 90% of lines and branches, every cover point of the test plan | large: lines 814/818 (99.5%), branches 1,359/1,370 (99.2%); small: lines 815/818 (99.6%), branches 1,359/1,370 (99.2%); 75 of 75 cover points in each build; no exclusion | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
@@ -239,7 +239,7 @@ gives the detailed router's count where it got that far.
 | `coa_timer_wheel` | finished | 18,540 | 2,553 | +1,175 WC, +1,870 BC | +50 WC, +13 BC | 0 |
 | `coa_rtx` | finished | 24,995 and 5 macros | 10,613 | +1,283 WC, +1,696 BC | +66 WC, +13 BC | 0 |
 | `coa_ctrl` | finished | 27,003 | 3,658 | +1,221 WC, +1,735 BC | +62 WC, +22 BC | 0 |
-| `coa_template_store` | detailed route, stopped in its second pass | 15,959 and 1 macro | 6,051 | +1,244 | +20 | 4,514 after the first pass, 3,549 at 30% of the second |
+| `coa_template_store` | finished, hold missed at BC | 19,640 and 1 macro | 6,052 | +1,275 WC, +1,686 BC | +16.8 WC, -7.5 BC (TNS -57.7) | 0 |
 
 ## Known issues
 
@@ -248,19 +248,26 @@ test, a probe or by reading the design. None of them corrupts data or
 stops the engine. Item 19 gives what a reset drops from the counters,
 as the specification does.
 
-1. The layout target is missed for `coa_template_store`. Seven of the
-   eight units pass every check. Two attempts were made from the same
-   config and SDC. In the second, on this version's RTL, the detailed
-   router was stopped by the kernel when the machine's 24 GB ran out with
-   several units routing at once (control at 8.1 GB, the template store at
-   10.8 GB and the retransmit unit at 8.6 GB). Control and the retransmit
-   unit were run again and finished. The template store had 3,549
-   violations left when it was stopped in its second pass, and a run
-   started again at the end had 3,896 after its first pass. It has no
-   negative slack estimated after global routing at either corner. The
-   first attempt, at a higher placement density, left 2,377 and 4,908
-   violations in the session table and control after two hours, which is
-   why the cells are now spread further.
+1. The layout target is missed for `coa_template_store` by its hold
+   slack at the fast corner. The third attempt ran alone on the machine,
+   from the same config and SDC, on this version's RTL before the
+   handshake rename (which Yosys proves equivalent). The detailed router's
+   first pass left 4,514 violations, nearly all on M2 (2,715 end-of-line
+   keep-out, 452 end-of-line, 205 shorts, 420 rechecks) and 191 M1
+   spacing faults. They lie in the two clusters of standard cells that
+   the placer packs at about 42% beside the message RAM, with the rest of
+   the die empty, and the last ones were on the clock leaves of the
+   descriptor flops (`u_desc_ram`). The router cleared them in seven
+   passes (4,514, 680, 316, 21, 2, 2, 0) with a peak of 16.1 GB, so the
+   earlier attempts were stopped by memory running out with several units
+   routing, not by the layout. Every net is routed, there is no DRC
+   violation and setup is met at both corners, but 9 write data pins of
+   the message RAM miss hold at BC by up to 7.5 ps (TNS -57.7 ps). They
+   are driven straight from flops, the macro's hold time is 50 ps and its
+   clock pin is reached 9.6 ps after the flops' clock pins, while the
+   flow repairs hold at the WC corner, where these paths have +16.8 ps.
+   A hold margin for this unit that covers the difference between the
+   corners is the likely fix. It was not run in this release.
 2. `make synth` times each unit before placement with ideal wires and
    clocks, and hold is not checked there. Units are timed alone with the
    SDC's port budgets, and only the joined run times paths across units
