@@ -235,6 +235,12 @@ an expectation written from the risk gate specification
      - a global kill, a session kill or a disable written while a commit
        waits for a rewritten price, on both sides of the first evaluation
        that sees it
+   * - ``field_deadline``
+     - a checked price at five byte offsets B, up to beat 73 of a 256-byte
+       pad-mode template, presented in cycle floor(B / 4) - 2 on an idle
+       line is accepted and committed in time, and one cycle later is
+       force-aborted with ``FORCED_DEADLINE`` and ``tuser``, its forwarded
+       commit undone; prints the measured deadline cycles
    * - ``gate_reset_in_traffic``
      - the drain ends an open order, ``SETTLED`` gates the enable, what the
        reset keeps and clears, and an access on every port in the first

@@ -18,6 +18,7 @@ from system_env import SystemEnv  # noqa: E402
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 from tb.env import ABORT, BOTH, COMMIT, Field, beats_of  # noqa: E402
+from tb.mac import ABORTED as ABORTED_FRAME, OK  # noqa: E402
 from tb.pcap import LOSS_WARNINGS  # noqa: E402
 from tb.peer import PeerOptions  # noqa: E402
 
@@ -826,6 +827,137 @@ async def kill_while_held(dut):
     report(env, faults, "system_kill_while_held")
 
 
+# Pad-mode templates with the price in a chosen beat: (price offset, message length, pad offset)
+DEADLINE_TEMPLATES = ((60, 64, 66), (97, 100, 102), (150, 160, 154), (203, 200, 208), (293, 256, 298))
+DEADLINE_QUANTITY_OFFSET = 56
+DEADLINE_QUANTITY = 25
+
+
+async def install_deadline_templates(env, layout, rng):
+    for template, (offset, length, pad) in enumerate(DEADLINE_TEMPLATES):
+        body = bytearray(rng.randrange(256) for _ in range(length))
+        for start, size in ((offset, 4), (pad, 2)):
+            body[start - m.HEADER_BYTES:start - m.HEADER_BYTES + size] = bytes(size)
+        quantity = DEADLINE_QUANTITY_OFFSET - m.HEADER_BYTES
+        body[quantity:quantity + 4] = DEADLINE_QUANTITY.to_bytes(4, "little")
+        await env.write_template(layout.session, template, bytes(body), pad_mode=1, pad_offset=pad)
+        descriptor = g.Descriptor(valid=True, instrument=layout.ordinary[0], side=0, price_offset=offset,
+                                  quantity_offset=DEADLINE_QUANTITY_OFFSET, quantity_constant=True,
+                                  quantity_word=DEADLINE_QUANTITY)
+        await env.set_descriptor(layout.session, template, descriptor)
+
+
+async def read_exposure(env, instrument, session):
+    return await env.gread64(g.exposure_address(instrument, 0)), await env.gread64(g.session_address(session) + 0x14)
+
+
+@cocotb.test()
+async def field_deadline(dut):
+    """A checked price is accepted up to cycle floor(B / 4) - 2 through the gate, and a cycle later is forced out."""
+    env, layouts = await setup(dut, SEED + 18, sessions=(0,), templates=(), pacing=False)
+    rng = random.Random(SEED + 19)
+    layout = layouts[0]
+    await install_deadline_templates(env, layout, rng)
+    instrument = layout.ordinary[0]
+    faults = []
+    runs = []
+
+    # Present the price in the deadline cycle and one cycle later, with the commit 0 or 7 cycles after it
+    for template, (offset, length, pad) in enumerate(DEADLINE_TEMPLATES):
+        deadline = offset // 4 - 2
+        last_load = 2 + beats_of(length) - 1
+        if deadline + 8 > last_load:
+            faults.append(f"testbench: template {template} loads its last beat in cycle {last_load}, before the"
+                          f" forwarded commit in cycle {deadline + 8}")
+        for delay in (0, 7):
+            for late in (0, 1):
+                await env.cycles(40)
+                before = await read_exposure(env, instrument, 0)
+                cycle = deadline + late
+                price = rng.randint(PRICE_LOW, PRICE_HIGH // 20)
+                order = await env.send_order(0, template, fields=[Field(offset, price, cycle=cycle)],
+                                             decision=COMMIT, decision_cycle=cycle + delay)
+                await env.cycles(24)
+                after = await read_exposure(env, instrument, 0)
+                runs.append((offset, length, deadline, last_load, late, delay, price, order, before, after))
+                env.log(f"B {offset}: price in cycle {cycle}, commit in cycle {cycle + delay}:"
+                        f" {[str(r) for r in order.results]}")
+    await env.drain()
+    orders = [run[7] for run in runs]
+    faults += env.check_orders(orders)
+    env.expect_gate(orders)
+    faults += env.compare_gate(orders)
+
+    # Check each order against the deadline rule on an idle line
+    env.assign_engine_decisions()
+    accepted_cycles = {}
+    forced_cycles = {}
+    for offset, length, deadline, last_load, late, delay, price, order, before, after in runs:
+        cycle = deadline + late
+        name = f"B {offset} price in cycle {cycle} commit in {cycle + delay}"
+        frame = order.frame
+        sent = frame is not None and not isinstance(frame, str)
+        got = [r.code for r in order.results]
+        first = frame.first_valid[0] - order.t0 if sent else None
+        h = env.h_at(order, order.t0 + cycle)
+        if first != 3 or h != cycle - 3:
+            faults.append(f"{name}: first beat in cycle {first} and h {h} at the field, the line was not idle")
+        seen = env.engine_decision(order)
+        due = max(cycle + delay + 1, cycle + 8, g.FIRST_VERDICT + 1)
+        if seen is None or seen != (COMMIT, order.t0 + due):
+            faults.append(f"{name}: engine took {seen and (seen[0], seen[1] - order.t0)}, expected the commit in"
+                          f" cycle {due}")
+        if order.gate.code != g.PASS:
+            faults.append(f"testbench: {name} models {g.VERDICT_NAMES[order.gate.code]}, built to pass")
+        change = (after[0] - before[0], after[1] - before[1])
+        if late:
+            want = [m.FORCED_DEADLINE, m.ABORTED]
+            lasting = (0, 0)
+            shaped = sent and frame.status == ABORTED_FRAME
+            if got == want:
+                forced_cycles.setdefault(offset, set()).add(cycle)
+        else:
+            want = [m.COMMITTED]
+            lasting = (DEADLINE_QUANTITY, price * DEADLINE_QUANTITY)
+            shaped = sent and frame.status == OK and frame.beats == beats_of(length)
+            if got == want:
+                accepted_cycles.setdefault(offset, set()).add(cycle)
+        if got != want:
+            faults.append(f"{name}: results {got}, expected {want}")
+        if not shaped:
+            faults.append(f"{name}: frame {getattr(frame, 'beats', frame)} beats, status"
+                          f" {getattr(frame, 'status', None)}, expected {'tuser' if late else 'complete'}")
+        if change != lasting:
+            faults.append(f"{name}: exposure and used notional changed by {change}, expected {lasting}")
+        env.log(f"{name}: first beat in cycle {first}, h {h}, commit forwarded in cycle"
+                f" {seen and seen[1] - order.t0}, last beat loaded in cycle {last_load}, results {got},"
+                f" exposure change {change}")
+
+    # Report the measured deadlines
+    measured = {}
+    for offset, length, pad in DEADLINE_TEMPLATES:
+        accepted = accepted_cycles.get(offset, set())
+        forced = forced_cycles.get(offset, set())
+        last = max(accepted) if len(accepted) == 1 and len(forced) == 1 and max(accepted) + 1 == min(forced) \
+            else None
+        measured[offset] = last
+        env.log(f"B {offset} (beat {offset // 4}, pad at {pad}, {beats_of(length)} beats): accepted in cycles"
+                f" {sorted(accepted)}, FORCED_DEADLINE in cycles {sorted(forced)}, measured deadline cycle {last},"
+                f" specified {offset // 4 - 2}")
+        if last != offset // 4 - 2:
+            faults.append(f"B {offset}: measured deadline cycle {last}, specified {offset // 4 - 2}")
+    env.log(f"measured late-field deadline cycles by byte offset: {measured}")
+
+    # Expect one undo per forced order, because the gate forwarded every commit
+    forced_count = sum(1 for run in runs if run[4])
+    undos = await env.gread(g.REG_UNDOS)
+    if undos != forced_count:
+        faults.append(f"UNDOS reads {undos}, expected {forced_count}")
+    faults += await env.check_gate_registers(env.counters_from, instruments=(instrument,), sessions=(0,))
+    faults += env.unexpected_verdicts()
+    report(env, faults, "system_field_deadline")
+
+
 @cocotb.test()
 async def random_mix(dut):
     """Random cases, price rewrite chains and strategy decisions under MAC backpressure on every side."""
@@ -1113,7 +1245,7 @@ async def engine_reset_in_traffic(dut):
 BUILDS = {"large": dict(SESSION_WIDTH=6, TEMPLATE_WIDTH=5, RING_WIDTH=13, INSTRUMENT_WIDTH=8),
           "small": dict(SESSION_WIDTH=2, TEMPLATE_WIDTH=3, RING_WIDTH=12, INSTRUMENT_WIDTH=4)}
 TESTS = ("line_rate", "trigger_latency", "verdict_mix", "loss_reorder_duplicate", "late_commit",
-         "undo_meets_verdict", "kill_while_held", "random_mix", "gate_reset_in_traffic",
+         "undo_meets_verdict", "kill_while_held", "field_deadline", "random_mix", "gate_reset_in_traffic",
          "engine_reset_in_traffic")
 # Runs of over two minutes that make test-long takes instead of make test, by build
 LONG = {"loss_reorder_duplicate": {"large"}}
