@@ -184,6 +184,212 @@ Top level
        carrying RCV.NXT), ``time_wait_fin_again`` (a FIN again in
        TIME_WAIT restarts its time)
 
+Risk gate
+---------
+
+The risk gate ``coa_risk_gate`` has a testbench of its own in ``dv/risk``,
+which ``make test`` runs with the others. A strategy model
+(``strategy_model.py``) presents triggers, late fields and decisions, and
+an engine model (``engine_model.py``) answers them as the engine contract
+of the risk gate specification allows: it refuses triggers, forces aborts,
+holds a refusal behind older results, stalls on MAC backpressure and keeps
+at most two accepted orders in flight. Register traffic goes through
+cocotbext-axi. Every test runs on both builds, and the random ones use
+fixed seeds.
+
+Expected values come from the reference model ``dv/risk/model.py``, a
+cycle-stepped model of the gate written from its specification. In every
+cycle the testbench steps the model with the inputs that the gate sees and
+with the register handshakes of that cycle, and compares the results as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Comparison
+   * - ``m_decision_commit``, ``m_decision_abort``
+     - in every cycle
+   * - ``m_verdict_*``
+     - code, session and template in every cycle in which the model fixes
+       them
+   * - ``irq``
+     - one cycle late, against the model's value in that cycle or up to two
+       cycles later, because the specification does not fix how many cycles
+       an event takes to reach its bit
+   * - AXI4-Lite readies
+     - low in every cycle of ``rst`` and in the cycle after it
+   * - Write responses
+     - ``OKAY`` or ``SLVERR`` as the model decodes the address and strobes
+   * - Read data
+     - one of the values that the register held from 3 cycles before the
+       read's address handshake to its data handshake; a counter exactly as
+       counted up to two cycles before the read handshake, and a high word
+       as the half captured by the read of its low word
+
+The model stops the test with an error when the traffic breaks a rule that
+it relies on, for example a trigger handshake while an order is open, a
+trigger during ``engine_rst`` or a descriptor that names an instrument the
+build does not have. ``dv/risk/test_risk_model.py`` checks the model
+itself in plain pytest, against cases worked by hand from the
+specification (forwarding cycles, masked commits, refusals, updates and
+what a verdict sees, refill passes, gives at the burst, ``SETTLED``,
+counters and an engine reset), and runs the testbench's strategy, engine
+and register traffic with the model standing in for the design, so that
+every rule it relies on is kept.
+
+Top level of the gate
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/risk/test_risk_gate.py`` holds these tests. R1 to R5 name the
+findings in the Risk gate section of the design review.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``random_traffic``
+     - 16,000 cycles of random limits, fields, rewrites, decisions,
+       refusals and forced aborts, with host reads, limit and descriptor
+       writes, kills, disables, adjustments and counter clears; more than 50
+       commits and 50 aborts and at least seven failing verdict codes
+   * - ``random_traffic_busy_line``
+     - 12,000 cycles with the MAC ready half the time, frames of 14 to 20
+       beats, 25% refusals, 10% forced aborts, held results, late decisions
+       and touching fields
+   * - ``every_verdict_code``
+     - one directed order for each verdict code 0 to 12, and a
+       ``VERDICT_COUNT`` of at least one for each
+   * - ``rewrite_while_commit_held``
+     - an order committed in cycle 0 with a price out of band: a rewrite
+       in cycle 6 holds the commit to cycle 14, rewrites in cycles 9 and 14
+       come after the failing verdict and the order is aborted with
+       ``PRICE``, and a commit with a rewrite in cycle 12 goes in cycle 20
+   * - ``masked_commit``
+     - a field in cycle 9, the first commit cycle: a price rewrite masks
+       the commit, which goes in cycle 17; an overlapping field and a
+       quantity above the maximum give an abort in cycle 17; a field next to
+       the quantity masks nothing
+   * - ``constant_price_overwrite``
+     - a late field over a constant price in cycles 0, 3 and 7, and a field
+       one byte into a constant quantity, fail with ``FIELD`` (R1)
+   * - ``late_field_in_commit_cycle``
+     - a price rewrite in the commit cycle masks the commit, and the new
+       price decides it in cycle 17: an abort for 5,000,000, a commit for
+       120 (R2)
+   * - ``refusal_after_next_trigger``
+     - a refusal held behind an older result is issued in cycle 4, after
+       the next order's handshake in cycle 3, and finds the refused record;
+       the next order commits with no mismatch (R3)
+   * - ``three_orders_awaiting_results``
+     - 30-beat orders at line rate keep exactly three records and commit
+       more than 80 orders, with no cycle in which an order could have sent
+       a beat and did not (R5)
+   * - ``four_records``
+     - a delayed result, an order on the line, a refused order and a new
+       order hold four records, and every result finds its own
+   * - ``undo_meets_commit``
+     - an undo and a commit add in one cycle: the add is taken first, which
+       a bucket above its lowered burst shows (3 tokens left, not 2)
+   * - ``token_given_back_at_burst``
+     - an undo gives its token to a bucket at its burst, which stays at the
+       burst; three orders then pass and the fourth fails ``RATE``
+   * - ``adjustment_meets_check``
+     - exposure adjustments taken in successive cycles of an order: the
+       order's first verdict sees one taken by cycle 3 and none taken later
+   * - ``latency_target``
+     - 30 orders: the verdict is ready at most 8 cycles after the last
+       checked field, and a strategy abort is forwarded in cycle max(c + 1,
+       4); prints the measured range
+   * - ``table_write_meets_trigger``
+     - a trigger in the cycle of a table write handshake (descriptor valid
+       bit, instrument enable, maximum quantity, buy limit, credit) reads the
+       old entry, and the next order the new one
+   * - ``kill_reaches_held_commit``
+     - a global kill, a disable and a session kill written in about cycle 6
+       while a commit waits for price rewrites end the order with
+       ``DISABLED`` or ``SESSION_KILLED``
+   * - ``rate_refill``
+     - refill at tick increments of 64, 640 and 2,400 (the last faster than
+       one pass per microsecond), and a bucket of 65,535 tokens that holds
+       more than 16 bits
+   * - ``events_and_irq``
+     - every event bit and ``irq`` under two enable masks, cleared by
+       writing 1; a result while the only accepted record is undecided is
+       dropped with ``RESULT_DROP`` and ``MISMATCH`` and the order still
+       commits; a ``COMMITTED`` result for an aborted order sets
+       ``MISMATCH``; codes 7 and 15 count in ``RESULT_OTHER``
+   * - ``settle_and_enable``
+     - orders before ``SETTLED`` are aborted with ``DISABLED`` although the
+       enable bit is set, and triggers restart the count
+   * - ``gate_reset_with_open_order``
+     - a gate reset while the engine holds an open order: the drain ends
+       it, and an order after ``SETTLED`` and the enable passes (R4)
+   * - ``gate_reset_mid_traffic``
+     - three gate resets in random traffic, a trigger, field, decision,
+       result and register request in the first cycle after each, and the
+       gate set up again
+   * - ``engine_reset_mid_traffic``
+     - four engine resets in random traffic with records held, the
+       ``ENGINE_RESET`` event, and an access on every port in the first
+       cycle after each
+   * - ``registers``
+     - reset values, ``ID`` and ``BUILD``, unused bits, reserved addresses,
+       ``SLVERR``, the plain adjustment delta words and the halves of 64-bit
+       values
+
+Units of the gate
+~~~~~~~~~~~~~~~~~
+
+The units with the most state have testbenches of their own in
+``dv/units/risk_*``, run on both builds. Each checks the unit against a
+model in its own folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Unit and model
+     - Tests
+   * - ``risk_track``
+     - ``coa_risk_track`` against ``track_model.py``; a stand-in gives the
+       table, field and check results from a plan per order
+     - ``test_decision_cycles`` (each forwarding rule against cycles worked
+       out by hand), ``test_commit_masked``,
+       ``test_refusal_after_next_trigger``, ``test_reset_drain``,
+       ``test_reset_stale_results``, ``test_stale_result_undecided``,
+       ``test_kill_stops_held_commit``, ``test_no_second_forward``,
+       ``test_three_records_line_rate``, ``test_four_records``,
+       ``test_record_reuse`` (a handshake takes the record freed in its
+       cycle), ``test_engine_reset``, and ``test_random_1`` to ``_3`` with
+       gate and engine resets in mid-traffic
+   * - ``risk_check``
+     - ``coa_risk_fields`` and ``coa_risk_check`` together
+       (``coa_risk_check_tb.v``) against ``risk_check_model.py``
+     - ``byte_orders``, ``overlap_offsets`` (a field at every offset from 4
+       bytes before to 4 bytes after each value), ``each_code`` (every
+       limit at plus and minus one and the order of the checks),
+       ``multiply_extremes``, ``version_and_timing``,
+       ``reset_in_mid_order``, ``random_orders``
+   * - ``risk_store``
+     - ``coa_risk_exposure``, ``coa_risk_rate`` and ``coa_risk_tables``,
+       each against a model in its test file
+     - ``clear_after_reset``, ``random_updates``,
+       ``one_entry_back_to_back`` (saturation at both ends);
+       ``refill_take_give`` (with a tick that outruns the pass),
+       ``give_at_the_burst``; ``triggers_and_host``,
+       ``write_meets_trigger``
+   * - ``risk_regs``
+     - ``coa_risk_regs`` against a register, event, counter and
+       ``SETTLED`` model, with word stores behind its host ports
+     - ``test_reset_values``, ``test_register_access``,
+       ``test_table_access``, ``test_slverr``, ``test_wide_values``,
+       ``test_events_irq``, ``test_counters``, ``test_settled``,
+       ``test_settle_time_wide``, ``test_reset_mid_traffic``
+
+The gate in front of the engine is tested at the system level, below.
+
 System level
 ------------
 
@@ -262,6 +468,16 @@ and RAM testbenches, which have parameters of their own, count for both.
 requires 90% of the line points and 90% of the branch points of ``rtl/``,
 and every cover point below, in each build. It fails when a build has no
 data.
+
+The engine and the risk gate are reported and enforced separately. The
+gate's points are those of the ``rtl/coa_risk_*`` files and the cover
+points of its checkers (``dv/checkers/coa_risk_*``), and the engine's are
+all the others. Each block must reach 90% of its own line points and of
+its own branch points and hit every one of its own cover points, in each
+build, so that a block well above the threshold never hides a shortfall of
+the other. The report prints the figures of each block and build, and
+writes each block's merged points to ``build/coverage/<build>_engine.dat``
+and ``<build>_risk_gate.dat``, which you can pass to ``verilator_coverage``.
 
 The two figures are Verilator 5.052's own point types:
 
@@ -361,3 +577,61 @@ hit each point, and the table names the tests that hit it on purpose.
    * - Caps 64 and 1,518
      - ``cover_cap_64``, ``cover_cap_1518``: a retransmitted frame ends at that cap
      - ``caps_mss_scale``, ``latency_under_retransmission``
+
+The risk gate's cover points are in the cover module
+``dv/checkers/coa_risk_cover.sv``, bound to ``coa_risk_gate``, and in the
+tracker checker. The cover module follows the newest order, the strategy's
+decision and the count of orders awaiting a final result from the gate's
+ports, and reads a few unit ports inside the gate (those of the tracker,
+the store's adjustment take and the rate limiter's give port). Two points
+read registers that no port carries: the commit flop for the masked commit,
+and the bucket and burst that a give lands on in the rate limiter, which
+applies a give in the cycle after the store takes it. The counts of
+records follow the final results seen at the port, so a result that the
+gate drops can only make them lower than the tracker's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cover points
+     - Tests
+   * - Verdict codes
+     - ``cover_verdict_pass`` to ``cover_verdict_strategy_abort``: a verdict with each code 0 to 12
+     - ``every_verdict_code``, ``random_traffic``
+   * - Field rewrite while a commit is held
+     - ``cover_rewrite_while_commit_held``: a touching field while the strategy's commit of an earlier cycle waits to be forwarded
+     - ``rewrite_while_commit_held``, ``kill_reaches_held_commit``, ``late_commit``
+   * - Masked commit (R2)
+     - ``cover_masked_commit``: the commit flop set and a touching field in one cycle
+     - ``masked_commit``, ``late_field_in_commit_cycle``, ``late_commit``
+   * - Refusal after the next handshake (R3)
+     - ``cover_refusal_after_next_trigger``: a refusal for an order older than the newest handshake; ``cover_refusal_after_next`` of the tracker checker: a handshake in cycle 3 of a refused order
+     - ``refusal_after_next_trigger``, ``four_records``, ``test_refusal_after_next_trigger``
+   * - Three orders awaiting results (R5)
+     - ``cover_three_orders_awaiting_results``; ``cover_three_records`` of the tracker checker
+     - ``three_orders_awaiting_results``, ``test_three_records_line_rate``
+   * - Four records
+     - ``cover_four_records`` of the cover module and of the tracker checker
+     - ``four_records``, ``test_four_records``
+   * - Result dropped at an undecided record
+     - ``cover_result_drop_at_undecided``: ``RESULT_DROP`` and ``MISMATCH`` from one result
+     - ``events_and_irq``
+   * - Undo meets a commit add
+     - ``cover_undo_meets_commit_add``: an undo and a commit add presented to the store in one cycle
+     - ``undo_meets_commit``
+   * - Adjustment meets a check
+     - ``cover_adjustment_meets_check``: the store takes an adjustment while an order is open, from its cycle 2 until its decision is forwarded
+     - ``adjustment_meets_check``
+   * - Token given back at the burst
+     - ``cover_give_at_burst``: a give lands on a bucket at 256 x burst
+     - ``token_given_back_at_burst``
+   * - Kill stops a held commit
+     - ``cover_kill_stops_held_commit``: the gate disabled or killed for the order's session while a commit is held after the trigger-time checks passed, and the abort in the next cycle; ``cover_stop_abort`` and ``cover_kill_meets_commit`` of the tracker checker
+     - ``kill_reaches_held_commit``, ``test_kill_stops_held_commit``
+   * - Drain after a gate reset (R4)
+     - ``cover_drain_after_reset``: an abort presented during the drain; ``cover_drain_abort`` of the tracker checker
+     - ``gate_reset_with_open_order``, ``gate_reset_mid_traffic``, ``test_reset_drain``
+   * - Engine reset with records held
+     - ``cover_engine_reset_with_records``: ``engine_rst`` while an order awaits its final result
+     - ``engine_reset_mid_traffic``, ``engine_reset_in_traffic``

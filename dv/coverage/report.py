@@ -14,8 +14,7 @@ EXCLUSIONS = Path(__file__).with_name("exclusions.txt")
 BUILDS = ("large", "small")
 THRESHOLD = 90.0
 GATE_PREFIXES = ("rtl/coa_risk_", "dv/checkers/coa_risk_")
-# The gate's figures are printed but not yet enforced, because its coverage closure has not been done
-ENFORCED = {"engine": True, "risk gate": False}
+ENFORCED = {"engine": True, "risk gate": True}
 KEY_FIELD = re.compile(r"\x01([^\x02]+)\x02([^\x01]*)")
 
 
@@ -199,8 +198,7 @@ def main():
             if ENFORCED[block]:
                 failures += found
             elif found:
-                print(f"coverage: {build} {block}: {len(found)} shortfalls reported, not enforced until its "
-                      "coverage closure")
+                print(f"coverage: {build} {block}: {len(found)} shortfalls reported, not enforced")
 
         # Annotate the sources to show the unhit lines
         subprocess.run(["verilator_coverage", "--annotate", str(data / f"annotate_{build}"), str(merged)],
