@@ -1,14 +1,25 @@
-# Coari-TOE
+# Coari-TOE and the Coari risk gate
 
-The Coari-TOE is a 10 Gb/s order-entry TCP engine in Verilog-2005 for up to
+This repository holds two blocks in Verilog-2005 for a trading firm's
+network card, each usable alone: the Coari-TOE order-entry TCP engine and
+the Coari risk gate, which checks every order against pre-trade limits
+before the engine may commit it.
+
+The Coari-TOE is a 10 Gb/s order-entry TCP engine for up to
 64 exchange sessions on one 10GBASE-R port. A trigger starts an order frame
 from a message template 3 cycles later, while its price and size are still
 being written as late fields, and the frame can be withdrawn up to its last
 beat. An aborted frame ends with the AXI4-Stream error flag set, so the MAC
 poisons its FCS, and it never consumes sequence space.
 
-This is release 1.0. Every feature below is built, wired into the top level
-and tested there, and the known issues at the end list what is left.
+The engine is at release 1.0. Every feature below is built, wired into the
+top level and tested there, and the known issues at the end list what is
+left. The risk gate is built and tested at its own top level and in front
+of the engine. Its coverage, proofs, mutants, synthesis and gate-level run
+are given under its results, and its layout has not been run, so it has
+no release yet.
+
+## Coari-TOE
 
 ```
                       +-------------------+
@@ -31,7 +42,7 @@ and tested there, and the known issues at the end list what is left.
              +---------+   +----------------+
 ```
 
-## Features
+### Features
 
 - One clock of 322.265625 MHz, the 10GBASE-R word rate at 32 bits, and one
   synchronous reset.
@@ -91,6 +102,71 @@ contracts, `doc/design_review.rst` the review findings and their covers,
 `doc/test_plan.rst` the tests and cover points and `doc/mutants.rst` the
 mutant table.
 Software uses `sw/coa_toe_regs.h`.
+
+## Coari risk gate
+
+The gate `coa_risk_gate` sits on the decision path of any order engine
+that keeps the engine contract of its specification. The strategy's
+trigger and late-field buses go to the engine and to the gate alike, and
+the gate only observes them, so it adds no cycle to the trigger latency
+or to a late-field deadline. The strategy's commit and abort go to the
+gate, which forwards exactly one decision per accepted order to the
+engine, and a commit only when the order passes every check for the
+field values the engine will send.
+
+```
+                 trigger, late fields
+   strategy -------+--------------------------------> engine
+      |            |                                   |  ^
+      | commit,    v                                   |  |
+      | abort  +---------------+   commit, abort       |  |
+      +------->| coa_risk_gate |-----------------------+--+
+   verdicts <--|  tracker      |<-- results, ready ----+
+               |  fields,check |
+               |  exposure     |
+               |  rate, tables |<-- AXI4-Lite
+               +---------------+--> irq
+```
+
+### Features
+
+- One clock with the engine, its own synchronous reset, and the engine's
+  reset observed. Large build (64 sessions, 32 templates, 256
+  instruments) and small build (4, 8, 16), selected by
+  `rtl/coa_risk_gate_large.f` and `rtl/coa_risk_gate_small.f`.
+- Eleven checks in a fixed order: gate disabled or killed, session
+  killed, no descriptor, instrument blocked, rate, field, quantity, price
+  band, order notional (a pipelined 32 x 32 multiply), open position per
+  instrument and side, and session credit. Sums are wide enough that no
+  overflow turns a failure into a pass.
+- Price and quantity from late fields at each descriptor's offsets or from
+  its constants, in either byte order. A field that touches a checked
+  value without supplying it fails the order, and a field on a checked
+  value in the commit's cycle masks the commit until the new value is
+  checked.
+- A new evaluation every cycle, tagged with its field version. The
+  verdict is ready at most 8 cycles after the last checked field, and a
+  strategy abort is forwarded in the next cycle. No decision is forwarded
+  before cycle 4, so the engine's trigger ready in cycle 3 tells a refused
+  order from an accepted one.
+- A tracker with a record for every order whose final result is
+  outstanding (four, asserted), matching results in trigger order and
+  undoing the exposure, used notional and token of a forwarded commit
+  whose order did not commit.
+- Exposure per instrument and side and used notional per session in 1R1W
+  RAMs behind a read-modify-write pipeline with forwarding, with signed
+  adjustments from software that are never lost against commits and
+  undos. A token bucket per session refilled from a fractional 1 us tick.
+- Global and per-session kills that also stop a commit the gate holds,
+  counters per verdict and per engine result class, sticky events and a
+  level interrupt. After its own reset the gate fails closed, drains an
+  order that the engine still holds open, and tells software when results
+  from before the reset are over (`SETTLED`).
+
+The specification is `doc/risk_gate.rst`, and `doc/risk_gate_units.rst`
+gives the unit contracts. The gate's review findings are in
+`doc/design_review.rst`, its tests in `doc/test_plan.rst` and its proofs
+in `doc/formal.rst`. Software uses `sw/coa_risk_gate_regs.h`.
 
 ## Building and testing
 
