@@ -9,7 +9,8 @@ BUILDS  := large small
 JOBS    ?= $(shell nproc)
 SYNTH_JOBS ?= 3
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab model synth pnr gate mutants formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab model synth synth-gate pnr gate gate-toe gate-risk mutants \
+        formal clean
 
 all: lint elab test coverage mutants
 
@@ -97,20 +98,32 @@ formal-%:
 	@TMPDIR=/tmp sby -f -j 3 --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
 	  || { echo "formal: $* failed, see $(BUILD)/formal/$*.log"; grep -h "summary:" $(BUILD)/formal/$*.log; exit 1; }
 
-# Synthesize and time every unit of the large build, a few at a time on a shared machine
+# Synthesize and time every unit of the large builds of the engine and the risk gate, a few at a
+# time on a shared machine
 synth:
 	$(MAKE) -C syn -j$(SYNTH_JOBS) synth
+
+synth-gate:
+	$(MAKE) -C syn -j$(SYNTH_JOBS) synth-gate
 
 pnr:
 	$(MAKE) -C syn pnr
 
-# Synthesize the small build and run its netlist in Icarus with the ASAP7 cell models
-GATE_BUILD  := $(abspath $(BUILD))/gate
-GATE_PARAMS := SESSION_WIDTH=2 TEMPLATE_WIDTH=3 RING_WIDTH=12
+# Synthesize the small builds and run their netlists in Icarus with the ASAP7 cell models, the risk
+# gate's in front of the engine's RTL
+GATE_BUILD       := $(abspath $(BUILD))/gate
+GATE_PARAMS      := SESSION_WIDTH=2 TEMPLATE_WIDTH=3 RING_WIDTH=12
+GATE_RISK_PARAMS := SESSION_WIDTH=2 TEMPLATE_WIDTH=3 INSTRUMENT_WIDTH=4
 
-gate:
+gate: gate-toe gate-risk
+
+gate-toe:
 	$(MAKE) -C syn netlist BUILD=$(GATE_BUILD) PARAMS="$(GATE_PARAMS)"
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py $(GATE_BUILD)/coa_toe/netlist.v
+
+gate-risk:
+	$(MAKE) -C syn netlist BUILD=$(GATE_BUILD) TOP=coa_risk_gate PARAMS="$(GATE_RISK_PARAMS)"
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py --top coa_risk_gate $(GATE_BUILD)/coa_risk_gate/netlist.v
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py

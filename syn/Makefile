@@ -28,18 +28,30 @@ PARAMS_OF_coa_timer_wheel    := SESSION_WIDTH
 PARAMS_OF_coa_tx_arbiter     := SESSION_WIDTH
 PARAMS_OF_coa_rx_parser      := SESSION_WIDTH RING_WIDTH
 PARAMS_OF_coa_ctrl           := SESSION_WIDTH TEMPLATE_WIDTH RING_WIDTH
-LARGE_SESSION_WIDTH  := 6
-LARGE_TEMPLATE_WIDTH := 5
-LARGE_RING_WIDTH     := 13
-SMALL_SESSION_WIDTH  := 2
-SMALL_TEMPLATE_WIDTH := 3
-SMALL_RING_WIDTH     := 12
+PARAMS_OF_coa_risk_gate      := SESSION_WIDTH TEMPLATE_WIDTH INSTRUMENT_WIDTH
+PARAMS_OF_coa_risk_regs      := SESSION_WIDTH TEMPLATE_WIDTH INSTRUMENT_WIDTH
+PARAMS_OF_coa_risk_tables    := SESSION_WIDTH TEMPLATE_WIDTH INSTRUMENT_WIDTH
+PARAMS_OF_coa_risk_exposure  := SESSION_WIDTH INSTRUMENT_WIDTH
+PARAMS_OF_coa_risk_check     := SESSION_WIDTH
+PARAMS_OF_coa_risk_rate      := SESSION_WIDTH
+PARAMS_OF_coa_risk_track     := SESSION_WIDTH TEMPLATE_WIDTH INSTRUMENT_WIDTH
+PARAMS_OF_coa_risk_fields    :=
+LARGE_SESSION_WIDTH    := 6
+LARGE_TEMPLATE_WIDTH   := 5
+LARGE_RING_WIDTH       := 13
+LARGE_INSTRUMENT_WIDTH := 8
+SMALL_SESSION_WIDTH    := 2
+SMALL_TEMPLATE_WIDTH   := 3
+SMALL_RING_WIDTH       := 12
+SMALL_INSTRUMENT_WIDTH := 4
 large_params = $(foreach param,$(PARAMS_OF_$(1)),$(param)=$(LARGE_$(param)))
 small_params = $(foreach param,$(PARAMS_OF_$(1)),$(param) $(SMALL_$(param)))
 
-# Units of the large build, longest run first
+# Units of the large builds of the engine and the risk gate, longest run first
 UNITS       ?= coa_session_table coa_rtx coa_ctrl coa_launch coa_template_store coa_timer_wheel \
                coa_rx_parser coa_tx_arbiter
+GATE_UNITS  ?= coa_risk_rate coa_risk_tables coa_risk_exposure coa_risk_regs coa_risk_check \
+               coa_risk_track coa_risk_fields
 LARGE_BUILD := $(BUILD)/large
 # Fail a recipe when any command of a pipe fails
 SHELL       := /bin/bash
@@ -64,12 +76,17 @@ define sta_run
 	@test -s $(2)/report.txt
 endef
 
-.PHONY: synth netlist timing pnr clean
+.PHONY: synth synth-toe synth-gate netlist timing pnr clean
 
-# Time every unit of the large build, then the units joined by the top to time the paths
-# between them
-synth: $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt) $(LARGE_BUILD)/coa_toe/report.txt
+# Time every unit of the large builds of the engine and the risk gate, then the units of each
+# joined by its top to time the paths between them
+synth: synth-toe synth-gate
+
+synth-toe: $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt) $(LARGE_BUILD)/coa_toe/report.txt
 	python3 synth_summary.py $(LARGE_BUILD) $(UNITS) coa_toe | tee $(LARGE_BUILD)/summary.txt
+
+synth-gate: $(foreach unit,$(GATE_UNITS),$(LARGE_BUILD)/$(unit)/report.txt) $(LARGE_BUILD)/coa_risk_gate/report.txt
+	python3 synth_summary.py $(LARGE_BUILD) $(GATE_UNITS) coa_risk_gate | tee $(LARGE_BUILD)/risk_gate_summary.txt
 
 # Unpack the compressed cell libraries once
 $(BUILD)/lib/%.lib: $(LIB_DIR)/%.lib.gz
@@ -89,6 +106,13 @@ $(LARGE_BUILD)/coa_toe/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl
 $(LARGE_BUILD)/coa_toe/report.txt: $(LARGE_BUILD)/coa_toe/netlist.v \
     $(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/report.txt) sta.tcl $(SDC)
 	$(call sta_run,coa_toe,$(LARGE_BUILD)/coa_toe,$(foreach unit,$(UNITS),$(LARGE_BUILD)/$(unit)/buffered.v))
+
+$(LARGE_BUILD)/coa_risk_gate/netlist.v: $(SOURCES) $(CELL_LIBS) synth.tcl
+	$(call yosys_run,coa_risk_gate,$(call large_params,coa_risk_gate),$(LARGE_BUILD)/coa_risk_gate,$(GATE_UNITS))
+
+$(LARGE_BUILD)/coa_risk_gate/report.txt: $(LARGE_BUILD)/coa_risk_gate/netlist.v \
+    $(foreach unit,$(GATE_UNITS),$(LARGE_BUILD)/$(unit)/report.txt) sta.tcl $(SDC)
+	$(call sta_run,coa_risk_gate,$(LARGE_BUILD)/coa_risk_gate,$(foreach unit,$(GATE_UNITS),$(LARGE_BUILD)/$(unit)/buffered.v))
 
 # One top with any parameters, for gate-level simulation and quick looks
 netlist: $(OUT)/netlist.v

@@ -37,21 +37,38 @@ puts "synth: reading $top"
 read_slang --keep-hierarchy --top $top -I../rtl {*}$params {*}$blackboxes {*}$::env(SOURCES)
 hierarchy -check -top $top
 
-# Write the wiring between the units alone, without the instance parameters that OpenSTA cannot read
+# Size mapped logic for a buffer driving a flop-input load
+set constraints [open $out/abc.constr w]
+puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constraints "set_load 3.9"
+close $constraints
+
+# Write the wiring between the units alone, without the instance parameters that OpenSTA cannot read.
+# Flops and gates of the top itself are mapped like those of a unit.
 if {[llength $blackboxes] > 0} {
+    set units {}
+    foreach unit $::env(BLACKBOX) {
+        lappend units t:$unit
+    }
     yosys proc
-    tee -q -o $out/instances.il dump t:*
+    tee -q -o $out/instances.il dump {*}$units
     set dump [open $out/instances.il]
     foreach name [lsort -unique [regexp -all -inline -line {^\s*parameter \\(\S+)} [read $dump]]] {
         if {![string match "*parameter*" $name]} {
-            setparam -unset $name t:*
+            setparam -unset $name {*}$units
         }
     }
     close $dump
     opt_clean -purge
+    techmap
+    opt -fast
+    dfflibmap {*}$liberty {*}$dont_use
+    abc -D 3103 -constr $out/abc.constr {*}$liberty {*}$dont_use
+    opt_clean -purge
     hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
     setundef -zero
     check -assert
+    tee -q -o $out/cells.txt stat {*}$liberty
     write_verilog -noattr -noexpr $out/netlist.v
     puts "synth: wiring of $top written to $out/netlist.v"
     exit
@@ -69,12 +86,8 @@ puts "synth: generic synthesis"
 synth -flatten -noshare -top $top
 opt_clean -purge
 
-# Map flops and logic to the slow-corner RVT cells, buffering against a flop-input load
+# Map flops and logic to the slow-corner RVT cells
 puts "synth: mapping to ASAP7"
-set constraints [open $out/abc.constr w]
-puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
-puts $constraints "set_load 3.9"
-close $constraints
 dfflibmap {*}$liberty {*}$dont_use
 abc -D 3103 -constr $out/abc.constr {*}$liberty {*}$dont_use
 opt_clean -purge

@@ -6,18 +6,16 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from gate_checks import reset_from_x as check_reset_from_x
+from gate_checks import unknown_outputs
 from tb import model as m
 from tb.env import ABORT, COMMIT, TopEnv, beats_of
-from tb.mac import CLOCK_PERIOD_PS
 
 SEED = int(os.environ.get("COA_SEED", "11"))
-RESET_CYCLES = 8
-CHECK_CYCLES = int(os.environ.get("COA_GATE_CHECK_CYCLES", "600"))
 
 CONTROL_OUTPUTS = (
     "m_axis_tx_tvalid", "m_axis_tx_tlast", "m_axis_tx_tuser",
@@ -35,44 +33,13 @@ IDLE_INPUTS = (
     "s_axil_araddr", "s_axil_arvalid", "s_axil_rready",
 )
 
-
-def unknown_outputs(dut):
-    """Return the control outputs whose value is not a plain 0 or 1."""
-    return [name for name in CONTROL_OUTPUTS if not getattr(dut, name).value.is_resolvable]
+SINKS = ("m_axis_tx_tready", "m_axis_host_tready", "s_axil_bready", "s_axil_rready")
 
 
 @cocotb.test()
 async def reset_from_x(dut):
     """From an all-X start, every control output is 0 or 1 in every cycle after reset ends."""
-    # Drive the inputs idle, leave every flop and RAM word at X
-    for name in IDLE_INPUTS:
-        getattr(dut, name).value = 0
-    dut.rst.value = 1
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", period_high=CLOCK_PERIOD_PS // 2)
-                      .start(start_high=False))
-    for _ in range(RESET_CYCLES):
-        await FallingEdge(dut.clk)
-    before = unknown_outputs(dut)
-    dut._log.info(f"unknown control outputs in the last reset cycle: {before or 'none'}")
-
-    # Release reset, then check every cycle with the sinks ready
-    dut.rst.value = 0
-    faults = []
-    for cycle in range(CHECK_CYCLES):
-        await FallingEdge(dut.clk)
-        if cycle == 1:
-            dut.m_axis_tx_tready.value = 1
-            dut.m_axis_host_tready.value = 1
-            dut.s_axil_bready.value = 1
-            dut.s_axil_rready.value = 1
-        unknown = unknown_outputs(dut)
-        if unknown:
-            faults.append((cycle, unknown))
-    for cycle, unknown in faults[:10]:
-        dut._log.info(f"cycle {cycle} after reset: X or Z on {', '.join(unknown)}")
-    dut._log.info(f"checked {len(CONTROL_OUTPUTS)} control outputs for {CHECK_CYCLES} cycles after reset,"
-                  f" {len(faults)} cycles with an unknown value")
-    assert not faults, f"{len(faults)} cycles with X or Z on a control output, first in cycle {faults[0][0]}"
+    await check_reset_from_x(dut, ("rst",), IDLE_INPUTS, CONTROL_OUTPUTS, SINKS)
 
 
 @cocotb.test()
@@ -80,7 +47,7 @@ async def two_session_orders(dut):
     """Orders on two sessions, one committed and one aborted, checked against the model and tshark."""
     env = TopEnv(dut, seed=SEED)
     watch = []
-    env.monitors.append(lambda cycle: watch.append(cycle) if unknown_outputs(dut) else None)
+    env.monitors.append(lambda cycle: watch.append(cycle) if unknown_outputs(dut, CONTROL_OUTPUTS) else None)
     await env.start()
     await env.configure()
     for session in (0, 1):

@@ -7,6 +7,7 @@ import re
 import shutil
 import sys
 import time
+from dataclasses import dataclass, field
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -14,11 +15,37 @@ from cocotb_tools.runner import get_results, get_runner
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
 ROOT = DV.parent
+sys.path.insert(0, str(DV))
+
+from sim import RTL, file_list  # noqa: E402
+
 FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
 CELL_DIR = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
-TOP = "coa_toe"
-WRAPPER = "coa_toe_gate"
-TESTS = ("reset_from_x", "two_session_orders")
+SMALL_ENV = {"COA_RING_WIDTH": "12", "COA_BUILD_SIZE": "small"}
+
+
+@dataclass(frozen=True)
+class Design:
+    """One gate-level run: the netlist's top, its port wrapper and what is simulated around it."""
+
+    top: str
+    ports: str
+    toplevel: str
+    test_module: str
+    tests: tuple
+    rtl: tuple = ()
+    sources: tuple = ()
+    env: dict = field(default_factory=dict)
+
+
+DESIGNS = {
+    "coa_toe": Design(top="coa_toe", ports="coa_toe_gate", toplevel="coa_toe_gate", test_module="gate_top",
+                      tests=("reset_from_x", "two_session_orders"), env=SMALL_ENV),
+    "coa_risk_gate": Design(top="coa_risk_gate", ports="coa_risk_gate_ports", toplevel="coa_risk_system_gate",
+                            test_module="gate_risk", tests=("reset_from_x", "gate_orders"), rtl=("coa_toe",),
+                            sources=(HERE / "coa_risk_system_gate.v",),
+                            env={**SMALL_ENV, "COA_INSTRUMENT_WIDTH": "4"}),
+}
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):0\]\s+)?(\\\S+|\w+)\s*;")
 BIT = re.compile(r"^\\?(\w+)\[(\d+)\]$")
 
@@ -28,14 +55,14 @@ def fail(message):
     sys.exit(1)
 
 
-def netlist_ports(netlist):
+def netlist_ports(netlist, top):
     """Return the ports of the netlist's top module as (direction, name, width), in file order."""
     ports = []
     inside = False
     with open(netlist) as text:
         for line in text:
             if line.startswith("module "):
-                inside = line.split()[1].split("(")[0] == TOP
+                inside = line.split()[1].split("(")[0] == top
                 continue
             if inside:
                 if line.startswith("endmodule"):
@@ -45,13 +72,13 @@ def netlist_ports(netlist):
                     width = int(match.group(2)) + 1 if match.group(2) else 0
                     ports.append((match.group(1), match.group(3), width))
     if not ports:
-        fail(f"no ports of module {TOP} found in {netlist}")
+        fail(f"no ports of module {top} found in {netlist}")
     return ports
 
 
-def write_wrapper(netlist, path):
+def write_wrapper(netlist, path, top, wrapper):
     """Write a wrapper with the RTL's vector ports around the netlist's ports, bus or split into bits."""
-    ports = netlist_ports(netlist)
+    ports = netlist_ports(netlist, top)
     widths = {}
     directions = {}
     order = []
@@ -66,10 +93,10 @@ def write_wrapper(netlist, path):
             widths[base] = max(widths[base], index + 1)
 
     # Declare the vector ports, then connect each netlist port by name
-    lines = [f"// Vector ports around the bit ports of {netlist.name}", "", f"module {WRAPPER} ("]
+    lines = [f"// Vector ports around the bit ports of {netlist.name}", "", f"module {wrapper} ("]
     lines.append(",\n".join(f"    {directions[b]} wire {f'[{widths[b] - 1}:0] ' if widths[b] else ''}{b}"
                             for b in order))
-    lines += [");", "", f"    {TOP} u_netlist ("]
+    lines += [");", "", f"    {top} u_netlist ("]
     connections = []
     for _, name, _ in ports:
         match = BIT.match(name)
@@ -84,8 +111,10 @@ def write_wrapper(netlist, path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist", type=Path)
+    parser.add_argument("--top", choices=sorted(DESIGNS), default="coa_toe")
     parser.add_argument("--build", type=Path, default=None)
     args = parser.parse_args()
+    design = DESIGNS[args.top]
     netlist = args.netlist.resolve()
     build = (args.build or netlist.parent / "sim").resolve()
 
@@ -102,35 +131,38 @@ def main():
     macros = sorted((DV / "models").glob("*.v"))
     if not macros:
         fail("macro models missing in dv/models")
+    rtl = [path for name in design.rtl for path in file_list(name)]
 
     build.mkdir(parents=True, exist_ok=True)
-    wrapper = build / f"{WRAPPER}.v"
-    write_wrapper(netlist, wrapper)
+    wrapper = build / f"{design.ports}.v"
+    write_wrapper(netlist, wrapper, design.top, design.ports)
     pcap_dir = build / "pcap"
     pcap_dir.mkdir(exist_ok=True)
 
     # Compile once, then run each test in its own simulation so that both start from X
     runner = get_runner("icarus")
     start = time.monotonic()
-    print(f"gate: compiling {netlist} with {len(cells)} cell model files", flush=True)
+    print(f"gate: compiling {netlist} with {len(cells)} cell model files"
+          f"{f' and the RTL of {len(rtl)} files' if rtl else ''}", flush=True)
     runner.build(
-        sources=[str(s) for s in [netlist, wrapper, empty, *cells, *macros]],
-        hdl_toplevel=WRAPPER,
+        sources=[str(s) for s in [netlist, wrapper, *design.sources, *rtl, empty, *cells, *macros]],
+        hdl_toplevel=design.toplevel,
+        includes=[str(RTL)],
         build_dir=str(build),
         timescale=("1ns", "1ps"),
     )
     print(f"gate: compiled in {time.monotonic() - start:.0f} s", flush=True)
     passed = failed = 0
-    for test in TESTS:
+    for test in design.tests:
         begin = time.monotonic()
         print(f"gate: running {test}", flush=True)
         results = runner.test(
-            hdl_toplevel=WRAPPER,
-            test_module="gate_top",
+            hdl_toplevel=design.toplevel,
+            test_module=design.test_module,
             test_dir=str(HERE),
             build_dir=str(build),
             testcase=test,
-            extra_env={"COA_RING_WIDTH": "12", "COA_BUILD_SIZE": "small", "COA_PCAP_DIR": str(pcap_dir)},
+            extra_env={**design.env, "COA_PCAP_DIR": str(pcap_dir)},
             results_xml=str(build / f"{test}.results.xml"),
         )
         total, failures = get_results(results)

@@ -1,4 +1,4 @@
-# Coari-TOE clock and port constraints
+# Clock and port constraints of the engine and the risk gate
 
 set period 3103
 create_clock -name clk -period $period [get_ports clk]
@@ -13,7 +13,7 @@ set outputs [all_outputs]
 # look one tree insertion delay short of hold.
 set reference [lindex [all_registers -clock_pins] 0]
 
-# Inputs come from flops of the MAC, the strategy and the host logic
+# Inputs come from flops of the MAC, the strategy, the host logic and, at the gate, the engine
 set_input_delay -max [expr {$period * 0.20}] -clock clk -reference_pin $reference $inputs
 set_input_delay -min [expr {$period * 0.02}] -clock clk -reference_pin $reference $inputs
 
@@ -21,7 +21,8 @@ set_input_delay -min [expr {$period * 0.02}] -clock clk -reference_pin $referenc
 set_output_delay -max [expr {$period * 0.20}] -clock clk -reference_pin $reference $outputs
 set_output_delay -min [expr {-$period * 0.02}] -clock clk -reference_pin $reference $outputs
 
-# The trigger session and template address the descriptor SRAM in the handshake cycle
+# The trigger session and template address a descriptor SRAM in the handshake cycle, in the engine
+# and in the gate alike
 set trigger [get_ports -quiet {s_trig_session* s_trig_template*}]
 if {[llength $trigger] > 0} {
     set_input_delay -max [expr {$period * 0.50}] -clock clk -reference_pin $reference $trigger

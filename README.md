@@ -136,7 +136,10 @@ Outside CI:
   the buffered units joined by the top-level wiring, so that paths from one
   unit through another are timed whole, and writes the table in
   `build/synth/large/summary.txt`. It fails when a unit's report is missing
-  or cannot be read.
+  or cannot be read. It does the same for the units of the risk gate's
+  large build and their top (`build/synth/large/risk_gate_summary.txt`),
+  which `make synth-gate` runs alone. Flops and gates of a top itself are
+  mapped and timed with the units.
 - `make pnr` takes each unit of the small build through the stock OpenROAD
   flow (`syn/pnr/config.mk`, one SDC with separate minimum and maximum
   delays on every port, timing at the WC and BC corners), because the small
@@ -152,7 +155,16 @@ Outside CI:
   (`FLOW_HOME`) and the macro models in `dv/models`. It runs a reset from
   X, after which every valid, ready, last and user bit and `irq` must be 0
   or 1 in every cycle, and orders on two sessions (one committed, one
-  aborted) through the top-level environment and tshark.
+  aborted) through the top-level environment and tshark. It then runs
+  `make gate-risk`, which synthesizes the risk gate's small build and
+  simulates its netlist in front of the engine's RTL
+  (`dv/gate/coa_risk_system_gate.v`). After a reset from X the gate's
+  decision, verdict valid, AXI4-Lite valid and ready outputs and `irq`
+  must be 0 or 1 in every cycle. The gate is then configured through its
+  AXI4-Lite port, enabled once `SETTLED`, and takes five orders on two
+  sessions, one of them failing the price check, checked against the
+  gate's reference model, the engine's environment and tshark. The
+  engine's checkers are left out, because Icarus does not run them.
 
 ## Measured results
 
@@ -180,6 +192,7 @@ again on the renamed code and pass.
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +355.6 ps in the timer wheel alone and +532.5 ps with the units joined (table below) | `make synth` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | seven of eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC (worst setup +667 ps in launch at WC, worst hold +0.1 ps in the receive parser at BC); the template store did not finish detailed routing (known issue 1, table below) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,799 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 159 s of simulation after synthesis, 5 min 11 s in all | `make gate` |
+| Risk gate netlist started from X | every control output known after reset, one top-level test passes | small build, 72,939 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 190 s of simulation after synthesis, 4 min 44 s in all | `make gate-risk` |
 | Coverage of `rtl/` | 90% of lines and branches, every cover point of the test plan | large: lines 814/818 (99.5%), branches 1,359/1,370 (99.2%); small: lines 815/818 (99.6%), branches 1,359/1,370 (99.2%); 75 of 75 cover points in each build; no exclusion | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
@@ -217,6 +230,25 @@ The run took about 85 minutes on 8 cores shared with the layout runs.
 refusal turn was added to the launch and the arbiter, from the same
 synthesis script and SDC, and the other units' results were kept because
 their RTL did not change.
+
+### Risk gate clock per unit
+
+`make synth-gate` on the risk gate's large build (64 sessions, 32
+templates, 256 instruments), with the same flow, SDC and period. The
+trigger session and template have the half-period input budget of the
+engine, because they address the descriptor SRAM in the handshake cycle.
+The run took 3 min 38 s with `SYNTH_JOBS=2`.
+
+| Unit | Cells | Buffered | Flops | Macros | Worst slack (ps) | Worst endpoint |
+|---|---|---|---|---|---|---|
+| `coa_risk_rate` | 30,248 | 35,665 | 3,752 | 0 | +433.2 | session tokens (`tokens_reg`) |
+| `coa_risk_tables` | 34,980 | 39,739 | 6,574 | 10 | +802.6 | trigger to descriptor valid bit (`desc_valid_reg`) |
+| `coa_risk_exposure` | 27,892 | 31,858 | 5,354 | 4 | +209.6 | forwarded used notional through the saturating add to the host read data (`host_rdata_reg`) |
+| `coa_risk_regs` | 6,407 | 8,101 | 1,259 | 0 | +2,010.6 | a counter's top bit (`u_counters`) |
+| `coa_risk_check` | 8,574 | 10,020 | 1,180 | 0 | +1,213.7 | multiplier partial product (`u_multiply.low_high_reg`) |
+| `coa_risk_track` | 4,513 | 5,444 | 846 | 0 | +1,447.0 | record session (`session_reg`) |
+| `coa_risk_fields` | 1,345 | 1,675 | 174 | 0 | +1,414.5 | field touch output (`field_touch`) |
+| `coa_risk_gate`, units joined | 132,523 (buffered) | | 19,146 | 14 | +209.6 | the exposure store's host read data |
 
 ### Layout per unit
 
@@ -308,6 +340,8 @@ as the specification does.
 14. The gate-level run covers its two tests only. Retransmission, timers,
     received payload and counters are not simulated at gate level, and
     `tdata` and `tkeep` of both streams are X while their valid is low.
+    The risk gate's small build keeps every memory in flops, so its
+    gate-level run simulates no macro, and the engine beside it is RTL.
 15. Mutant M08 was removed because it did not build. The old text of M23
     stands more than once in its file, so the runner finds it by its line
     number only. Mutant results are in `doc/mutants.rst`.
