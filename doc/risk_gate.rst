@@ -130,7 +130,10 @@ after its flop:
 
 * ``m_decision_commit`` is the commit flop with a same-cycle late field
   on a checked value masked out. It depends combinationally on
-  ``s_field_valid`` and ``s_field_offset``.
+  ``s_field_valid`` and ``s_field_offset``, and structurally also on
+  ``s_trig_valid`` and ``s_trig_ready``, a path that is never sensitized
+  because the engine's trigger ready is low while the gate holds a
+  commit.
 * ``m_decision_abort`` is the abort flop or, during the drain after the
   gate's reset, the inverse of ``s_trig_ready``. It depends
   combinationally on ``s_trig_ready``.
