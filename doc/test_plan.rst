@@ -193,8 +193,9 @@ resets, passes the strategy's decisions through the gate, and shows the
 decision strobes that the engine took in the previous cycle. The tests reuse
 the top-level environment, peer model and tshark check, check every order on
 the engine side with the decision the engine took, and check the gate's
-forwarded decisions, verdicts, counters, exposures and used notional against
-an expectation written from the risk gate specification
+forwarded decisions, verdicts, counters, the ``RESULT_DROP`` and
+``MISMATCH`` events, exposures and used notional against an expectation
+written from the risk gate specification
 (``dv/system/gate_model.py``, with its own plain pytest cases in
 ``test_gate_model.py``). Each test runs on both builds, and
 ``loss_reorder_duplicate`` runs on the large build under ``make test-long``.
@@ -215,7 +216,8 @@ an expectation written from the risk gate specification
      - passing and failing orders on every session with every verdict
        code (disabled, kills, descriptors, instruments, tokens, fields,
        limits, 64-bit notional, position and credit), refusals met by a
-       trigger in their cycle 3, and engine forced aborts; only passing
+       trigger in their cycle 3, a strategy decision in the cycle of a
+       cycle-4 abort, and engine forced aborts; only passing
        orders reach the peer, every failed one ends with ``tuser``
    * - ``loss_reorder_duplicate``
      - orders committed through the gate reach the peer byte-exact under
@@ -233,8 +235,10 @@ an expectation written from the risk gate specification
        large, with retriggers in the cycle of a refusal
    * - ``kill_while_held``
      - a global kill, a session kill or a disable written while a commit
-       waits for a rewritten price, on both sides of the first evaluation
-       that sees it
+       waits for a rewritten price stops it in the cycle after the first
+       killed cycle, up to the cycle in which the commit would go out, and
+       a kill cleared before the strategy commits fails the commits that
+       meet the verdicts of the evaluations that saw it
    * - ``field_deadline``
      - a checked price at five byte offsets B, up to beat 73 of a 256-byte
        pad-mode template, presented in cycle floor(B / 4) - 2 on an idle

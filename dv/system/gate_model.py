@@ -263,7 +263,7 @@ class GateModel:
         self.verdict_counts = [0] * VERDICT_CODES
 
     def set_control(self, cycle, enable=None, kill=None, session_kill=None):
-        """Change the enable, global kill or session kill bits; evaluations from cycle on see them."""
+        """Change the enable, global kill or session kill bits, held from cycle on (the cycle after the write)."""
         if enable is not None:
             self.enable = enable
         if kill is not None:
@@ -279,6 +279,15 @@ class GateModel:
             if start <= cycle:
                 state = (enable, kill, killed)
         return state
+
+    def live_code(self, session, cycle):
+        """DISABLED or SESSION_KILLED when the bits held in a cycle stop a held commit, else None."""
+        enable, kill, killed = self.control_at(cycle)
+        if not enable or kill:
+            return DISABLED
+        if session in killed:
+            return SESSION_KILLED
+        return None
 
     def descriptor(self, session, template):
         return self.descriptors.setdefault((session, template), Descriptor())
@@ -414,17 +423,20 @@ class GateModel:
             order.kind, order.cycle, order.code = ABORT, max(cycle + 1, t0 + FIRST_DECISION), STRATEGY_ABORT
             return order
 
-        # Commit held for a current verdict
+        # Commit held for a current verdict, or stopped by a kill or disable
         touching = [c for c, offset, _ in fields
                     if any(touches(offset, value) for value in descriptor.checked_offsets())]
-        t = max(cycle + 1, t0 + FIRST_VERDICT + 1)
+        t = max(cycle + 1, t0 + FIRST_DECISION)
         while True:
-            code, quantity, notional = self.check(order, descriptor, instrument, limits, fields, t - 1)
-            high = t if code == PASS else t - 1
-            recent = [c for c in touching if t - FIELD_TO_VERDICT <= c <= high]
-            if not recent:
+            code = self.live_code(order.session, t - 1)
+            if code is not None:
+                quantity = notional = 0
                 break
-            t = max(recent) + FIELD_TO_VERDICT + 1
+            if t - 1 >= t0 + FIRST_VERDICT and not [c for c in touching if t - FIELD_TO_VERDICT <= c < t]:
+                code, quantity, notional = self.check(order, descriptor, instrument, limits, fields, t - 1)
+                if code != PASS or t not in touching:
+                    break
+            t += 1
         order.kind = COMMIT if code == PASS else ABORT
         order.cycle, order.code = t, code
         order.quantity, order.notional = quantity, notional
@@ -456,3 +468,79 @@ class GateModel:
             self.counters[REG_RESULT_FORCED] += 1
         else:
             self.counters[REG_RESULT_OTHER] += 1
+
+
+@dataclass
+class Record:
+    key: object
+    t0: int
+    session: int
+    refused: bool
+    decided: int = None
+    commit: bool = False
+
+
+@dataclass
+class Match:
+    """What the tracker does with one engine result."""
+
+    cycle: int
+    code: int
+    key: object = None
+    dropped: bool = False
+    mismatch: bool = False
+
+
+def match_results(orders, results, resets):
+    """Follow the tracker over tracked orders and observed results, cycle by cycle.
+
+    orders are (key, t0, session, refused, forward cycle or None, forwarded commit), results are
+    (cycle, code, session) and resets are (first, end) cycles in which every record is dropped.
+    In a cycle the refusal marks come first, then the results, then the decisions forwarded and
+    the new handshakes. A record is taken as accepted or refused from cycle 3 of its order on.
+    Returns one Match per final result, in cycle order.
+    """
+    records = []
+    events = {}
+    for key, t0, session, refused, forward, commit in orders:
+        record = Record(key, t0, session, refused)
+        events.setdefault(t0, []).append(("handshake", record))
+        if forward is not None:
+            events.setdefault(forward, []).append(("forward", (record, commit)))
+    for cycle, code, session in results:
+        events.setdefault(cycle, []).append(("result", (code, session)))
+    for first, _ in resets:
+        events.setdefault(first, [])
+    matches = []
+    for cycle in sorted(events):
+        if any(first <= cycle < end for first, end in resets):
+            records = []
+            continue
+        for kind, item in events[cycle]:
+            if kind != "result":
+                continue
+            code, session = item
+            if code not in (ENGINE_COMMITTED, ENGINE_ABORTED) + ENGINE_REFUSALS:
+                continue
+            match = Match(cycle, code)
+            matches.append(match)
+            # Cycle 3 of an order tells accepted from refused, so a younger record is neither
+            known = [r for r in records if r.t0 + 3 <= cycle]
+            candidates = [r for r in known if r.refused == (code in ENGINE_REFUSALS)]
+            if not candidates:
+                match.dropped = True
+                continue
+            record = candidates[0]
+            if code not in ENGINE_REFUSALS and record.decided is None:
+                match.dropped = match.mismatch = True
+                continue
+            records.remove(record)
+            match.key = record.key
+            match.mismatch = record.session != session or (code == ENGINE_COMMITTED and not record.commit)
+        for kind, item in events[cycle]:
+            if kind == "forward":
+                record, commit = item
+                record.decided, record.commit = cycle, commit
+            elif kind == "handshake":
+                records.append(item)
+    return matches

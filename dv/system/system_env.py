@@ -18,8 +18,6 @@ from tb import model as m  # noqa: E402
 from tb.env import ABORT, BOTH, COMMIT, Field, TopEnv  # noqa: E402
 from tb.pcap import ALLOWED_WARNINGS  # noqa: E402
 
-FINAL_CODES = (m.COMMITTED, m.ABORTED) + g.ENGINE_REFUSALS
-
 
 @dataclass
 class RawAccess:
@@ -527,10 +525,12 @@ class SystemEnv(TopEnv):
             settled = self.settled_from is not None and order.t0 + 1 >= self.settled_from
             self.gate.decide(expected, settled, None if decision is None else (decision[1], decision[0]),
                              order_fields)
-            if expected.trigger_time and decision is not None and decision[0] > order.t0 + 3:
-                decision = None
-                if window[0][0] == order.t0 + 4:
+            # A strategy decision in the cycle of a trigger-time abort still applies to the order
+            if expected.trigger_time and decision is not None and decision[0] >= order.t0 + g.FIRST_DECISION:
+                if decision[0] == order.t0 + g.FIRST_DECISION:
                     expected.notes.append("strategy decision in the cycle of the forwarded abort")
+                else:
+                    decision = None
             expected.decision_strobes = [] if decision is None else [decision]
 
             # Orders that a reset ends before their decision get none
@@ -636,10 +636,9 @@ class SystemEnv(TopEnv):
                 counters[g.REG_RESULT_FORCED] += 1
             else:
                 counters[g.REG_RESULT_OTHER] += 1
-            if result.code in FINAL_CODES:
-                owner = self._result_owner(result)
-                if owner is None or owner.t0 < since or self.in_reset("gate", owner.t0):
-                    counters[g.REG_RESULT_DROPS] += 1
+
+        # Final results that the tracker drops, and the events they set
+        counters[g.REG_RESULT_DROPS] = sum(1 for match in self.tracker_matches(since) if match.dropped)
 
         # Strategy decisions with no open order
         applied = set()
@@ -650,6 +649,35 @@ class SystemEnv(TopEnv):
         counters[g.REG_DECISION_DROPS] = sum(1 for c, _ in self.strategy_decisions()
                                              if c >= since and c not in applied)
         return counters, verdicts, notes
+
+    def tracker_matches(self, since):
+        """Follow the gate's tracker over every tracked order and result; returns the matches from cycle since on."""
+        orders = []
+        for order in self.gate_handshakes():
+            expected = getattr(order, "gate", None)
+            forward = None if expected is None or expected.kind is None else expected.cycle
+            commit = expected is not None and expected.forwarded_commit
+            orders.append((order, order.t0, order.session, order.refused, forward, commit))
+        results = [(r.cycle, r.code, r.session) for r in self.results if not self.in_reset("gate", r.cycle)]
+        resets = [(w.first, w.end if w.end is not None else self.cycle + 1) for w in self.resets]
+        return [match for match in g.match_results(orders, results, resets) if match.cycle >= since]
+
+    def expected_events(self, since):
+        """RESULT_DROP and MISMATCH as the tracker sets them from cycle since on, with a note per odd match."""
+        events = 0
+        notes = []
+        owners = {r.cycle: self._result_owner(r) for r in self.results if r.cycle >= since}
+        for match in self.tracker_matches(since):
+            if match.dropped:
+                events |= g.EVENT_RESULT_DROP
+            if match.mismatch:
+                events |= g.EVENT_MISMATCH
+            owner = owners.get(match.cycle)
+            if match.key is not owner or match.mismatch:
+                what = "dropped" if match.key is None else f"matched to the record of t0 {match.key.t0}"
+                notes.append(f"result code {match.code} in cycle {match.cycle} of order t0"
+                             f" {None if owner is None else owner.t0} {what}{', MISMATCH' if match.mismatch else ''}")
+        return events, notes
 
     def _result_owner(self, result):
         for order in self.strategy.handshakes:
@@ -673,6 +701,14 @@ class SystemEnv(TopEnv):
                 faults.append(f"{name} reads {value}, expected {counters[address]}")
         self.log(f"gate verdicts {dict((g.VERDICT_NAMES[c], n) for c, n in enumerate(verdicts) if n)},"
                  f" counters {dict((g.COUNTER_NAMES[a], v) for a, v in counters.items())}")
+        events, notes = self.expected_events(since)
+        for note in notes:
+            self.log(f"tracker: {note}")
+        tracked = g.EVENT_RESULT_DROP | g.EVENT_MISMATCH
+        value = await self.gread(g.REG_EVENTS)
+        if value & tracked != events:
+            faults.append(f"EVENTS {value:#x}: RESULT_DROP and MISMATCH read {value & tracked:#x},"
+                          f" expected {events:#x}")
         for instrument in instruments:
             for side in (0, 1):
                 value = await self.gread64(g.exposure_address(instrument, side))

@@ -115,11 +115,100 @@ def test_tokens_run_out():
     assert decide(gate, (g.COMMIT, 2), GOOD, t0=T0 + 20)[2] == g.RATE
 
 
-def test_kill_reaches_evaluations_from_the_cycle_after_the_write():
-    fields = GOOD + [(9, 60, 600), (16, 60, 700)]
+HELD = GOOD + [(9, 60, 600), (16, 60, 700)]
+
+
+def controlled(*changes):
+    """A model with control changes (cycle after T0, keyword bits) held from that cycle on."""
     gate = model()
-    gate.set_control(T0 + 17, kill=True)
-    assert decide(gate, (g.COMMIT, 4), fields) == (g.ABORT, 24, g.DISABLED)
-    gate = model()
-    gate.set_control(T0 + 18, kill=True)
-    assert decide(gate, (g.COMMIT, 4), fields) == (g.COMMIT, 24, g.PASS)
+    for cycle, bits in changes:
+        gate.set_control(T0 + cycle, **bits)
+    return gate
+
+
+@pytest.mark.parametrize("held_from, expected", [
+    (3, (g.ABORT, 5, g.DISABLED)),
+    (9, (g.ABORT, 10, g.DISABLED)),
+    (17, (g.ABORT, 18, g.DISABLED)),
+    (23, (g.ABORT, 24, g.DISABLED)),
+    (24, (g.COMMIT, 24, g.PASS)),
+])
+def test_kill_stops_a_held_commit_in_the_next_cycle(held_from, expected):
+    """Rewrites in cycles 9 and 16 hold a commit of cycle 4 to cycle 24, and a kill held in t - 1 aborts in t."""
+    assert decide(controlled((held_from, dict(kill=True))), (g.COMMIT, 4), HELD) == expected
+
+
+def test_session_kill_and_disable_stop_a_held_commit():
+    assert decide(controlled((23, dict(session_kill={0}))), (g.COMMIT, 4), HELD) == (g.ABORT, 24, g.SESSION_KILLED)
+    assert decide(controlled((24, dict(session_kill={0}))), (g.COMMIT, 4), HELD) == (g.COMMIT, 24, g.PASS)
+    assert decide(controlled((23, dict(session_kill={1}))), (g.COMMIT, 4), HELD) == (g.COMMIT, 24, g.PASS)
+    assert decide(controlled((23, dict(enable=False))), (g.COMMIT, 4), HELD) == (g.ABORT, 24, g.DISABLED)
+    both = controlled((20, dict(session_kill={0})), (22, dict(kill=True)))
+    assert decide(both, (g.COMMIT, 4), HELD) == (g.ABORT, 21, g.SESSION_KILLED)
+    both = controlled((20, dict(session_kill={0}, kill=True)))
+    assert decide(both, (g.COMMIT, 4), HELD) == (g.ABORT, 21, g.DISABLED)
+
+
+def test_kill_before_the_commit_aborts_from_cycle_4():
+    """A kill held from cycle 2 misses the trigger-time checks and aborts the commit once it is given."""
+    assert decide(controlled((2, dict(kill=True))), (g.COMMIT, 1), GOOD) == (g.ABORT, 4, g.DISABLED)
+    assert decide(controlled((6, dict(kill=True))), (g.COMMIT, 12), GOOD) == (g.ABORT, 13, g.DISABLED)
+    assert decide(controlled((1, dict(kill=True))), (g.COMMIT, 8), GOOD) == (g.ABORT, 4, g.DISABLED)
+    assert decide(controlled((2, dict(kill=True))), (g.ABORT, 6), GOOD) == (g.ABORT, 7, g.STRATEGY_ABORT)
+
+
+def test_kill_wins_over_a_failing_verdict_and_a_field():
+    """The kill abort takes neither a current verdict nor a cycle free of checked fields."""
+    bad = [(0, 60, 50), (1, 64, 100)]
+    assert decide(controlled((8, dict(kill=True))), (g.COMMIT, 2), bad) == (g.ABORT, 9, g.DISABLED)
+    assert decide(controlled((9, dict(kill=True))), (g.COMMIT, 2), bad) == (g.ABORT, 9, g.PRICE)
+    assert decide(controlled((9, dict(kill=True))), (g.COMMIT, 2), GOOD + [(9, 60, 600)]) == (g.ABORT, 10, g.DISABLED)
+
+
+def test_a_cleared_kill_still_fails_the_evaluations_that_saw_it():
+    """A kill held in cycles 5 to 9 fails the verdicts of cycles 11 to 15, after it is cleared."""
+    pulse = ((5, dict(kill=True)), (10, dict(kill=False)))
+    assert decide(controlled(*pulse), (g.COMMIT, 8), GOOD) == (g.ABORT, 9, g.DISABLED)
+    assert decide(controlled(*pulse), (g.COMMIT, 10), GOOD) == (g.COMMIT, 11, g.PASS)
+    assert decide(controlled(*pulse), (g.COMMIT, 11), GOOD) == (g.ABORT, 12, g.DISABLED)
+    assert decide(controlled(*pulse), (g.COMMIT, 15), GOOD) == (g.ABORT, 16, g.DISABLED)
+    assert decide(controlled(*pulse), (g.COMMIT, 16), GOOD) == (g.COMMIT, 17, g.PASS)
+
+
+def track(orders, results, resets=()):
+    """Tracker outcomes as (cycle, matched key or None, dropped, mismatch)."""
+    matches = g.match_results(orders, results, list(resets))
+    return [(m.cycle, m.key, m.dropped, m.mismatch) for m in matches]
+
+
+def test_results_match_decided_records_in_order():
+    orders = [("A", 100, 0, False, 109, True), ("B", 120, 1, False, 124, False), ("C", 130, 1, True, None, False)]
+    results = [(133, 2, 1), (140, 0, 0), (141, 8, 1), (150, 1, 1)]
+    assert track(orders, results) == [(133, "C", False, False), (140, "A", False, False), (150, "B", False, False)]
+
+
+def test_result_at_an_undecided_record_is_dropped_and_the_record_kept():
+    orders = [("A", 100, 0, False, 110, False)]
+    assert track(orders, [(105, 1, 0), (118, 1, 0)]) == [(105, None, True, True), (118, "A", False, False)]
+
+
+def test_record_is_taken_as_accepted_from_cycle_3():
+    orders = [("A", 100, 0, False, 104, False)]
+    assert track(orders, [(102, 1, 0)]) == [(102, None, True, False)]
+    assert track(orders, [(103, 1, 0)]) == [(103, None, True, True)]
+
+
+def test_refusal_matches_the_order_marked_in_its_cycle():
+    orders = [("A", 100, 0, False, 109, True), ("R", 110, 1, True, None, False)]
+    assert track(orders, [(113, 3, 1), (114, 0, 0)]) == [(113, "R", False, False), (114, "A", False, False)]
+    assert track(orders, [(112, 3, 1)]) == [(112, None, True, False)]
+
+
+def test_contradicting_results_match_and_set_mismatch():
+    orders = [("A", 100, 0, False, 104, False), ("B", 120, 0, False, 129, True)]
+    assert track(orders, [(110, 0, 0), (135, 0, 1)]) == [(110, "A", False, True), (135, "B", False, True)]
+
+
+def test_reset_drops_every_record():
+    orders = [("A", 100, 0, False, 109, True)]
+    assert track(orders, [(120, 0, 0)], resets=[(112, 118)]) == [(120, None, True, False)]

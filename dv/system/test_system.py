@@ -396,7 +396,19 @@ async def verdict_mix(dut):
     for session in few:
         orders.append(queue_case(env, layouts[session], "pass_late", rng, intended))
         intended[id(orders[-1])] = ("disabled", g.DISABLED)
+
+    # Meet the cycle-4 abort with a strategy decision, which applies, and follow it one cycle late, which is dropped
+    meeting = []
+    for cycle in (4, 5):
+        fields = quantity_fields(layouts[few[0]], 0, PRICE_LOW, 1, (0, 1))
+        meeting.append(env.order(few[0], 0, fields=fields, decision=COMMIT, decision_cycle=cycle))
+        intended[id(meeting[-1])] = ("disabled", g.DISABLED)
+    orders += meeting
     faults += await finish_phase(env, orders, "before enable")
+    applied = [len(o.gate.decision_strobes) for o in meeting]
+    env.log(f"strategy decisions in cycles 4 and 5 of a cycle-4 abort: {applied} applied")
+    if applied != [1, 0]:
+        faults.append(f"testbench: decisions in cycles 4 and 5 of a cycle-4 abort modelled as {applied} applied")
     await env.enable_gate()
 
     # Mixed cases, each session a different selection
@@ -762,47 +774,66 @@ async def undo_meets_verdict(dut):
     report(env, faults, "system_undo_meets_verdict")
 
 
+KILL_WRITES = {"kill": (g.REG_CONTROL, g.CONTROL_ENABLE | g.CONTROL_KILL, dict(kill=True)),
+               "disable": (g.REG_CONTROL, 0, dict(enable=False)),
+               "pulse": (g.REG_CONTROL, g.CONTROL_ENABLE | g.CONTROL_KILL, dict(kill=True))}
+
+
 @cocotb.test()
 async def kill_while_held(dut):
-    """A kill or disable written while a commit is held reaches the evaluations from the cycle after its write."""
+    """A kill or disable held in cycle t - 1 stops a commit still held in cycle t, whatever the verdict."""
     env, layouts = await setup(dut, SEED + 13, sessions=(0, 1), templates=(0,), pacing=False)
     rng = random.Random(SEED + 14)
     for layout in layouts.values():
         await install_late_template(env, layout, rng)
     faults = []
     orders = []
-    # Rewrites in cycles 9 and 16 hold the commit to cycle 24, decided by the evaluation of cycle 17
-    cases = [("kill", 14), ("kill", 15), ("kill", 16), ("kill", 17), ("kill", 18), ("session", 15),
-             ("session", 16), ("session", 17), ("disable", 15), ("disable", 16), ("disable", 17)]
-    for what, cycle in cases:
+
+    # Rewrites in cycles 9 and 16 hold a commit of cycle 4 to cycle 24, so a kill held from cycle 23 is the
+    # last to stop it. A write presented in cycle p has its handshake in p + 1 and is held from p + 2.
+    # Each case: what is written, the cycle it is presented in, the strategy's commit cycle, the intended code.
+    cases = [("kill", 5, 10, g.DISABLED), ("kill", 7, 4, g.DISABLED), ("kill", 14, 4, g.DISABLED),
+             ("kill", 21, 4, g.DISABLED), ("kill", 22, 4, g.PASS), ("session", 14, 4, g.SESSION_KILLED),
+             ("session", 21, 4, g.SESSION_KILLED), ("session", 22, 4, g.PASS), ("disable", 14, 4, g.DISABLED),
+             ("disable", 21, 4, g.DISABLED), ("disable", 22, 4, g.PASS), ("pulse", 6, 13, g.PASS),
+             ("pulse", 6, 14, g.DISABLED), ("pulse", 6, 18, g.DISABLED), ("pulse", 6, 19, g.PASS)]
+    for what, cycle, commit, intended in cases:
         await env.cycles(40)
         session = 1 if what == "session" else 0
         order = env.order(session, LATE_TEMPLATE, fields=[Field(LATE_PRICE, 1000, cycle=2)], decision=COMMIT,
-                          decision_cycle=4)
+                          decision_cycle=commit)
         await env.wait_for(lambda: order.t0 is not None, 1000, "handshake")
-        env.raw_field(order.t0 + 9, LATE_PRICE, 1500)
-        env.raw_field(order.t0 + 16, LATE_PRICE, 1600)
-        if what == "kill":
-            address, value = g.REG_CONTROL, g.CONTROL_ENABLE | g.CONTROL_KILL
-        elif what == "disable":
-            address, value = g.REG_CONTROL, 0
+
+        # Hold the commit with rewrites, except for a kill pulse, which the evaluations alone see
+        if what != "pulse":
+            env.raw_field(order.t0 + 9, LATE_PRICE, 1500)
+            env.raw_field(order.t0 + 16, LATE_PRICE, 1600)
+        if what == "session":
+            address, value, bits = g.REG_SESSION_KILL_LO, 1 << session, dict(session_kill=(session,))
         else:
-            address, value = g.REG_SESSION_KILL_LO, 1 << session
+            address, value, bits = KILL_WRITES[what]
         writes = []
         env.at_cycle(order.t0 + cycle, lambda c: writes.append(env.raw_access("s_gaxil", "write", address, value)))
+
+        # Clear a pulse five cycles later
+        if what == "pulse":
+            env.at_cycle(order.t0 + cycle + 5,
+                         lambda c: writes.append(env.raw_access("s_gaxil", "write", g.REG_CONTROL, g.CONTROL_ENABLE)))
         await env.wait_order(order)
-        await writes[0].done.wait()
-        handshake = writes[0].address_cycle
-        if what == "kill":
-            env.gate.set_control(handshake + 1, kill=True)
-        elif what == "disable":
-            env.gate.set_control(handshake + 1, enable=False)
-        else:
-            env.gate.set_control(handshake + 1, session_kill=(session,))
-        if writes[0].response != 0:
-            faults.append(f"{what} write answered {writes[0].response}")
+        await env.wait_for(lambda: len(writes) == (2 if what == "pulse" else 1), 100, "the kill writes")
+        for write in writes:
+            await write.done.wait()
+            if write.response != 0:
+                faults.append(f"{what} write answered {write.response}")
+        env.gate.set_control(writes[0].address_cycle + 1, **bits)
+        if what == "pulse":
+            if writes[0].response_cycle >= writes[1].start:
+                faults.append(f"testbench: the pulse clear started in cycle {writes[1].start - order.t0}, before"
+                              f" the kill's response")
+            env.gate.set_control(writes[1].address_cycle + 1, kill=False)
         orders.append(order)
-        env.log(f"{what} written in order cycle {handshake - order.t0} (presented in {cycle}): results"
+        held = [w.address_cycle + 1 - order.t0 for w in writes]
+        env.log(f"{what} presented in cycle {cycle}, held from cycle {held}, commit in cycle {commit}: results"
                 f" {[str(r) for r in order.results]}")
         await env.drain()
         env.expect_gate([order])
@@ -810,18 +841,17 @@ async def kill_while_held(dut):
         await env.set_session_kill(())
     faults += env.check_orders(orders)
     faults += env.compare_gate(orders)
-    seen = set()
-    for (what, cycle), order in zip(cases, orders):
+    for (what, cycle, commit, intended), order in zip(cases, orders):
         expected = order.gate
-        seen.add(expected.code)
-        env.log(f"{what} presented in cycle {cycle}: gate {expected.kind} in cycle {expected.cycle - order.t0}"
-                f" ({g.VERDICT_NAMES[expected.code]}), engine {[r.code for r in order.results]}")
+        env.log(f"{what} presented in cycle {cycle}, commit in {commit}: gate {expected.kind} in cycle"
+                f" {expected.cycle - order.t0} ({g.VERDICT_NAMES[expected.code]}), engine"
+                f" {[r.code for r in order.results]}")
+        if expected.code != intended:
+            faults.append(f"testbench: {what} presented in cycle {cycle} with the commit in {commit} was meant to"
+                          f" end {g.VERDICT_NAMES[intended]}, the model gives {g.VERDICT_NAMES[expected.code]}")
         want = [m.COMMITTED] if expected.code == g.PASS else [m.ABORTED]
         if [r.code for r in order.results] != want:
             faults.append(f"{what} in cycle {cycle}: results {[r.code for r in order.results]}, expected {want}")
-    for code in (g.PASS, g.DISABLED, g.SESSION_KILLED):
-        if code not in seen:
-            faults.append(f"testbench: no held commit ended {g.VERDICT_NAMES[code]}")
     faults += await env.check_gate_registers(env.counters_from, instruments=(layouts[0].ordinary[0],),
                                              sessions=(0, 1))
     report(env, faults, "system_kill_while_held")
