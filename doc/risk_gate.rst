@@ -387,7 +387,10 @@ that touches a checked value also keeps it from being set. A kill or a
 disable also stops a commit that the gate still holds: when the
 strategy has committed and the gate is disabled or killed for the
 order's session in cycle t - 1, the abort flop is set instead, with the
-code ``DISABLED`` or ``SESSION_KILLED``, whatever the verdict. A field in cycle t that touches a
+code ``DISABLED`` or ``SESSION_KILLED``, whatever the verdict and
+whatever field comes in cycle t - 1. When a trigger-time check fails,
+the abort of cycle 4 carries that check's code, even when a kill or a
+disable is held in cycle 3. A field in cycle t that touches a
 checked value masks the commit on the port in cycle t (the engine would
 apply that field first) and changes the version, so the commit waits for
 the new version's verdict. When the strategy commits after a current
@@ -485,7 +488,9 @@ dropped and counted (``RESULT_DROPS``), and forced-abort results and
 unknown codes are only counted. A ``COMMITTED`` result for an order
 whose commit was not forwarded, or a final result whose session is not
 its record's, is matched and sets the ``MISMATCH`` event. The
-sequence number and length of a result are not used.
+sequence number and length of a result are not used. A record counts as
+accepted or refused from cycle 3 of its order, so a result in cycles 0
+to 2 of an order whose record is the only one finds no record.
 
 The tracker holds four records. The bound follows from the engine
 contract. The engine holds at most two accepted orders in flight, one on
@@ -507,9 +512,9 @@ line rate three records are in use.
 Reset and the drain
 -------------------
 
-A reset of the gate clears the enable and kill bits, every descriptor
-valid bit, every instrument enable bit, the tokens, the counters and the
-records at once. The exposure store clears every exposure and used
+A reset of the gate clears the enable and kill bits, the events, every
+descriptor valid bit, every instrument enable bit, the tokens, the
+counters and the records at once. The exposure store clears every exposure and used
 notional in the 2 x 2^INSTRUMENT_WIDTH cycles that follow the reset, one
 entry per cycle, and adjustments and host reads of the store wait for
 that. An AXI4-Lite transfer in progress when the reset comes is
@@ -857,8 +862,9 @@ Where requests meet
    * - host write of a limit while an order runs
      - The order keeps the copy it read at the trigger.
    * - kill, disable or enable while an order runs
-     - Evaluations starting from the cycle after the write handshake see
-       it, so a held commit becomes an abort.
+     - A held commit becomes an abort in the cycle after the first cycle
+       in which the new bits are held, and evaluations starting from that
+       cycle see them.
    * - result and trigger handshake in one cycle
      - Both are taken. A record freed by the result can hold the new
        order.
