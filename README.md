@@ -178,19 +178,20 @@ command is
 make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds and checks that
-every RTL file is formatted with Verible, `make elab` has
+`make lint` runs Verilator `-Wall` and slang on both builds of each block
+and checks that every RTL file is formatted with Verible, `make elab` has
 Yosys look for latches, combinational loops, undriven and multiply driven
-nets on both builds, `make test` runs the unit and top-level cocotb tests
-with pytest, `make coverage` checks the coverage that `make test`
+nets on both builds of each block, `make test` runs the unit, top-level
+and system cocotb tests of both blocks with pytest, `make coverage` checks the coverage that `make test`
 collected, `make formal` runs the SymbiYosys proofs and `make mutants` runs
 every row of the mutant table against its test. `bash .ci/run` installs
 what these need and runs them.
 
 Every simulation of `make test` is built with Verilator line and cover-point
 coverage, so the suite runs once for both targets. `make coverage` merges
-the runs of each build and fails if no data exists, if lines or branches of
-`rtl/` are under 90%, or if a cover point of the test plan was missed. The
+the runs of each build, reports the engine and the risk gate separately,
+and fails if no data exists, if the lines or branches of either block are
+under 90%, or if a cover point of the test plan was missed. The
 method, the exclusions and the cover points are given in the test plan.
 
 These runs are left out of `make test` and run under `make test-long`,
@@ -268,7 +269,6 @@ again on the renamed code and pass.
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +355.6 ps in the timer wheel alone and +532.5 ps with the units joined (table below) | `make synth` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | seven of eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC (worst setup +667 ps in launch at WC, worst hold +0.1 ps in the receive parser at BC); the template store finished with every net routed and 0 DRC violations but misses hold at BC by 7.5 ps on 9 RAM data pins (known issue 1, table below) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,799 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 159 s of simulation after synthesis, 5 min 11 s in all | `make gate` |
-| Risk gate netlist started from X | every control output known after reset, one top-level test passes | small build, 72,939 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 190 s of simulation after synthesis, 4 min 44 s in all | `make gate-risk` |
 | Coverage of `rtl/` | 90% of lines and branches, every cover point of the test plan | large: lines 814/818 (99.5%), branches 1,359/1,370 (99.2%); small: lines 815/818 (99.6%), branches 1,359/1,370 (99.2%); 75 of 75 cover points in each build; no exclusion | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
@@ -283,6 +283,26 @@ MSS 64 and 1,460, both builds (`go_back_back_to_back`, `make test`). On
 the large build a segment left every 21.7 cycles at a cap of 64 (15-beat
 frames), every 37.1 for 64-byte segments, 38.1 for 70-byte segments at a
 cap of 128 and 396.6 for 1,460-byte segments.
+
+### Risk gate results
+
+Each figure names the make target that measured it. The tests named here
+run on both builds, the gate's top-level tests (`dv/risk`) against its
+reference model and the system tests (`dv/system`) with the gate in front
+of the engine.
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Trigger to first valid beat through gate and engine, idle line | 3 cycles, no cycle added | 3 cycles, beat k in cycle 3 + k, for every order (`trigger_latency`, system) | `make test` |
+| Late-field deadline through gate and engine | B/4 - 2, no cycle added | a price field at B = 60, 97, 150, 203 and 293 accepted in cycle floor(B/4) - 2 and committed, and forced to abort (`FORCED_DEADLINE`) with its commit undone in the next cycle (`field_deadline`, system) | `make test` |
+| Verdict after the last checked field | at most 8 cycles | 7 cycles for every order of the run, 30 per build (`latency_target`) | `make test` |
+| Strategy abort | forwarded in the next cycle, from cycle 4 | in cycle max(c + 1, 4) for 30 of 30 orders per build (`latency_target`) | `make test` |
+| 64-byte orders across all sessions through gate and engine | every beat the MAC accepts | large: 7,680 beats in 7,680 MAC-ready cycles; small: 2,880 in 2,880 (`line_rate`, system) | `make test` |
+| Records | a record for every order whose final result is outstanding | three in use at line rate (`three_orders_awaiting_results`, `line_rate`), four reached (`four_records`), and the bound of four asserted in every simulation | `make test` |
+| Committed orders under 1% loss, reordering and duplication | byte-exact at the peer, tshark clean | every committed order received byte-exact and every frame clean (`loss_reorder_duplicate`, system; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
+| Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +209.6 ps in the exposure store alone and with the units joined (table below) | `make synth-gate` |
+| Netlist started from X | every control output known after reset, one top-level test passes | small build, 72,939 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 190 s of simulation after synthesis, 4 min 44 s in all | `make gate-risk` |
+
 
 ### Clock per unit
 
