@@ -81,8 +81,9 @@ model:
 
 # SymbiYosys proofs at small sizes, one job per proof. An undecided proof or a time-out fails.
 FORMAL_PROOFS := coa_session_table coa_fifo coa_tx_arbiter coa_launch coa_ctrl_counters coa_ctrl_counters_bytes coa_rx_fifo coa_timer_wheel \
-                 coa_timer_wheel_send
+                 coa_timer_wheel_send coa_risk_track coa_risk_exposure coa_risk_rate
 FORMAL_JOBS   ?= 8
+SBY_JOBS      ?= 3
 
 formal:
 	@mkdir -p $(BUILD)/formal
@@ -94,7 +95,7 @@ formal:
 formal-%:
 	@echo "formal: proving $*"
 	@mkdir -p $(BUILD)/formal
-	@TMPDIR=/tmp sby -f -j 3 --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	@TMPDIR=/tmp sby -f -j $(SBY_JOBS) --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
 	  || { echo "formal: $* failed, see $(BUILD)/formal/$*.log"; grep -h "summary:" $(BUILD)/formal/$*.log; exit 1; }
 
 # Synthesize and time every unit of the large build, a few at a time on a shared machine

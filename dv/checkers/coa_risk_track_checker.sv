@@ -1,7 +1,8 @@
 // Risk gate order tracker checker
 
 module coa_risk_track_checker #(
-    parameter SESSION_WIDTH = 6
+    parameter SESSION_WIDTH    = 6,
+    parameter INSTRUMENT_WIDTH = 8
 ) (
     input wire clk,
     input wire rst,
@@ -39,7 +40,28 @@ module coa_risk_track_checker #(
 
     // Record store
     input wire [2:0] record_count,
-    input wire       insert_lost
+    input wire       insert_lost,
+
+    // Verdicts, context and the updates they cause
+    input wire                        verdict_valid,
+    input wire [                 3:0] verdict_code,
+    input wire [                 3:0] verdict_version,
+    input wire [                31:0] verdict_quantity,
+    input wire [                63:0] verdict_notional,
+    input wire [                 3:0] version,
+    input wire                        ctx_valid,
+    input wire [INSTRUMENT_WIDTH-1:0] ctx_instrument,
+    input wire                        ctx_side,
+    input wire [INSTRUMENT_WIDTH-1:0] m_commit_add_instrument,
+    input wire                        m_commit_add_side,
+    input wire [   SESSION_WIDTH-1:0] m_commit_add_session,
+    input wire [                31:0] m_commit_add_quantity,
+    input wire [                63:0] m_commit_add_notional,
+    input wire [INSTRUMENT_WIDTH-1:0] m_undo_instrument,
+    input wire                        m_undo_side,
+    input wire [   SESSION_WIDTH-1:0] m_undo_session,
+    input wire [                31:0] m_undo_quantity,
+    input wire [                63:0] m_undo_notional
 );
 
     `include "coa_risk_defs.vh"
@@ -154,6 +176,206 @@ module coa_risk_track_checker #(
     assert property (@(posedge clk) disable iff (rst)
         (s_decision_commit || s_decision_abort) && !order_open |=> event_decision_drop);
 
+    // Formal proof properties
+
+    localparam DATA_WIDTH = SESSION_WIDTH + INSTRUMENT_WIDTH + 1 + 32 + 64;
+    localparam SHADOW_DEPTH = 8;
+
+    // Follow the strategy's decision, the trigger-time result and the context of the newest order
+    reg strategy_commit_reg;
+    reg strategy_abort_reg;
+    reg early_pass_reg;
+    reg early_fail_reg;
+    reg [INSTRUMENT_WIDTH-1:0] instrument_reg;
+    reg side_reg;
+    reg [31:0] verdict_quantity_reg;
+    reg [63:0] verdict_notional_reg;
+
+    wire active = !rst && !engine_rst;
+    wire handshake = s_trig_valid && s_trig_ready;
+    wire open_now = active && order_reg && !forwarded_reg && !refused_reg && !shown_refused;
+    wire open_accepted = active && order_reg && accepted_reg && !forwarded_reg;
+    wire strategy = s_decision_commit || s_decision_abort;
+    wire strategy_taken = strategy &&
+        (order_start || (open_now && !strategy_commit_reg && !strategy_abort_reg));
+    wire strategy_commit = strategy_commit_reg || (strategy_taken && !s_decision_abort);
+    wire strategy_abort = strategy_abort_reg || (strategy_taken && s_decision_abort);
+    wire deciding = open_now && !order_start && !tracked_forward && (accepted_reg || shown_accepted);
+    wire current = verdict_valid && verdict_version == version && !field_touch && age_reg >= 4'd8;
+    wire pass_now = deciding && strategy_commit && !strategy_abort && !stopped && current &&
+        verdict_code == VERDICT_PASS && early_pass_reg;
+    wire fail_now = deciding && strategy_commit && current && verdict_code != VERDICT_PASS;
+    wire stop_now = deciding && strategy_commit && stopped;
+
+    always @(posedge clk) begin
+        if (order_start) begin
+            strategy_commit_reg <= strategy && !s_decision_abort;
+            strategy_abort_reg  <= s_decision_abort;
+            early_pass_reg      <= 1'b0;
+            early_fail_reg      <= 1'b0;
+        end else begin
+            strategy_commit_reg <= strategy_commit;
+            strategy_abort_reg  <= strategy_abort;
+            if (shown_accepted) begin
+                early_pass_reg <= early_valid && !early_fail;
+                early_fail_reg <= early_valid && early_fail;
+            end
+        end
+        if (ctx_valid) begin
+            instrument_reg <= ctx_instrument;
+            side_reg       <= ctx_side;
+        end
+        verdict_quantity_reg <= verdict_quantity;
+        verdict_notional_reg <= verdict_notional;
+    end
+
+    // Keep the order open exactly from its handshake to its forwarded decision or its refusal
+    open_matches :
+    assert property (@(posedge clk) order_open == (active && (handshake || open_now)));
+
+    // Forward decisions only to the open accepted order, the drain abort aside
+    commit_to_accepted :
+    assert property (@(posedge clk) m_decision_commit |-> open_accepted);
+    abort_to_accepted :
+    assert property (@(posedge clk) m_decision_abort |-> open_accepted || (draining && !s_trig_ready && !open_now));
+
+    // Forward the decision that the strategy, the trigger-time checks and the verdicts call for
+    abort_on_strategy :
+    assert property (@(posedge clk) open_accepted && strategy_abort_reg |-> m_decision_abort);
+    abort_on_early :
+    assert property (@(posedge clk) open_accepted && early_fail_reg |-> m_decision_abort);
+    abort_on_stop :
+    assert property (@(posedge clk) disable iff (rst) open_accepted && $past(stop_now) |-> m_decision_abort);
+    abort_on_fail :
+    assert property (@(posedge clk) disable iff (rst) open_accepted && $past(fail_now) |-> m_decision_abort);
+    commit_on_pass :
+    assert property (@(posedge clk) disable iff (rst)
+        open_accepted && $past(pass_now) && !field_touch |-> m_decision_commit);
+    commit_needs_pass :
+    assert property (@(posedge clk) disable iff (rst) m_decision_commit |-> $past(pass_now) && !field_touch);
+
+    // Add the verdict's quantity and notional to the order's instrument, side and session
+    commit_add_data :
+    assert property (@(posedge clk) disable iff (rst) m_commit_add_valid |->
+        {m_commit_add_session, m_commit_add_instrument, m_commit_add_side, m_commit_add_quantity,
+         m_commit_add_notional} == $past({session_reg, instrument_reg, side_reg, verdict_quantity_reg,
+         verdict_notional_reg}));
+
+    // Keep the records as the specification matches them, and expect an undo exactly for a final
+    // result other than COMMITTED that meets a record with a forwarded commit
+    reg [SHADOW_DEPTH-1:0] shadow_valid_reg;
+    reg [SHADOW_DEPTH-1:0] shadow_newest_reg;
+    reg [SHADOW_DEPTH-1:0] shadow_accepted_reg;
+    reg [SHADOW_DEPTH-1:0] shadow_refused_reg;
+    reg [SHADOW_DEPTH-1:0] shadow_decided_reg;
+    reg [SHADOW_DEPTH-1:0] shadow_committed_reg;
+    reg [DATA_WIDTH-1:0] shadow_data_reg[0:SHADOW_DEPTH-1];
+    reg undo_expected_reg;
+    reg [DATA_WIDTH-1:0] undo_data_reg;
+
+    wire result_accepted = s_result_valid &&
+        (s_result_code == ENGINE_COMMITTED || s_result_code == ENGINE_ABORTED);
+    wire result_refusal = s_result_valid && s_result_code >= ENGINE_REFUSED_FIRST &&
+        s_result_code <= ENGINE_REFUSED_LAST;
+    wire [DATA_WIDTH-1:0] commit_data = {
+        session_reg, instrument_reg, side_reg, verdict_quantity_reg, verdict_notional_reg
+    };
+
+    integer n;
+    integer match;
+    integer last;
+    reg [SHADOW_DEPTH-1:0] refused_now;
+    reg undo_now;
+    reg [DATA_WIDTH-1:0] undo_now_data;
+
+    always @(*) begin
+        match = -1;
+        undo_now = 1'b0;
+        undo_now_data = '0;
+        for (n = 0; n < SHADOW_DEPTH; n = n + 1) begin
+            refused_now[n] = shadow_refused_reg[n] || (shadow_newest_reg[n] && shown_refused);
+        end
+        for (n = SHADOW_DEPTH - 1; n >= 0; n = n - 1) begin
+            if (shadow_valid_reg[n] && (result_accepted ? shadow_accepted_reg[n] : refused_now[n])) match = n;
+        end
+        if (!active || !(result_accepted || result_refusal)) match = -1;
+        if (match >= 0 && result_accepted && !shadow_decided_reg[match]) match = -1;
+        if (match >= 0) begin
+            undo_now = shadow_committed_reg[match] && s_result_code != ENGINE_COMMITTED;
+            undo_now_data = shadow_data_reg[match];
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst || engine_rst) begin
+            shadow_valid_reg <= '0;
+            shadow_newest_reg <= '0;
+            shadow_accepted_reg <= '0;
+            shadow_refused_reg <= '0;
+            shadow_decided_reg <= '0;
+            shadow_committed_reg <= '0;
+        end else begin
+            // Mark the newest record, then remove the matched one and append the new order
+            for (n = 0; n < SHADOW_DEPTH; n = n + 1) begin
+                if (shadow_newest_reg[n]) begin
+                    if (shown_accepted) shadow_accepted_reg[n] <= 1'b1;
+                    if (shown_refused) shadow_refused_reg[n] <= 1'b1;
+                    if (tracked_forward) shadow_decided_reg[n] <= 1'b1;
+                    if (m_decision_commit) begin
+                        shadow_committed_reg[n] <= 1'b1;
+                        shadow_data_reg[n] <= commit_data;
+                    end
+                end
+            end
+            last = 0;
+            for (n = 0; n < SHADOW_DEPTH; n = n + 1) if (shadow_valid_reg[n]) last = n + 1;
+            if (match >= 0) begin
+                for (n = 0; n < SHADOW_DEPTH - 1; n = n + 1) begin
+                    if (n >= match) begin
+                        shadow_valid_reg[n] <= shadow_valid_reg[n+1];
+                        shadow_newest_reg[n] <= shadow_newest_reg[n+1] && !order_start;
+                        shadow_accepted_reg[n] <= shadow_accepted_reg[n+1] ||
+                            (shadow_newest_reg[n+1] && shown_accepted);
+                        shadow_refused_reg[n] <= refused_now[n+1];
+                        shadow_decided_reg[n] <= shadow_decided_reg[n+1] ||
+                            (shadow_newest_reg[n+1] && tracked_forward);
+                        shadow_committed_reg[n] <= shadow_committed_reg[n+1] ||
+                            (shadow_newest_reg[n+1] && m_decision_commit);
+                        shadow_data_reg[n] <= shadow_newest_reg[n+1] && m_decision_commit ? commit_data :
+                            shadow_data_reg[n+1];
+                    end
+                end
+                shadow_valid_reg[SHADOW_DEPTH-1] <= 1'b0;
+                last = last - 1;
+            end
+            if (order_start) begin
+                for (n = 0; n < SHADOW_DEPTH; n = n + 1) begin
+                    if (match < 0 || n < match) shadow_newest_reg[n] <= 1'b0;
+                end
+                shadow_valid_reg[last] <= 1'b1;
+                shadow_newest_reg[last] <= 1'b1;
+                shadow_accepted_reg[last] <= 1'b0;
+                shadow_refused_reg[last] <= 1'b0;
+                shadow_decided_reg[last] <= 1'b0;
+                shadow_committed_reg[last] <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) undo_expected_reg <= 1'b0;
+        else undo_expected_reg <= undo_now;
+        undo_data_reg <= undo_now_data;
+    end
+
+    undo_matches :
+    assert property (@(posedge clk) disable iff (rst) m_undo_valid == undo_expected_reg);
+    undo_data_matches :
+    assert property (@(posedge clk) disable iff (rst) m_undo_valid |->
+        {m_undo_session, m_undo_instrument, m_undo_side, m_undo_quantity, m_undo_notional} == undo_data_reg);
+
+    // End of formal proof properties
+
     // Cover the bound, the masked commit and the drain
     cover_three_records :
     cover property (@(posedge clk) disable iff (rst) record_count == 3'd3);
@@ -173,7 +395,8 @@ module coa_risk_track_checker #(
 endmodule
 
 bind coa_risk_track coa_risk_track_checker #(
-    .SESSION_WIDTH(SESSION_WIDTH)
+    .SESSION_WIDTH   (SESSION_WIDTH),
+    .INSTRUMENT_WIDTH(INSTRUMENT_WIDTH)
 ) u_risk_track_checker (
     .clk                (clk),
     .rst                (rst),
@@ -203,6 +426,25 @@ bind coa_risk_track coa_risk_track_checker #(
     .cfg_session_kill   (cfg_session_kill),
     .commit_flop        (commit_reg),
     .abort_flop         (abort_reg),
-    .record_count       (u_records.count_reg),
-    .insert_lost        (u_records.insert_lost)
+    .record_count           (u_records.count_reg),
+    .insert_lost            (u_records.insert_lost),
+    .verdict_valid          (verdict_valid),
+    .verdict_code           (verdict_code),
+    .verdict_version        (verdict_version),
+    .verdict_quantity       (verdict_quantity),
+    .verdict_notional       (verdict_notional),
+    .version                (version),
+    .ctx_valid              (ctx_valid),
+    .ctx_instrument         (ctx_instrument),
+    .ctx_side               (ctx_side),
+    .m_commit_add_instrument(m_commit_add_instrument),
+    .m_commit_add_side      (m_commit_add_side),
+    .m_commit_add_session   (m_commit_add_session),
+    .m_commit_add_quantity  (m_commit_add_quantity),
+    .m_commit_add_notional  (m_commit_add_notional),
+    .m_undo_instrument      (m_undo_instrument),
+    .m_undo_side            (m_undo_side),
+    .m_undo_session         (m_undo_session),
+    .m_undo_quantity        (m_undo_quantity),
+    .m_undo_notional        (m_undo_notional)
 );

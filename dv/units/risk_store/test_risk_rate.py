@@ -374,12 +374,12 @@ async def give_at_the_burst(dut):
 
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_risk_rate_runner(build):
-    from sim import RTL, run
+    from sim import DV, RTL, run
 
     width = {"large": 6, "small": 2}[build]
     run(
         top="coa_risk_rate",
-        sources=[RTL / "coa_ram_1r1w.v", RTL / "coa_risk_rate.v"],
+        sources=[RTL / "coa_ram_1r1w.v", RTL / "coa_risk_rate.v", DV / "checkers" / "coa_risk_rate_checker.sv"],
         test_module="test_risk_rate",
         build_name=f"risk_store/rate_{build}",
         parameters={"SESSION_WIDTH": width},
