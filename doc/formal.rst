@@ -16,7 +16,8 @@ counter queues' room, the stream rules of the arbiter's sources, the word
 count of a receive commit), it asserts it on the real neighbours.
 
 You run the proofs with ``make formal``. It starts one SymbiYosys job
-per unit (``FORMAL_JOBS``, 8 by default), prints the status line of every
+per unit (``FORMAL_JOBS``, 8 by default), each running up to
+``SBY_JOBS`` tasks at once (3 by default), prints the status line of every
 task and fails if any task fails, times out (the limit is in each job
 file) or ends undecided. The work folders
 are ``build/formal/<unit>*``, with the counterexample traces of a failed
@@ -329,3 +330,167 @@ while ``TICK_MODULUS`` is at least 160 times ``TICK_INCREMENT``, because
 the sped-up ticks of the tests leave less than a visit in a microsecond.
 Like the job ``coa_timer_wheel_send``, it does not exclude SND.NXT
 writes in TIME_WAIT.
+
+Risk gate
+---------
+
+The gate has three jobs, ``coa_risk_track``, ``coa_risk_exposure`` and
+``coa_risk_rate``, which ``make formal`` runs with the engine's. Their
+harnesses use one session bit, one instrument bit and one template bit
+(two sessions, four exposure entries) and the design's four records.
+Data widths are those of the design, so the 64-bit sums and their
+saturation are proved whole. Each job has a time limit of 300 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``coa_risk_track`` ``prove``
+     - Exactly one decision is forwarded per accepted order and none per
+       refused one, none before cycle 4 and none in a handshake cycle. A
+       drain abort comes only with the ready low and no tracked order. The
+       gate keeps an order open exactly while the engine does, and forwards
+       the decision of the decision table: an abort on a strategy abort, a
+       failed trigger-time check, a disable or kill and a current failing
+       verdict, a commit on a current passing verdict unless a field masks
+       it. A commit is forwarded only after a current passing verdict of
+       cycle 8 or later and never with ``field_touch``, and its commit add
+       carries that verdict's quantity and notional and the order's
+       instrument, side and session. At most four orders await results and
+       no insert finds the records full. An undo follows exactly the final
+       results other than ``COMMITTED`` of orders with a forwarded commit
+       and carries what that commit added.
+     - smtbmc bitwuzla
+     - induction, 8
+     - proved
+     - 16 s
+   * - ``coa_risk_track`` ``cover``
+     - Four records, a record freed and taken in one cycle, a refusal that
+       meets the next trigger, a masked commit, an undo and a drain abort
+       that ends an order from before the reset
+     - smtbmc bitwuzla
+     - 30
+     - reached
+     - 44 s
+   * - ``coa_risk_exposure`` ``values``
+     - For a freely chosen exposure entry and session, the stored value
+       (the RAM word, or the sum in the write stage) is the saturating sum
+       of every update taken, the view is that sum over the updates taken
+       two or more cycles earlier, and a host read returns the sum over the
+       updates taken before it. Commit adds are taken in their cycle, undos
+       in arrival order and adjustments once, each exactly when the update
+       order says. The clear lasts 2 x 2^I cycles.
+     - smtbmc bitwuzla
+     - induction, 3
+     - proved
+     - 26 s
+   * - ``coa_risk_exposure`` ``bounds``
+     - At the update rates of the engine contract, an undo is taken within
+       4 cycles of its arrival and an adjustment within 16 cycles of its
+       handshake, the clear aside
+     - abc pdr
+     - unbounded
+     - proved
+     - 44 s
+   * - ``coa_risk_exposure`` ``cover``, ``cover_bounds``
+     - Back-to-back updates of the watched entry, a saturated sum, a full
+       undo queue, a read of the watched entry, an undo that waits 4 cycles
+       and an adjustment that waits 9
+     - smtbmc bitwuzla, yices
+     - 12, 56
+     - reached
+     - 34 s, 92 s
+   * - ``coa_risk_rate`` ``prove``
+     - The bucket of a freely chosen session follows every take, give and
+       refill visit once, with the cap and the floor of the specification.
+       Ticks and visits come in the cycles it gives, ``rate_ok`` reports the
+       bucket held in cycle 1, and a token read returns the bucket held.
+     - smtbmc bitwuzla
+     - induction, 4
+     - proved
+     - 6 s
+   * - ``coa_risk_rate`` ``cover``
+     - A take that meets a pending give and a visit, a take of less than a
+       token, a give at the cap, and a visit and a give that meet just
+       after a burst write
+     - smtbmc bitwuzla
+     - 16
+     - reached
+     - 1 s
+
+The times come from ``make formal-<job> FORMAL_JOBS=1 SBY_JOBS=2`` run
+one job after the other with a load average of about 20.
+
+Tracker harness
+~~~~~~~~~~~~~~~
+
+The tracker's harness holds a model of the engine, written from the
+engine contract of the risk gate specification: a queue of the orders
+that await their final result, in trigger order, each pending, refused
+or accepted, with its decision and whether its frame has ended. It
+restricts the inputs as follows.
+
+- The trigger ready is low while the engine is in reset, in cycles 1 and
+  2 of every order, while an accepted order is undecided and while two
+  accepted orders are in flight. In cycle 3 it is high exactly when the order is refused.
+- The frame of the oldest accepted order in flight ends when the free
+  input ``frame_end`` says so.
+- Final results of accepted orders come in trigger order, after the
+  decision and at most 5 cycles after the later of the decision and the
+  frame's end. ``COMMITTED`` comes only for a commit. Refusals come in
+  the order of the refused triggers, in cycles 3 to 6. No result comes
+  while the engine is in reset, and an engine reset ends every order.
+  Other result codes are free.
+- The tables' context comes in cycle 2 of every trigger.
+- After a gate reset, no trigger comes until every order from before the
+  reset has its result, as when you wait for ``SETTLED`` after a reset of
+  the gate alone. The orders from before the reset stay in the model, so
+  the drain and the dropped results are proved.
+
+Strategy decisions, late fields, verdicts, trigger-time results, and the
+enable and kill bits are free. The induction closes at depth 8 with
+lemmas (prefixed ``lemma_``) that tie the records, the decision flops and
+the newest order's state to the model. Triggers that come before
+``SETTLED`` while older orders are still in flight are outside the proof.
+The specification keeps them harmless because no commit is forwarded
+before ``SETTLED``, and the tracker checker follows them in simulation.
+
+Exposure and rate harnesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The exposure harness computes the update order of the specification
+itself and keeps the saturating sums of the watched entries with a
+clamp of its own. It assumes that a commit add never meets cycle 1 of an
+order or the clear, that the undo queue has room (the exposure checker
+asserts this), and that the host addresses only entries that the build
+has. Values, deltas and keys are otherwise free. The task ``bounds``
+adds the rates of the engine contract: base reads at least 3 cycles
+apart, commit adds at least 10 cycles apart, and every undo after a
+commit add of an order that still awaits its result, at most four such
+orders, and none during the clear. The longest waits reached are 4
+cycles for an undo and 9 for an adjustment.
+
+The rate harness keeps the bucket of the watched session from the takes,
+gives and visits and the rate and burst written by the host, and follows
+the tick and the refill passes as the specification gives them. It
+assumes that a take and a give never come in one cycle, because the
+store takes one update a cycle, that ``TICK_MODULUS`` is above
+``TICK_INCREMENT``, that the host addresses only sessions that the build
+has, and that the copies of a session's rate and burst agree after
+reset, as they do once software has written them. A visit uses the
+burst written up to two cycles back and a give the burst written up to
+the previous cycle. When a visit and a give of one session meet in the
+cycle after a burst write lands, the rate is capped at the old burst and
+the give at the new one, and the proof holds the unit to that order.
+
+The tracker checker keeps the records as the specification matches
+them, from the ports alone, and expects every undo and its data from
+them. The exposure checker keeps the sum of every entry and checks the
+view and every host read. The rate checker follows the bucket of every
+session from the cycle in which both its rate and burst have been
+written, and checks the tick, the visits, ``rate_ok`` and token reads.
