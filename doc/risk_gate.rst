@@ -466,7 +466,9 @@ the give are added and capped at 256 x burst, and then the take
 subtracts 256, never below zero. A rate or burst write is used by gives
 from the cycle after it lands and by refill visits from the second
 cycle after it. A lower burst therefore trims a fuller bucket at its
-session's next visit or give. A tick needs at least
+session's next visit or give. When a visit and a give of one session
+meet in the cycle after a burst write lands, the visit's rate is capped
+at the old burst and the give at the new one. A tick needs at least
 2^SESSION_WIDTH cycles per microsecond. With fewer, a tick during a pass
 starts a new pass when the current one ends, and further ticks in that
 pass are lost, so refill is slower than the rates say, never faster.
