@@ -807,7 +807,10 @@ before its read handshake. ``COUNTER_CLEAR`` removes the events up to
 the cycle before its write handshake, and events from the handshake
 cycle on are counted. Credits, rates and bursts keep their contents across
 a reset, and the valid and enable bits do not, so the gate fails
-closed until you write them again.
+closed until you write them again. After power-up, descriptor words, limits,
+credits, rates and bursts hold no defined value until you write them, so
+write every one that an enabled descriptor or session uses before you
+enable the gate.
 
 Events and interrupt
 ~~~~~~~~~~~~~~~~~~~~

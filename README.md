@@ -491,3 +491,32 @@ as the specification does.
 22. `bash .ci/run` took 43 minutes on this version, on a machine shared
     with four layout runs. Its time on an idle machine was not measured,
     so the 30-minute aim is not shown.
+23. The risk gate's `SETTLED` rule is a timing assumption. It holds when
+    every order has its result within `SETTLE_TIME` cycles, so a MAC that
+    pauses longer than that after a reset of the gate alone can bring an
+    old result after `SETTLED`, where it is matched to a new order's
+    record. The specification says how to set `SETTLE_TIME` for a pausing
+    MAC or to check the engine's own state instead.
+24. An exposure or used-notional update that saturates at -2^63 or
+    2^63 - 1 is not restored exactly by its undo. Only adjustments can
+    bring a value near those limits.
+25. The loop from the engine's trigger ready through the gate's drain abort
+    back into the engine's decision input is timed by neither block's
+    synthesis alone, and the joined blocks are not timed together.
+26. The risk gate's layout (`make pnr` of its small build) has not been
+    run, so the gate has no release yet. Its small build synthesizes to
+    72,939 cells with every memory in flops, over the 40,000 that one
+    layout run is sized for, so it would be laid out unit by unit.
+27. The risk gate holds one low word for each kind of 64-bit register (the
+    maximum notional and the credit), shared by all entries, so two
+    writers that interleave 64-bit writes to different entries corrupt a
+    value. The specification asks for the two words of one register back
+    to back.
+28. The gate's top-level tests avoid a few corners whose cycle the
+    specification leaves to the design, and they are checked at unit level
+    only or not at all: a table write landing when a trigger comes 1 or 2
+    cycles after its write handshake, rate and burst writes while the tick
+    runs, a `TICK_MODULUS` written below the current phase, and the code of
+    a trigger-time failure met by a kill in cycle 3. An AXI4-Lite transfer
+    cut by a reset of the gate is not tested, because the AXI4-Lite model
+    cannot recover from a response that never comes.
