@@ -269,7 +269,7 @@ again on the renamed code and pass.
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +355.6 ps in the timer wheel alone and +532.5 ps with the units joined (table below) | `make synth` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | seven of eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC (worst setup +667 ps in launch at WC, worst hold +0.1 ps in the receive parser at BC); the template store finished with every net routed and 0 DRC violations but misses hold at BC by 7.5 ps on 9 RAM data pins (known issue 1, table below) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,799 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 159 s of simulation after synthesis, 5 min 11 s in all | `make gate` |
-| Coverage of `rtl/` | 90% of lines and branches, every cover point of the test plan | large: lines 814/818 (99.5%), branches 1,359/1,370 (99.2%); small: lines 815/818 (99.6%), branches 1,359/1,370 (99.2%); 75 of 75 cover points in each build; no exclusion | `make test`, `make coverage` |
+| Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 815/818 (99.6%), branches 1,361/1,370 (99.3%); small: lines 816/818 (99.8%), branches 1,361/1,370 (99.3%); 75 of 75 cover points in each build; no exclusion (CI run of commit fa6a6c7) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived | `make mutants` |
@@ -301,6 +301,9 @@ of the engine.
 | Records | a record for every order whose final result is outstanding | three in use at line rate (`three_orders_awaiting_results`, `line_rate`), four reached (`four_records`), and the bound of four asserted in every simulation | `make test` |
 | Committed orders under 1% loss, reordering and duplication | byte-exact at the peer, tshark clean | every committed order received byte-exact and every frame clean (`loss_reorder_duplicate`, system; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +209.6 ps in the exposure store alone and with the units joined (table below) | `make synth-gate` |
+| Coverage of the gate's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 216/216 (100%), branches 338/342 (98.8%); small: lines 216/216 (100%), branches 339/342 (99.1%); 31 of 31 cover points in each build; no exclusion (CI run of commit fa6a6c7) | `make test`, `make coverage` |
+| Formal proofs | properties proved at small sizes, bounded ones with their depth | 3 jobs proved in full at one session bit and one instrument bit: the tracker (one forwarded decision per accepted order and none for a refused one, none before cycle 4 or in a handshake cycle, a commit only after a current passing verdict and never with a touching field, at most four records, an undo exactly for a forwarded commit that did not commit; k-induction, depth 8), the exposure store (every stored value the saturating sum of the updates taken, the view two cycles behind, each update taken once and within its bound; k-induction, depth 3, and abc pdr) and the rate buckets (k-induction, depth 4); see `doc/formal.rst` | `make formal` |
+| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run (known issue 26) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 72,939 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 190 s of simulation after synthesis, 4 min 44 s in all | `make gate-risk` |
 
 
