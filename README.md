@@ -274,7 +274,7 @@ again on the renamed code and pass.
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived | `make mutants` |
 | Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`) and both `rto_one_second` runs passed in 22 min 30 s | `make test-long` |
-| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | passed in 2,585 s (43 min) on a clean clone with an empty HOME, of this version's code except a last testbench change that builds peer frames in one place (the 55 small-build test items that use it were run again and pass), on 8 cores shared with the layout runs (load average about 20): lint and elab of both builds, 392 test items in 32 min 16 s, coverage, 38 formal tasks and 30 mutants. The 30-minute aim was not shown on this shared machine; the previous version, with 361 items, took 18 min on a quieter one | `bash .ci/run` |
+| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit fa6a6c7 on a clean clone with an empty HOME took about 45 min on 8 cores shared with one other job (a mutant proof run): lint and elab of both builds of both blocks, 555 test items in 31 min 25 s, coverage, 38 formal tasks (the gate's 3 proof jobs with 8 tasks came after that commit and took 2 min 26 s run one after another) and 60 mutants, of which G04 and G23 survived because their equivalence proofs were added after that commit. The 30-minute aim is not met (known issue 22) | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
 back to back behind the MAC model's pause between frames: no MAC-ready
@@ -491,9 +491,13 @@ as the specification does.
     a CLOSED session without the RST reply of RFC 9293, as the
     specification states. This is checked only with a peer that sends
     nothing afterwards.
-22. `bash .ci/run` took 43 minutes on this version, on a machine shared
-    with four layout runs. Its time on an idle machine was not measured,
-    so the 30-minute aim is not shown.
+22. `bash .ci/run` takes about 45 minutes with both blocks (555 test
+    items, 46 formal tasks in 12 jobs and 60 mutants), measured on a
+    machine shared with one other job, against an aim of 30 minutes. Its
+    time on an idle machine was not measured, and no test was shortened
+    or moved to `make test-long` for it yet. The slowest items are the
+    large-build timer wheel timing run (12 min), the large retransmit
+    builder (10 min) and the large system line-rate run (9 min).
 23. The risk gate's `SETTLED` rule is a timing assumption. It holds when
     every order has its result within `SETTLE_TIME` cycles, so a MAC that
     pauses longer than that after a reset of the gate alone can bring an
