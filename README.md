@@ -272,7 +272,7 @@ again on the renamed code and pass.
 | Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 815/818 (99.6%), branches 1,361/1,370 (99.3%); small: lines 816/818 (99.8%), branches 1,361/1,370 (99.3%); 75 of 75 cover points in each build; no exclusion (CI run of commit fa6a6c7) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M31: 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (CI run of commit fa6a6c7) | `make mutants` |
 | Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`) and both `rto_one_second` runs passed in 22 min 30 s | `make test-long` |
 | CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit fa6a6c7 on a clean clone with an empty HOME took about 45 min on 8 cores shared with one other job (a mutant proof run): lint and elab of both builds of both blocks, 555 test items in 31 min 25 s, coverage, 38 formal tasks (the gate's 3 proof jobs with 8 tasks came after that commit and took 2 min 26 s run one after another) and 60 mutants, of which G04 and G23 survived because their equivalence proofs were added after that commit. The 30-minute aim is not met (known issue 22) | `bash .ci/run` |
 
@@ -303,6 +303,7 @@ of the engine.
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement; worst slack +209.6 ps in the exposure store alone and with the units joined (table below) | `make synth-gate` |
 | Coverage of the gate's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 216/216 (100%), branches 338/342 (98.8%); small: lines 216/216 (100%), branches 339/342 (99.1%); 31 of 31 cover points in each build; no exclusion (CI run of commit fa6a6c7) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 3 jobs proved in full at one session bit and one instrument bit: the tracker (one forwarded decision per accepted order and none for a refused one, none before cycle 4 or in a handshake cycle, a commit only after a current passing verdict and never with a touching field, at most four records, an undo exactly for a forwarded commit that did not commit; k-induction, depth 8), the exposure store (every stored value the saturating sum of the updates taken, the view two cycles behind, each update taken once and within its bound; k-induction, depth 3, and abc pdr) and the rate buckets (k-induction, depth 4); see `doc/formal.rst` | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows G01 to G30: 28 killed by the small-build run of their unit testbench, G04 and G23 proved equivalent by eqy from the reset state, none waived (about 11 min for the 30 rows, 3 at a time) | `make mutants` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run (known issue 26) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 72,939 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 190 s of simulation after synthesis, 4 min 44 s in all | `make gate-risk` |
 
