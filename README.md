@@ -353,14 +353,15 @@ The run took 3 min 38 s with `SYNTH_JOBS=2`.
 ### Layout per unit
 
 `make pnr` on the small build, each unit from `syn/pnr/config.mk` and
-`syn/pnr/constraint.sdc`, on this version's RTL. The session table and the
-receive parser were laid out from the commit before the receive side's
-constants were named, a change that Yosys proves equivalent. Cells and
-area are after routing, and WNS and TNS come from `syn/pnr/corners.tcl` on
-the routed layout with its extracted parasitics; every finished unit has 0
-unrouted nets and TNS 0 at both corners. For a unit that did not finish,
-the slack is OpenROAD's estimate after global routing, and the DRC column
-gives the detailed router's count where it got that far.
+`syn/pnr/constraint.sdc`. The session table and the receive parser were
+laid out from the commit before the receive side's constants were named,
+and the template store from the commit before the handshake rename, both
+changes that Yosys proves equivalent; the other units from the release's
+RTL before that rename. The template store was laid out alone on the
+machine in 114 minutes. Cells and area are after routing, and WNS and TNS
+come from `syn/pnr/corners.tcl` on the routed layout with its extracted
+parasitics. Every unit has 0 unrouted nets, and TNS is 0 at both corners
+except the template store's hold TNS at BC.
 
 | Unit | Stage reached | Cells | Area (um2) | Setup WNS (ps) | Hold WNS (ps) | DRC |
 |---|---|---|---|---|---|---|
