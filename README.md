@@ -254,7 +254,10 @@ five units that contain renamed ports (control, launch, the template
 store, the retransmit unit and the arbiter) equivalent to their previous
 versions at the small build's sizes, and lint, elab, the 38 formal tasks,
 the unit tests of those units and 76 small-build top-level tests were run
-again on the renamed code and pass.
+again on the renamed code and pass. The timer wheel's synthesis and layout
+figures also predate the fix that resends the SYN when the RTO expires in
+SYN_SENT, a change of one condition in `coa_timer_expiry.v`, and were not
+run again.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
