@@ -14,7 +14,6 @@ EXCLUSIONS = Path(__file__).with_name("exclusions.txt")
 BUILDS = ("large", "small")
 THRESHOLD = 90.0
 GATE_PREFIXES = ("rtl/coa_risk_", "dv/checkers/coa_risk_")
-ENFORCED = {"engine": True, "risk gate": True}
 KEY_FIELD = re.compile(r"\x01([^\x02]+)\x02([^\x01]*)")
 
 
@@ -194,11 +193,7 @@ def main():
             write_counts(block_counts, block_file)
             has_user = any("\x01t\x02user" in key for key in block_counts)
             kinds = ("line", "branch", "user") if has_user else ("line", "branch")
-            found = check_block(build, block, block_counts, summary(block_file, kinds) if block_counts else {})
-            if ENFORCED[block]:
-                failures += found
-            elif found:
-                print(f"coverage: {build} {block}: {len(found)} shortfalls reported, not enforced")
+            failures += check_block(build, block, block_counts, summary(block_file, kinds) if block_counts else {})
 
         # Annotate the sources to show the unhit lines
         subprocess.run(["verilator_coverage", "--annotate", str(data / f"annotate_{build}"), str(merged)],
@@ -207,7 +202,7 @@ def main():
     if failures:
         print(f"coverage: {len(failures)} failed: " + ", ".join(failures))
         return 1
-    print("coverage: every enforced figure at or above 90% and every enforced cover point hit")
+    print("coverage: every figure at or above 90% and every cover point hit, for both blocks")
     return 0
 
 
