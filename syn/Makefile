@@ -143,8 +143,13 @@ PNR_UNITS ?= $(UNITS)
 PNR_AREA_coa_template_store := DIE_AREA="0 0 200 200" CORE_AREA="2 2 198 198"
 PNR_AREA_coa_rtx            := DIE_AREA="0 0 240 240" CORE_AREA="2 2 238 238"
 
+# Repair hold in the template store with a wider margin. Its message RAM's write data pins are
+# driven straight from flops, and the flow repairs hold with the slow corner's delays, which left
+# these paths 24 ps better at WC than at BC.
+PNR_HOLD_coa_template_store := HOLD_SLACK_MARGIN=60
+
 PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_BUILD) \
-                DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(call small_params,$*)" $(PNR_AREA_$*)
+                DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(call small_params,$*)" $(PNR_AREA_$*) $(PNR_HOLD_$*)
 
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit).done)
 	python3 pnr_report.py $(PNR_BUILD) $(PNR_UNITS)

@@ -28,5 +28,17 @@ if {[llength $trigger] > 0} {
     set_input_delay -max [expr {$period * 0.50}] -clock clk -reference_pin $reference $trigger
 }
 
+# Split the rest of the trigger's cycle between the launch and the template store
+# The launch passes the trigger to the store's descriptor address in the same cycle, so its
+# outputs and the store's inputs of that bus share one period, 0.45 and 0.55 of it.
+set descriptor_out [get_ports -quiet -filter "direction == output" {desc_rd_en desc_rd_addr*}]
+if {[llength $descriptor_out] > 0} {
+    set_output_delay -max [expr {$period * 0.45}] -clock clk -reference_pin $reference $descriptor_out
+}
+set descriptor_in [get_ports -quiet -filter "direction == input" {desc_rd_en desc_rd_addr*}]
+if {[llength $descriptor_in] > 0} {
+    set_input_delay -max [expr {$period * 0.55}] -clock clk -reference_pin $reference $descriptor_in
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 $outputs
