@@ -27,10 +27,6 @@ link_design $top
 read_sdc $::env(SDC)
 puts "timing: $top, clock period [get_property [get_clocks clk] period] ps"
 
-# Leave the reset out before placement. The reset is synchronous and reaches the data pins of most
-# flops through one unbuffered net, which the layout flow buffers and times.
-set_false_path -from [get_ports rst]
-
 # Count standard cells, flops and macros
 proc count_cells {} {
     set count [dict create cells 0 flops 0 macros 0]
@@ -69,8 +65,20 @@ puts "timing: $top, [dict get $buffered cells] cells, buffered worst slack [form
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.txt
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $out/paths.txt
 set worst_path [find_timing_paths -path_delay max -group_path_count 1]
+
 set endpoint [get_full_name [get_property $worst_path endpoint]]
 set startpoint [get_full_name [get_property $worst_path startpoint]]
+
+# Time the synchronous reset on its own, through the buffer tree that repair built. A new path
+# search frees the paths of the last one, so the worst path is read out first.
+set reset_path [find_timing_paths -from [get_ports rst] -path_delay max -group_path_count 1]
+if {[llength $reset_path] == 0} {
+    error "timing: $top, no path from rst was timed"
+}
+set reset_slack [get_property $reset_path slack]
+set reset_endpoint [get_full_name [get_property $reset_path endpoint]]
+report_checks -from [get_ports rst] -path_delay max -fields {fanout cap slew} -digits 1 > $out/reset_path.txt
+puts "timing: $top, reset worst slack [format %.1f $reset_slack] ps at $reset_endpoint"
 
 # Write the unit report
 set report [open $out/report.txt w]
@@ -82,6 +90,8 @@ puts $report "macros [dict get $buffered macros]"
 puts $report "period [get_property [get_clocks clk] period]"
 puts $report "slack [format %.1f $slack]"
 puts $report "tns [format %.1f [sta::total_negative_slack -max]]"
+puts $report "reset_slack [format %.1f $reset_slack]"
+puts $report "reset_endpoint $reset_endpoint"
 puts $report "startpoint $startpoint"
 puts $report "endpoint $endpoint"
 close $report

@@ -4,7 +4,7 @@
 import sys
 from pathlib import Path
 
-FIELDS = ("cells", "buffered_cells", "flops", "macros", "period", "slack", "tns")
+FIELDS = ("cells", "buffered_cells", "flops", "macros", "period", "slack", "tns", "reset_slack")
 
 
 def read_report(path):
@@ -26,7 +26,7 @@ def main():
     build = Path(sys.argv[1])
     units = sys.argv[2:]
     failed = []
-    print(f"{'unit':20} {'cells':>9} {'buffered':>9} {'flops':>7} {'macros':>6} {'slack (ps)':>10} {'TNS (ps)':>11} {'setup':>8}  worst endpoint")
+    print(f"{'unit':20} {'cells':>9} {'buffered':>9} {'flops':>7} {'macros':>6} {'slack (ps)':>10} {'TNS (ps)':>11} {'reset (ps)':>10} {'setup':>8}  worst endpoint")
     for unit in units:
         path = build / unit / "report.txt"
         try:
@@ -44,7 +44,8 @@ def main():
             failed.append(unit)
             continue
         print(f"{unit:20} {row['cells']:9d} {row['buffered_cells']:9d} {row['flops']:7d} {row['macros']:6d} "
-              f"{row['slack']:10.1f} {row['tns']:11.1f} {'met' if row['slack'] >= 0 else 'violated':>8}  {row['endpoint']}")
+              f"{row['slack']:10.1f} {row['tns']:11.1f} {row['reset_slack']:10.1f} "
+              f"{'met' if min(row['slack'], row['reset_slack']) >= 0 else 'violated':>8}  {row['endpoint']}")
     if failed:
         print(f"synth: no valid report for {' '.join(failed)}")
         return 1
