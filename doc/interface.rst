@@ -280,6 +280,10 @@ An order is open from its trigger handshake (cycle 0) until its decision
 is taken. It is in flight from cycle 0 until its last beat is
 transferred to the MAC, or until its refusal.
 
+An accepted order frees the staging slot at the end of the cycle after
+its last beat is transferred, or at the end of its decision cycle if that
+is later. A refused order frees it at the end of cycle 2.
+
 Launch check
 ~~~~~~~~~~~~
 
@@ -338,6 +342,12 @@ while an accepted order waits for the line. Back-to-back 64-byte orders
 fill every cycle in which the MAC is ready, provided each decision comes
 before the frame's last beat is loaded.
 
+The order path has its own output register in front of the transmit
+arbiter, and on an idle line beat k is loaded into it in cycle 2 + k. An
+accepted order's first beat is loaded in cycle 2, also while a background
+frame has the line. Behind another order frame it is loaded in the cycle
+in which that frame's last beat is transferred, if that is later.
+
 Late fields
 ~~~~~~~~~~~
 
@@ -348,9 +358,9 @@ order. Up to 8 fields with different offsets are held per order, and a
 field at an offset already held replaces the earlier one.
 
 Let k = floor(B / 4), the beat that holds byte B, and let h be the
-highest beat index of the order that has been loaded into the output
-register so far (h = -1 before its first beat). A field presented in
-cycle c is checked in this order:
+highest beat index of the order that has been loaded into the order
+path's output register so far (h = -1 before its first beat). A field
+presented in cycle c is checked in this order:
 
 .. list-table::
    :header-rows: 1
@@ -404,10 +414,11 @@ the order's last beat is loaded into the output register. An abort,
 strategy or forced, ends the frame at the next beat loaded into the
 output register (on an idle line, the beat valid in the cycle after the
 abort strobe), which then carries ``tlast`` and ``tuser``. A beat already
-held by MAC backpressure is not changed. An order aborted before its
-first beat is loaded is sent as its first beat alone, with ``tlast`` and
-``tuser``. An abort presented in the cycle in which the last beat is
-loaded sets ``tuser`` on that last beat.
+held in the output register, by MAC backpressure or while another frame
+has the line, is not changed. An order aborted before its first beat is
+loaded is sent as its first beat alone, with ``tlast`` and ``tuser``. An
+abort presented in the cycle in which the last beat is loaded sets
+``tuser`` on that last beat.
 
 The other forced aborts are these:
 
@@ -462,12 +473,13 @@ Results
      - When
    * - 0
      - ``COMMITTED``
-     - two cycles after the later of the decision and the transfer of the
-       last beat, for a committed order with no forced abort
+     - two cycles after the transfer of the last beat, or in the cycle
+       after the decision if that is later, for a committed order with no
+       forced abort
    * - 1
      - ``ABORTED``
-     - two cycles after the later of the decision and the transfer of the
-       last beat, for every other accepted order
+     - two cycles after the transfer of the last beat, or in the cycle
+       after the decision if that is later, for every other accepted order
    * - 2 to 6
      - refusals
      - in cycle 3
@@ -492,13 +504,19 @@ Control frames and the transmit arbiter
 ---------------------------------------
 
 A staged order always goes next. Otherwise the arbiter takes control
-frames (RST, then SYN and FIN, then ACK, probe and keepalive) before
-retransmitted data, round-robin across sessions within each class.
-Requests are per-session pending bits, so repeated requests merge. A
-background frame is started only when it is complete, at a frame
-boundary (a cycle in which a last beat is transferred or the line is
-idle), and only in a cycle in which no order waits. Its first beat is
-offered in the next cycle.
+frames before retransmitted data. Control frames are built one at a
+time, and the next one is picked as soon as the builder is free, which is
+from the cycle in which the first beat of its previous frame is offered.
+The pick takes the highest class with a request pending (RST, then SYN
+and FIN, then ACK, probe and keepalive), round-robin across sessions
+within the class, and clears the session's request that it serves.
+Requests of one class and session made before the pick give one frame,
+and a request made in the cycle of the pick or later gives another. A
+frame picked while the builder was free is sent before a frame of a
+higher class requested later. A background frame is started only when it
+is complete, at a frame boundary (a cycle in which a last beat is
+transferred or the line is idle), and only in a cycle in which no order
+waits. Its first beat is offered in the next cycle.
 
 A trigger waits in these cycles, counted from its handshake in cycle 0:
 
@@ -632,13 +650,18 @@ follows.
      - no enabled session matches, or it is CLOSED
    * - 10
      - ``DROP_SEQUENCE``
-     - sequence number (out of order or old, or an unacceptable RST or ACK)
+     - outside SYN_SENT, an RST outside the receive window, an ACK above
+       SND.NXT, or payload or FIN that is out of order or old (an ACK
+       below SND.UNA is ignored and drops nothing)
    * - 11
      - ``DROP_FIFO_FULL``
      - receive FIFO space (payload only, the ACK is still processed)
    * - 12
      - ``DROP_STATE``
-     - the session's state
+     - in SYN_SENT, every segment dropped after the session lookup, and
+       in other states a SYN, a segment without ACK, an RST in the
+       receive window that draws a challenge ACK, and payload or FIN in
+       CLOSE_WAIT, CLOSING, LAST_ACK or TIME_WAIT
 
 In SYN_SENT:
 
@@ -810,10 +833,11 @@ microsecond after the time it is set.
 ``TICK_INCREMENT`` and ``TICK_MODULUS`` can be written while the engine
 runs, and the new rate applies from 2 cycles after the B response. The
 phase is carried into the new rate. A phase that is at or above a
-smaller modulus just written counts as one wrap: ``TIME_NOW`` advances by
-one and the phase restarts from zero. Otherwise the first advance under
-the new values comes when the carried phase reaches the new modulus,
-which can be sooner than a full period after the last advance. For
+smaller modulus just written counts as one wrap. ``TIME_NOW`` advances by
+one, and the phase restarts from zero without that cycle's increment.
+Otherwise the first advance under the new values comes when the carried
+phase reaches the new modulus, which can be sooner than a full period
+after the last advance. For
 example, an increment changed from 20000 to 64 just after an advance,
 with a modulus of 20625, leaves a phase near 20000, and the next advance
 comes about 10 cycles later. From the first advance under the new values
@@ -952,9 +976,10 @@ the RCV.NXT to be acknowledged cancels the pending ACK: an order, a
 retransmitted segment, an ACK, a probe, a keepalive, a FIN or an RST with
 ACK. A cancel also clears the count of full-size segments. A frame that
 carries a lower acknowledgment cancels nothing. An ACK already requested
-from the arbiter is sent even when an order carries the acknowledgment
-first. Segments that are out of order, old, or carry a FIN, and challenge
-ACKs, are answered at once as described in The receive path.
+from the arbiter is sent even when another frame carries the
+acknowledgment first. Segments that are out of order, old, or carry a
+FIN, and challenge ACKs, are answered at once as described in The
+receive path.
 
 A control frame or a retransmitted segment leaves when its first beat is
 transferred, and an order when its last beat is transferred without
@@ -978,10 +1003,10 @@ of at least 1, SND.NXT advances by one for the FIN, the FIN is sent, and
 the state becomes FIN_WAIT_1 (from ESTABLISHED) or LAST_ACK (from
 CLOSE_WAIT). The command itself completes at once, so a FIN that waits for
 a window never holds the configuration port. Several sessions can wait for
-their FIN at once, and the FINs are sent one at a time. A close while the
-closing flag is already set answers 0 and changes nothing. If a peer FIN
-turns ESTABLISHED into CLOSE_WAIT before the FIN is sent, the FIN leads
-to LAST_ACK. A host abort, an accepted RST or a give-up cancels a FIN
+their FIN at once, and the FINs are sent one at a time. A close in
+ESTABLISHED or CLOSE_WAIT while the closing flag is already set answers
+0 and changes nothing. If a peer FIN turns ESTABLISHED into CLOSE_WAIT
+before the FIN is sent, the FIN leads to LAST_ACK. A host abort, an accepted RST or a give-up cancels a FIN
 that has not been sent. The connection then follows RFC 9293:
 
 .. list-table::
@@ -1248,12 +1273,13 @@ before the port accepts the next one.
 
 A write with any strobe clear, or a read or write of an address in a
 session or template that the build does not have, is answered ``SLVERR``
-and has no effect. Reads and writes of reserved addresses answer ``OKAY``,
-read zero and have no effect, and so do writes to read-only registers.
-Unused bits read zero, and ``COMMAND`` reads zero. The session registers
-of a session that has not been opened since reset hold no defined value,
-because reset clears only the state. A refusal on such a session reports
-an undefined sequence number.
+and has no effect. Addresses of sessions 64 and above, which no build
+has, are reserved. Reads and writes of reserved addresses answer
+``OKAY``, read zero and have no effect, and so do writes to read-only
+registers. Unused bits read zero, and ``COMMAND`` reads zero. The
+session registers of a session that has not been opened since reset hold
+no defined value, because reset clears only the state. A refusal on such
+a session reports an undefined sequence number.
 
 .. list-table::
    :header-rows: 1
@@ -1513,8 +1539,9 @@ The result field of ``COMMAND_STATUS`` is coded as follows. While busy,
    * - 2
      - session CLOSED (close or abort refused)
    * - 3
-     - bad parameter (MSS or scale out of range, or a session the build
-       does not have, checked first)
+     - bad parameter (for an open, MSS or scale out of range, or for any
+       command, a session the build does not have), checked after the
+       command code and before the session's state
    * - 4
      - unknown command
    * - 5
@@ -1553,8 +1580,10 @@ counter or port.
        and triggers on the template meanwhile are refused
        (``REFUSED_TEMPLATE``).
    * - host write and a trigger handshake on its template in one cycle
-     - The write waits in that cycle. The trigger is refused if the write
-       was already waiting, and is otherwise an order the write waits for.
+     - The write waits in that cycle. A trigger whose handshake falls in a
+       cycle in which the write waits, from 3 cycles after the write
+       handshake, is refused. An earlier one is an order the write waits
+       for.
    * - host template write and the sum of that template
      - The sum is cancelled and the descriptor stays invalid.
    * - two descriptor writes
