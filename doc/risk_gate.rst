@@ -388,9 +388,8 @@ disable also stops a commit that the gate still holds: when the
 strategy has committed and the gate is disabled or killed for the
 order's session in cycle t - 1, the abort flop is set instead, with the
 code ``DISABLED`` or ``SESSION_KILLED``, whatever the verdict and
-whatever field comes in cycle t - 1. When a trigger-time check fails,
-the abort of cycle 4 carries that check's code, even when a kill or a
-disable is held in cycle 3. A field in cycle t that touches a
+whatever field comes in cycle t - 1, unless a trigger-time check failed
+(see Where requests meet). A field in cycle t that touches a
 checked value masks the commit on the port in cycle t (the engine would
 apply that field first) and changes the version, so the commit waits for
 the new version's verdict. When the strategy commits after a current
@@ -520,8 +519,9 @@ counters and the records at once. The exposure store clears every exposure and u
 notional in the 2 x 2^INSTRUMENT_WIDTH cycles that follow the reset, one
 entry per cycle, and adjustments and host reads of the store wait for
 that. An AXI4-Lite transfer in progress when the reset comes is
-dropped without its response. Descriptor words, instrument limits,
-credits, rates and bursts keep their memory contents. While ``rst`` is
+dropped without its response, and a write that has not landed by then
+(see Register map) is dropped with it. Descriptor words, instrument
+limits, credits, rates and bursts keep their memory contents. While ``rst`` is
 high the AXI4-Lite readies are low and both decision outputs are low,
 and in the first cycle after it every ready is still low.
 
@@ -583,11 +583,14 @@ before the port accepts the next one.
 
 A write with any strobe clear, or a read or write of a session,
 template or instrument that the build does not have, is answered
-``SLVERR`` and has no effect. Reserved addresses and unused bits read
-zero, and writes to them and to read-only registers have no effect.
+``SLVERR`` and has no effect. Addresses of sessions 64 and above and of
+instruments 256 and above, which no build has, are reserved. Reserved
+addresses answer ``OKAY``, and they and unused bits read zero. Writes to
+them and to read-only registers have no effect.
 
 A register write takes effect in the cycle after its write handshake.
-A table write waits for a free cycle of its memory. The trigger's
+A table write lands in the first cycle from then on in which its memory
+is free, and reads from the next cycle on see it. The trigger's
 descriptor read in cycle 0 and the limit reads in cycle 1 come first,
 so a table access waits at most 2 cycles, and an access of the
 exposure store at most 16 cycles, outside the clear after reset. The
@@ -801,22 +804,44 @@ write both words of a descriptor before its control word. A
 ``DESC_CONTROL`` write whose instrument field names an instrument that
 the build does not have, or an ``ADJUST_TARGET`` write whose index names
 an exposure or session that the build does not have, is answered
-``SLVERR`` and has no effect. Counters are
-32 bits and wrap. A counter read counts the events up to two cycles
-before its read handshake. ``COUNTER_CLEAR`` removes the events up to
-the cycle before its write handshake, and events from the handshake
-cycle on are counted. Credits, rates and bursts keep their contents across
-a reset, and the valid and enable bits do not, so the gate fails
-closed until you write them again. After power-up, descriptor words, limits,
-credits, rates and bursts hold no defined value until you write them, so
-write every one that an enabled descriptor or session uses before you
-enable the gate.
+``SLVERR`` and has no effect.
+
+Counters are 32 bits and wrap. A counter read counts the events up to
+two cycles before its read handshake. ``COUNTER_CLEAR`` removes the
+events up to the cycle before its write handshake, and events from the
+handshake cycle on are counted. Events are taken in these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Event cycle
+   * - ``VERDICT_COUNT``
+     - the verdict's ``m_verdict_valid`` cycle
+   * - ``RESULT_COMMITTED``, ``RESULT_ABORTED``, ``RESULT_REFUSED``,
+       ``RESULT_FORCED``, ``RESULT_OTHER``
+     - the result's ``s_result_valid`` cycle
+   * - ``TRIGGERS``
+     - the trigger handshake
+   * - ``DECISION_DROPS``
+     - the cycle after the dropped decision
+   * - ``RESULT_DROPS``
+     - the cycle after the dropped result
+   * - ``UNDOS``
+     - the cycle in which the store takes the undo
+
+Credits, rates and bursts keep their contents across a reset, and the
+valid and enable bits do not, so the gate fails closed until you write
+them again. After power-up, descriptor words, limits, credits, rates and
+bursts hold no defined value until you write them, so write every one
+that an enabled descriptor or session uses before you enable the gate.
 
 Events and interrupt
 ~~~~~~~~~~~~~~~~~~~~
 
 ``EVENTS`` holds sticky bits, set by events and cleared by writing 1 to
-them. An event and a clear of its bit in one cycle leave it set.
+them. A write of 1 to a bit clears the events up to the cycle before its
+write handshake, and an event in the handshake cycle leaves the bit set.
 ``irq`` is high while any bit of ``EVENTS`` that ``IRQ_ENABLE`` enables
 is set, one cycle after the bit.
 
@@ -826,21 +851,27 @@ is set, one cycle after the bit.
    * - Bit
      - Name
      - Set by
+     - Event cycle
    * - 0
      - ``RESULT_DROP``
      - a final result with no record
+     - the cycle after the result
    * - 1
      - ``DECISION_DROP``
      - a strategy decision with no open order
+     - the cycle after the decision
    * - 2
      - ``MISMATCH``
      - a result that contradicts its record
+     - the cycle after the result
    * - 3
      - ``REJECT``
      - a verdict with a failing check (codes 1 to 11)
+     - the verdict's ``m_verdict_valid`` cycle
    * - 4
      - ``ENGINE_RESET``
      - the engine's reset
+     - the cycle after each cycle in which ``engine_rst`` is high
 
 Where requests meet
 -------------------
@@ -861,15 +892,32 @@ Where requests meet
      - The adjustment waits (see Update order).
    * - adjustment and a running check
      - Verdicts ready 5 cycles or more after the store takes it see it.
-   * - host table write and a trigger on the same descriptor in one
-       cycle
-     - The trigger reads the old descriptor, and the write lands later.
+   * - host table write and a trigger in its write handshake cycle or up
+       to 2 cycles later
+     - A trigger in the handshake cycle reads the old values. A trigger 1
+       cycle later reads the old descriptor, because its descriptor read
+       comes first, and the new instrument limits, instrument enable and
+       session credit. A trigger 2 or more cycles later reads the new
+       values.
+   * - rate or burst write while the tick runs
+     - The write never waits, so it lands in the cycle after its write
+       handshake. Gives and refill visits then use it as Rate buckets
+       gives.
+   * - ``TICK_MODULUS`` written below the current phase
+     - The tick rule of Rate buckets gives a tick in every cycle, the
+       phase falling by the modulus less the increment each time, until
+       the phase plus the increment is below the modulus. Refill passes
+       follow one another without a gap while these ticks last, so the
+       buckets can be refilled faster than their rates say.
    * - host write of a limit while an order runs
      - The order keeps the copy it read at the trigger.
    * - kill, disable or enable while an order runs
      - A held commit becomes an abort in the cycle after the first cycle
        in which the new bits are held, and evaluations starting from that
        cycle see them.
+   * - trigger-time failure and a kill or disable in cycle 2 or 3
+     - The abort of cycle 4 carries the failing trigger-time check's
+       code.
    * - result and trigger handshake in one cycle
      - Both are taken. A record freed by the result can hold the new
        order.
