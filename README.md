@@ -432,7 +432,9 @@ as the specification does.
 9. When the go-backs of several sessions take turns, a few MAC-ready cycles
    can pass idle after one session's short last segment (3 to 4 in 188
    segments in the unit test), and on a line with no pause between frames
-   3 cycles pass idle between resent frames.
+   4 cycles pass idle between resent frames. Every resent frame's first
+   beat is valid 5 cycles after the last beat of the frame before it, at
+   caps of 128 and 1,518 bytes (`resend_back_to_back`, `make test`).
 10. A resent segment takes RCV.NXT and the window when it is planned, up to
     a frame time before it is built, and it is bounded by the window read
     then, so it can pass a window that the peer shrank since (RFC 9293
@@ -524,11 +526,12 @@ as the specification does.
     writers that interleave 64-bit writes to different entries corrupt a
     value. The specification asks for the two words of one register back
     to back.
-28. The gate's top-level tests avoid a few corners whose cycle the
-    specification leaves to the design, and they are checked at unit level
-    only or not at all: a table write landing when a trigger comes 1 or 2
-    cycles after its write handshake, rate and burst writes while the tick
-    runs, a `TICK_MODULUS` written below the current phase, and the code of
-    a trigger-time failure met by a kill in cycle 3. An AXI4-Lite transfer
-    cut by a reset of the gate is not tested, because the AXI4-Lite model
-    cannot recover from a response that never comes.
+28. The gate's top-level tests do not reach a table write met by a trigger
+    1 or 2 cycles after its write handshake, rate and burst writes while
+    the tick runs, a `TICK_MODULUS` written below the current phase, or a
+    trigger-time failure met by a kill in cycle 3. The unit tests of the
+    tables, the rate buckets and the tracker check these at their own
+    ports, so the cycles counted from the AXI4-Lite write handshake are not
+    tested. An AXI4-Lite transfer cut by a reset of the gate is not
+    tested, because the AXI4-Lite model cannot recover from a response that
+    never comes.
