@@ -137,7 +137,12 @@ Top level
        as the first resent segment arrives, segments planned later keep to
        the new window, and tshark's expert messages are logged),
        ``resend_back_to_back_<cap>_<mss>`` (the same check with
-       the ring filled to its last byte),
+       the ring filled to its last byte, and the cycles from each resent
+       frame's last beat to the next one's first valid beat measured and
+       kept within the MAC's pause),
+       ``resend_back_to_back_no_pause_<cap>_1460`` (caps 128 and 1,518 on
+       a MAC with no pause between frames, with that spacing and the idle
+       MAC-ready cycles measured and printed),
        ``resend_reset_sweep`` (an RST and a host abort swept across every
        beat of a fast retransmit),
        ``go_back_cut_by_window`` (caps 1,518 and 128, a 300-byte window

@@ -1,5 +1,6 @@
 # Retransmission tests
 
+import bisect
 import os
 import random
 import sys
@@ -787,11 +788,18 @@ async def resend_reset_sweep(dut):
 
 # Resend throughput
 
-async def resend_back_to_back(dut, cap, mss):
-    """A go-back over a full ring on an idle line leaves its segments with no idle MAC-ready cycle between them."""
+async def resend_back_to_back(dut, cap, mss, pacing=True):
+    """A go-back over a full ring on an idle line, with the spacing of its frames measured.
+
+    Behind the MAC model's pause between frames no MAC-ready cycle may pass idle between resent frames.
+    Without the pause the specification binds no spacing, so the idle cycles are counted only.
+    """
+    name = f"resend_back_to_back_{cap}_{mss}" if pacing else f"resend_back_to_back_no_pause_{cap}_{mss}"
+    title = f"resend_back_to_back{'' if pacing else ' no pause'} cap {cap} MSS {mss}"
     rng = random.Random(97 + cap + mss)
     # Commit the whole ring from ISN + 1 on a word boundary
-    env = await setup(dut, 99, timers=dict(FAST_RTO, rto_max=400), bg_cap=cap, mss=mss, isn=0x3FFFFFFF)
+    env = await setup(dut, 99, timers=dict(FAST_RTO, rto_max=400), bg_cap=cap, mss=mss, isn=0x3FFFFFFF,
+                      pacing=pacing)
     info = env.sessions[0]
     length = min(mss, 256)
     await env.write_template(0, 0, message(rng, length))
@@ -805,15 +813,18 @@ async def resend_back_to_back(dut, cap, mss):
         faults.append(f"{len(info.committed)} bytes committed and credit {regs['credit']}, expected a full ring")
     size = sm.max_payload(mss, cap)
     expected = [(seq, n) for _, seq, n in sm.go_back(info.first_seq, info.next_seq, False, size)]
-    env.log(f"cap {cap}, MSS {mss}: ring of {ring} bytes full, go-back of {len(expected)} segments of at most"
-            f" {size} bytes expected")
+    env.log(f"{title}: ring of {ring} bytes full, go-back of {len(expected)} segments of at most {size} bytes"
+            f" expected, MAC pause between frames {'on' if pacing else 'off'}")
 
-    # Record idle MAC-ready cycles
+    # Record MAC-ready cycles and the idle ones among them
+    ready = []
     idle = []
 
     def watch(cycle):
-        if env.mac.tready and not int(dut.m_axis_tx_tvalid.value):
-            idle.append(cycle)
+        if env.mac.tready:
+            ready.append(cycle)
+            if not int(dut.m_axis_tx_tvalid.value):
+                idle.append(cycle)
         return False
 
     env.monitors.append(watch)
@@ -833,20 +844,48 @@ async def resend_back_to_back(dut, cap, mss):
     if others:
         faults.append(f"{len(others)} other frames on the line during the go-back")
 
+    # Take the MAC's frames of the go-back, which must follow each other on the line with nothing between
+    line = sorted((f for f in env.mac.frames if resent[0].cycle <= f.start_cycle <= resent[-1].cycle),
+                  key=lambda f: f.start_cycle)
+    if [f.start_cycle for f in line] != [s.cycle for s in resent]:
+        faults.append(f"{len(line)} frames on the line from the first to the last resent frame, expected the"
+                      f" {len(resent)} resent frames alone")
+    frames = {f.start_cycle: f for f in line}
+    pairs = [(frames[a.cycle], frames[b.cycle]) for a, b in zip(resent, resent[1:])
+             if a.cycle in frames and b.cycle in frames]
+
+    # Measure from the transfer of each last beat to the first cycle the next first beat is valid
+    spacings = []
+    for before, after in pairs:
+        spacing = after.first_valid[0] - before.end_cycle
+        spacings.append(spacing)
+        if not pacing:
+            continue
+        # Behind the pause the first MAC-ready cycle must carry the next first beat
+        index = bisect.bisect_right(ready, before.end_cycle)
+        limit = ready[index] - before.end_cycle if index < len(ready) else None
+        if limit is None or spacing > limit:
+            faults.append(f"frame at cycle {after.start_cycle}: first beat valid {spacing} cycles after the"
+                          f" previous last beat, behind a pause that ends {limit} cycles after it")
+    if not spacings:
+        faults.append(f"{title}: no pair of consecutive resent frames measured")
+
     # Count idle cycles between frames
     gaps = []
-    for before, after in zip(resent, resent[1:]):
-        gaps.append(sum(1 for c in idle if before.end_cycle < c < after.cycle))
+    for before, after in pairs:
+        gaps.append(sum(1 for c in idle if before.end_cycle < c < after.first_valid[0]))
     total = sum(gaps)
-    worst = max(gaps, default=0)
     span = resent[-1].end_cycle - resent[0].cycle + 1
-    env.log(f"cap {cap}, MSS {mss}: {len(resent)} resent frames in {span} cycles, {total} idle MAC-ready cycles"
-            f" between them, at most {worst} between two frames, {sum(1 for g in gaps if g)} gaps with idle cycles")
-    print(f"resend_back_to_back cap {cap} MSS {mss}: {total} idle MAC-ready cycles between {len(resent)} frames")
-    if total:
-        faults.append(f"cap {cap}, MSS {mss}: {total} idle MAC-ready cycles between resent frames (worst {worst})")
+    env.log(f"{title}: {len(resent)} resent frames in {span} cycles, {total} idle MAC-ready cycles between them,"
+            f" {sum(1 for g in gaps if g)} gaps with idle cycles")
+    print(f"{title}: first beat valid {min(spacings, default=0)} to {max(spacings, default=0)} cycles after the"
+          f" previous last beat, {len(spacings)} pairs")
+    print(f"{title}: {total} idle MAC-ready cycles between {len(resent)} frames, {min(gaps, default=0)} to"
+          f" {max(gaps, default=0)} per gap")
+    if pacing and total:
+        faults.append(f"{title}: {total} idle MAC-ready cycles between resent frames (worst {max(gaps)})")
     await env.sleep(env.tick.cycles(150))
-    env.finish(f"resend_back_to_back_{cap}_{mss}", extra=faults + env.check_stream(0, size), allowed=LOSS_WARNINGS)
+    env.finish(name, extra=faults + env.check_stream(0, size), allowed=LOSS_WARNINGS)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
@@ -883,6 +922,18 @@ async def resend_back_to_back_1518_64(dut):
 async def resend_back_to_back_1518_1460(dut):
     """A go-back over a full ring at cap 1518 and MSS 1460 leaves no MAC-ready cycle idle."""
     await resend_back_to_back(dut, 1518, 1460)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_no_pause_128_1460(dut):
+    """A go-back over a full ring at cap 128 and MSS 1460 on a MAC with no pause between frames."""
+    await resend_back_to_back(dut, 128, 1460, pacing=False)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 4, timeout_unit="ms")
+async def resend_back_to_back_no_pause_1518_1460(dut):
+    """A go-back over a full ring at cap 1518 and MSS 1460 on a MAC with no pause between frames."""
+    await resend_back_to_back(dut, 1518, 1460, pacing=False)
 
 
 def window_faults(env, session, segments, acks, window, what):

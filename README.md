@@ -434,7 +434,9 @@ as the specification does.
    segments in the unit test), and on a line with no pause between frames
    4 cycles pass idle between resent frames. Every resent frame's first
    beat is valid 5 cycles after the last beat of the frame before it, at
-   caps of 128 and 1,518 bytes (`resend_back_to_back`, `make test`).
+   caps of 128 and 1,518 bytes and MSS 1,460, both builds
+   (`resend_back_to_back_no_pause_128_1460` and
+   `resend_back_to_back_no_pause_1518_1460`, `make test`).
 10. A resent segment takes RCV.NXT and the window when it is planned, up to
     a frame time before it is built, and it is bounded by the window read
     then, so it can pass a window that the peer shrank since (RFC 9293
