@@ -63,7 +63,7 @@ First review
      - serious
      - The arbiter writes sequence, acknowledgment and window at frame
        start, with a same-cycle SND.NXT write forwarded.
-     - Unit test ``test_seq_forwarding`` (transmit arbiter).
+     - Unit test ``test_seq_forwarding`` (transmit arbiter). Top test ``test_ack_starts_as_order_ends`` (receive).
    * - 7
      - Trigger B reads SND.NXT in the cycle that order A's last beat
        writes it, and B takes A's sequence number.
@@ -71,7 +71,7 @@ First review
      - The check reads SND.NXT, credit and in-flight length together in
        cycle 2, and the in-flight length clears at the edge at which
        SND.NXT takes it.
-     - Unit tests ``test_back_to_back`` and ``test_random`` (launch, SND.NXT writes and sequence numbers checked per order). Top test ``test_order_random``. The order pipeline model's check that each committed frame starts at SND.NXT.
+     - Unit tests ``test_back_to_back``, ``test_advance_meets_check`` and ``test_random`` (launch, SND.NXT writes and sequence numbers checked per order). Top test ``test_order_random``. The order pipeline model's check that each committed frame starts at SND.NXT.
    * - 8
      - After a FIN and an RTO, the go-back segment sends the FIN's
        sequence number as data.

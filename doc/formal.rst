@@ -70,7 +70,7 @@ limit of 600 seconds.
      - induction, 8
      - proved (depth 2 and 4)
      - 2 s
-   * - SND.NXT is written exactly in the cycle after the transfer of a last
+   * - SND.NXT is written exactly in the cycle of the transfer of a last
        beat without tuser, never otherwise
      - ``coa_launch``
      - smtbmc bitwuzla

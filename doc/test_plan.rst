@@ -108,7 +108,12 @@ Top level
        and clear, ``IRQ_STATUS`` and ``EVENT_SESSIONS_LO`` or ``_HI``)
    * - Order path races
      - ``test_ack_right_after_order_end`` (an ACK of the last byte 1 to
-       20 cycles after it left), ``test_template_write_not_starved``
+       20 cycles after it left), ``test_ack_meets_order_end`` (a duplicate
+       ACK and an ACK of the last byte taking effect from 2 cycles before
+       to 3 cycles after the order's last transfer),
+       ``test_ack_starts_as_order_ends`` (an ACK that starts in the cycle
+       of the order's last transfer carries the advanced SND.NXT),
+       ``test_template_write_not_starved``
    * - Receive FIFO
      - ``test_receive_fifo_packet_limit`` (32 packets with the host
        stalled, the next one dropped and taken again once resent)

@@ -273,8 +273,11 @@ ports follow those of launch.
        ``hold_valid`` with ``hold_addr`` equal to its ``{session,
        template}`` is checked as if its descriptor were not valid
    * - ``nxt_wr_*``
-     - SND.NXT update in the cycle after the transfer of a committed
-       frame's last beat (registered), and at a FIN
+     - SND.NXT update in the cycle in which a committed frame's last beat
+       is transferred (combinational from ``m_order_tready`` and
+       registers), and in the cycle after a FIN is decided (registered).
+       A FIN is not decided in a cycle that could put its write on an
+       order's last transfer
    * - ``tap_*``
      - every transferred beat of an order frame from beat 13 onwards:
        ``tap_data`` is the beat, ``tap_keep`` marks its message bytes
@@ -303,9 +306,9 @@ ports follow those of launch.
        ``ABORTED``, never on a refusal or ``COMMITTED``. It goes to control
        only and is not a port of the block
    * - ``ack_sent_valid``, ``ack_sent_session``, ``ack_sent_value``
-     - pulse in the cycle of the ``nxt_wr_*`` write of an order end, with
-       the acknowledgment number the frame carried (RCV.NXT as read at
-       its check). A FIN write has none
+     - pulse in the cycle after the ``nxt_wr_*`` write of an order end,
+       with the acknowledgment number the frame carried (RCV.NXT as read
+       at its check). A FIN write has none
 
 ``coa_launch_beat`` is combinational from its inputs to ``beat_data``
 except for the field registers and sums held per slot.

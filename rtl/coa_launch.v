@@ -61,10 +61,10 @@ module coa_launch #(
     input  wire [                                15:0] st_syn_wnd,
     input  wire [                                15:0] st_ip_sum,
     input  wire [                                15:0] st_tcp_sum,
-    output reg                                         nxt_wr_valid,
-    output reg  [                   SESSION_WIDTH-1:0] nxt_wr_session,
-    output reg  [                                31:0] nxt_wr_value,
-    output reg                                         nxt_wr_fin,
+    output wire                                        nxt_wr_valid,
+    output wire [                   SESSION_WIDTH-1:0] nxt_wr_session,
+    output wire [                                31:0] nxt_wr_value,
+    output wire                                        nxt_wr_fin,
     output reg                                         ack_sent_valid,
     output reg  [                   SESSION_WIDTH-1:0] ack_sent_session,
     output reg  [                                31:0] ack_sent_value,
@@ -190,6 +190,7 @@ module coa_launch #(
     wire check_other = ~stage2_slot_reg;
     wire        other_inflight = slot_valid_reg[check_other] && slot_checked_reg[check_other] &&
         slot_commit_reg[check_other] && !slot_forced_reg[check_other] &&
+        !slot_tx_done_reg[check_other] &&
         slot_session_reg[check_other] == slot_session_reg[check_slot];
     wire [9:0]  check_sum = other_inflight ? slot_sum_with_reg[check_slot]
                                            : {1'b0, slot_length_reg[check_slot]};
@@ -327,8 +328,13 @@ module coa_launch #(
     wire transfer = out_valid_reg && m_order_tready;
     wire transfer_last = transfer && out_last_reg;
     wire out_slot = out_slot_reg;
-    wire order_advance = transfer_last && !out_user_reg && slot_commit_reg[out_slot] &&
-        !slot_forced_reg[out_slot] && !forced_now[out_slot];
+
+    // Advance SND.NXT in the transfer cycle
+    // A last beat in the output register can no longer be forced, so the advance is taken from
+    // registers and tready only, which keeps the readers' forwards off the check and field logic.
+    wire advance_held = out_valid_reg && out_last_reg && !out_user_reg &&
+        slot_commit_reg[out_slot] && !slot_forced_reg[out_slot];
+    wire order_advance = advance_held && m_order_tready;
 
     // Finish orders
     reg [1:0] final_now;
@@ -590,8 +596,13 @@ module coa_launch #(
         (slot_valid_reg[1] && slot_session_reg[1] == fin_session_reg) ||
         (trig_fire && s_trig_session == fin_session_reg);
     wire fin_reset = fin_busy_reg && reset_valid && reset_session == fin_session_reg;
+
+    // Keep the FIN write, a cycle later, clear of an order's last transfer
+    wire last_load_near = slot_valid_reg[load_slot] && slot_checked_reg[load_slot] &&
+        !slot_loaded_reg[load_slot] && natural_last;
+    wire advance_near = (out_valid_reg && out_last_reg) || last_load_near;
     wire fin_now = st_for_fin_reg && fin_busy_reg && !fin_blocked && !fin_reset &&
-        st_credit != {ENTRY_CREDIT_W{1'b0}} && !order_advance;
+        st_credit != {ENTRY_CREDIT_W{1'b0}} && !advance_near;
 
     assign s_fin_req_ready = started_reg && !rst && !fin_busy_reg;
 
@@ -606,28 +617,32 @@ module coa_launch #(
         if (s_fin_req_valid && s_fin_req_ready) fin_session_reg <= s_fin_req_session;
     end
 
-    // Register SND.NXT writes, tap and strobes
-    // The order write lands one cycle after its last transfer, at the edge that frees the slot, so
-    // the in-flight length seen by a check clears at the edge where SND.NXT takes it.
+    // Write SND.NXT for an order end or a FIN
+    // The order write is combinational in the transfer cycle, and the slot's transfer flag takes
+    // the order out of the in-flight length at the same edge. The FIN write is registered.
+    reg [31:0] fin_nxt_reg;
+
+    assign nxt_wr_valid   = order_advance || fin_done_valid;
+    assign nxt_wr_session = fin_done_valid ? fin_done_session : slot_session_reg[out_slot];
+    assign nxt_wr_value   = fin_done_valid ? fin_nxt_reg : slot_seq_end_reg[out_slot];
+    assign nxt_wr_fin     = fin_done_valid;
+
+    // Register the FIN, tap and strobes
     always @(posedge clk) begin
         if (rst) begin
-            nxt_wr_valid   <= 1'b0;
             ack_sent_valid <= 1'b0;
             fin_done_valid <= 1'b0;
             tap_valid      <= 1'b0;
             field_drop     <= 1'b0;
             decision_drop  <= 1'b0;
         end else begin
-            nxt_wr_valid   <= order_advance || fin_now;
             ack_sent_valid <= order_advance;
             fin_done_valid <= fin_now;
             tap_valid      <= transfer && out_beat_reg >= BEAT_PAYLOAD;
             field_drop     <= s_field_valid && !target_valid;
             decision_drop  <= decision_any && !target_valid;
         end
-        nxt_wr_session <= order_advance ? slot_session_reg[out_slot] : fin_session_reg;
-        nxt_wr_value <= order_advance ? slot_seq_end_reg[out_slot] : st_snd_nxt + 32'd1;
-        nxt_wr_fin <= !order_advance;
+        fin_nxt_reg <= st_snd_nxt + 32'd1;
         ack_sent_session <= slot_session_reg[out_slot];
         ack_sent_value <= slot_ack_reg[out_slot];
         fin_done_session <= fin_session_reg;

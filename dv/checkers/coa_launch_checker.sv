@@ -103,21 +103,23 @@ module coa_launch_checker #(
     // Never advance SND.NXT for a poisoned frame
     property p_no_advance_on_error;
         @(posedge clk) disable iff (rst)
-        m_order_tvalid && m_order_tready && m_order_tlast && m_order_tuser |=>
+        m_order_tvalid && m_order_tready && m_order_tlast && m_order_tuser |->
             !(nxt_wr_valid && !nxt_wr_fin);
     endproperty
     a_no_advance_on_error :
     assert property (p_no_advance_on_error);
 
-    // Report the acknowledgment with every order end, and only then
+    // Report the acknowledgment in the cycle after every order end, and only then
+    // The look-back takes no write from a cycle in reset, because the pulse is cleared there.
     property p_ack_with_order_end;
-        @(posedge clk) disable iff (rst) ack_sent_valid == (nxt_wr_valid && !nxt_wr_fin);
+        @(posedge clk) disable iff (rst)
+        ack_sent_valid == $past(!rst && nxt_wr_valid && !nxt_wr_fin);
     endproperty
     a_ack_with_order_end :
     assert property (p_ack_with_order_end);
 
     property p_ack_session;
-        @(posedge clk) disable iff (rst) ack_sent_valid |-> ack_sent_session == nxt_wr_session;
+        @(posedge clk) disable iff (rst) ack_sent_valid |-> ack_sent_session == $past(nxt_wr_session);
     endproperty
     a_ack_session :
     assert property (p_ack_session);
@@ -218,13 +220,13 @@ module coa_launch_checker #(
         end
     end
 
-    // Advance SND.NXT exactly after the last transfer of a frame without tuser
-    write_after_clean_end :
+    // Advance SND.NXT exactly in the last transfer of a frame without tuser
+    write_at_clean_end :
     assert property (@(posedge clk) disable iff (rst)
-        nxt_wr_valid && !nxt_wr_fin |-> $past(formal_last && !m_order_tuser));
+        nxt_wr_valid && !nxt_wr_fin |-> formal_last && !m_order_tuser);
     clean_end_writes :
     assert property (@(posedge clk) disable iff (rst)
-        formal_last && !m_order_tuser |=> nxt_wr_valid && !nxt_wr_fin);
+        formal_last && !m_order_tuser |-> nxt_wr_valid && !nxt_wr_fin);
 
     // End an aborted order's frame with tuser, and send a frame without tuser only when committed
     aborted_frame_flagged :
@@ -240,8 +242,8 @@ module coa_launch_checker #(
     wire [31:0] formal_end_value = formal_out_seq + {21'd0, formal_bytes_now} - HEADER_BYTES;
     advance_by_length :
     assert property (@(posedge clk) disable iff (rst)
-        formal_last && !m_order_tuser |=> nxt_wr_session == $past(formal_out_session) &&
-        nxt_wr_value == $past(formal_end_value));
+        formal_last && !m_order_tuser |-> nxt_wr_session == formal_out_session &&
+        nxt_wr_value == formal_end_value);
 
 endmodule
 

@@ -162,14 +162,13 @@ module coa_launch_formal #(
     wire transfer = m_order_tvalid && m_order_tready;
     wire transfer_last = transfer && m_order_tlast;
     wire order_write = nxt_wr_valid && !nxt_wr_fin;
-    reg clean_end_reg;
-    always @(posedge clk) clean_end_reg <= !rst && transfer_last && !m_order_tuser;
+    wire clean_end = transfer_last && !m_order_tuser;
 
-    // Advance SND.NXT exactly after the last transfer of a frame without tuser
-    write_after_clean_end :
-    assert property (@(posedge clk) rst || !order_write || clean_end_reg);
+    // Advance SND.NXT exactly in the last transfer of a frame without tuser
+    write_at_clean_end :
+    assert property (@(posedge clk) rst || !order_write || clean_end);
     clean_end_writes :
-    assert property (@(posedge clk) rst || !clean_end_reg || order_write);
+    assert property (@(posedge clk) rst || !clean_end || order_write);
 
     // Watch one accepted order, chosen freely. Its frame is told apart by the launch slot it
     // was given, which is free again only after the order has finished or been refused.
@@ -180,8 +179,6 @@ module coa_launch_formal #(
     reg abort_reg;
     reg frame_done_reg;
     reg [10:0] bytes_reg;
-    reg written_due_reg;
-    reg [10:0] written_bytes_reg;
 
     wire decision = s_decision_commit || s_decision_abort;
     wire watch_start = trig_fire && watch_pick && !watching_reg;
@@ -198,10 +195,8 @@ module coa_launch_formal #(
 
     always @(posedge clk) begin
         if (rst) begin
-            watching_reg    <= 1'b0;
-            written_due_reg <= 1'b0;
+            watching_reg <= 1'b0;
         end else begin
-            written_due_reg <= watch_last && !m_order_tuser;
             if (watch_start) begin
                 watching_reg      <= 1'b1;
                 watch_slot_reg    <= dut.alloc_slot;
@@ -222,7 +217,6 @@ module coa_launch_formal #(
                 if (watch_last) frame_done_reg <= 1'b1;
             end
         end
-        written_bytes_reg <= bytes_now;
     end
 
     // End an aborted order's frame with tuser, and send a frame without tuser only when committed
@@ -235,9 +229,9 @@ module coa_launch_formal #(
 
     // Advance SND.NXT of the order's session by its message length
     wire [31:0] watched_nxt = snd_nxt_reg[watch_session_reg];
-    wire [10:0] message_bytes = written_bytes_reg - HEADER;
+    wire [10:0] message_bytes = bytes_now - HEADER;
     advance_by_length :
-    assert property (@(posedge clk) rst || !written_due_reg ||
+    assert property (@(posedge clk) rst || !watch_last || m_order_tuser ||
         (order_write && nxt_wr_session == watch_session_reg &&
          nxt_wr_value == watched_nxt + {21'd0, message_bytes}));
 
@@ -333,12 +327,12 @@ module coa_launch_formal #(
             wire [9:0] frame_end = {1'b0, length} + HEADER[9:0] - 10'd1;
             wire [SESSION_WIDTH-1:0] session = dut.u_formal_slots.session[k];
             wire other_counts = other && head == (1 - k) && slot_checked[1-k] && slot_commit[1-k] &&
-                !slot_forced[1-k] && dut.u_formal_slots.session[1-k] == session;
+                !slot_forced[1-k] && !slot_tx_done[1-k] && dut.u_formal_slots.session[1-k] == session;
             wire [31:0] expected_seq = snd_nxt_reg[session] +
                 (other_counts ? {23'd0, dut.u_formal_slots.length[1-k]} : 32'd0);
             lemma_seq :
             assert property (@(posedge clk) rst || !valid || !slot_checked[k] || slot_forced[k] ||
-                dut.u_formal_slots.seq[k] == expected_seq);
+                slot_tx_done[k] || dut.u_formal_slots.seq[k] == expected_seq);
             lemma_seq_end :
             assert property (@(posedge clk) rst || !valid || !dut.slot_first_tx_reg[k] ||
                 dut.u_formal_slots.seq_end[k] == dut.u_formal_slots.seq[k] + {23'd0, length});
@@ -385,8 +379,9 @@ module coa_launch_formal #(
         (load_slot == head && !slot_loaded[~head]));
     lemma_order_write :
     assert property (@(posedge clk) rst || !order_write ||
-        (slot_valid[head] && slot_tx_done[head] && slot_decided[head] && slot_commit[head] &&
-         !slot_forced[head] && nxt_wr_session == dut.u_formal_slots.session[head] &&
+        (out_valid && out_slot == head && slot_valid[head] && !slot_tx_done[head] &&
+         slot_decided[head] && slot_commit[head] && !slot_forced[head] &&
+         nxt_wr_session == dut.u_formal_slots.session[head] &&
          nxt_wr_value == dut.u_formal_slots.seq[head] + {23'd0, dut.u_formal_slots.length[head]}));
     lemma_fin_write :
     assert property (@(posedge clk) rst || !nxt_wr_valid || !nxt_wr_fin ||
@@ -438,7 +433,7 @@ module coa_launch_formal #(
 
     // Reach both ends of a watched order
     cover_committed :
-    cover property (@(posedge clk) !rst && written_due_reg);
+    cover property (@(posedge clk) !rst && watch_last && !m_order_tuser);
     cover_aborted :
     cover property (@(posedge clk) !rst && watch_last && m_order_tuser && decided_now);
 

@@ -612,6 +612,137 @@ async def test_ack_right_after_order_end(dut):
     bench.finish("ack_after_order_end")
 
 
+@cocotb.test()
+async def test_ack_meets_order_end(dut):
+    """A pure ACK taking effect in the cycle after an order's last beat sees that order, one a cycle earlier does not."""
+    bench = await started(dut, 75, pacing=False)
+    await bench.open_session(0, isn=WRAP_ISN, peer_isn=WRAP_PEER_ISN, peer_window=60000)
+    length = 100
+    await bench.load_template(0, 0, ctrl_bench.message(length, 2))
+    s = bench.model.sessions[0]
+    beats = (m.HEADER_BYTES + length + 3) // 4
+    faults = []
+    for kind in ("duplicate", "last byte"):
+        for delay in range(-13, -7):
+            # Leave the order as the only data outstanding
+            if s.snd_una != s.snd_nxt:
+                raise BenchError(f"{kind} {delay}: data outstanding before the order")
+            una = s.snd_una
+            code, order = bench.model.accept_order(0, 0)
+            if code is not None:
+                raise BenchError(f"model refuses the order with {code}")
+            order.decide(True)
+            trigger = bench.trigger(0, 0, decisions={1: "commit"})
+            await bench.wait_until(lambda: trigger.cycle >= 0, 200, "the trigger")
+            last_beat = trigger.cycle + 3 + beats - 1
+            frame = bench.peer_ack(0, ack=una if kind == "duplicate" else m.seq_add(una, length))
+
+            # Take effect 11 cycles after the last beat, seeing SND.NXT as written up to the cycle before
+            effect = last_beat + delay + 11
+            sees_order = last_beat <= effect - 1
+            if sees_order:
+                bench.model.order_end(order)
+                outcome = bench.model.receive(frame)
+            else:
+                outcome = bench.model.receive(frame)
+                bench.model.order_end(order)
+            bench.send_at(last_beat + delay - (ACK_BEATS - 1), frame)
+            results = await bench.wait_results(1, timeout=200)
+            await bench.settle()
+            bench.model.count_results(order.results())
+            frames = bench.new_frames()
+            label = f"{kind} ACK ending {delay} cycles from the last beat"
+            if [r.key() for r in results] != order.results():
+                faults.append(f"{label}: results {[r.key() for r in results]}")
+            if not frames or frames[0].data != order.frame():
+                raise BenchError(f"{label}: order frame differs from the model")
+            measured = bench.rx.sent[-1].end_cycle - frames[0].end_cycle
+            if measured != delay:
+                raise BenchError(f"{label}: the ACK ended {measured} cycles from the last beat")
+            try:
+                bench.compare_frames(frames[1:], [bench.model.ack_frame(0)] if outcome.ack else [])
+            except BenchError as error:
+                faults.append(f"{label}: {error}")
+            una_now = await bench.session_register(0, m.SESSION_SND_UNA)
+            if una_now != s.snd_una:
+                faults.append(f"{label}: SND.UNA 0x{una_now:08x}, expected 0x{s.snd_una:08x}")
+            try:
+                await bench.check_counters(0, label)
+            except BenchError as error:
+                faults.append(str(error))
+            dut._log.info("%s: %s, SND.UNA 0x%08x, %d reply frame(s)", label,
+                          "sees the order" if sees_order else "before the order", una_now, len(frames) - 1)
+
+            # Acknowledge everything to clear the duplicate count
+            if s.snd_una != s.snd_nxt:
+                await bench.peer_send(0, m.ACK, note="ACK of everything")
+    try:
+        await bench.check_drop_counts("after both sweeps")
+    except BenchError as error:
+        faults.append(str(error))
+    await bench.check_session(0)
+    if faults:
+        raise BenchError(f"{len(faults)} faults, first: {faults[0]}; all: {faults}")
+    bench.finish("ack_meets_order_end")
+
+
+@cocotb.test()
+async def test_ack_starts_as_order_ends(dut):
+    """An ACK that starts at the end of an order frame carries the SND.NXT that the order advanced."""
+    bench = await started(dut, 76, pacing=False)
+    peer, _ = await bench.open_session(0, isn=WRAP_ISN, peer_isn=WRAP_PEER_ISN, peer_window=60000)
+    length = 256
+    await bench.load_template(0, 0, ctrl_bench.message(length, 4))
+    beats = (m.HEADER_BYTES + length + 3) // 4
+    segment_beats = (m.HEADER_BYTES + 6 + 3) // 4
+    starts = {}
+    faults = []
+    for delay in range(-56, -35, 2):
+        code, order = bench.model.accept_order(0, 0)
+        if code is not None:
+            raise BenchError(f"model refuses the order with {code}")
+        order.decide(True)
+        trigger = bench.trigger(0, 0, decisions={1: "commit"})
+        await bench.wait_until(lambda: trigger.cycle >= 0, 200, "the trigger")
+        last_beat = trigger.cycle + 3 + beats - 1
+
+        # Deliver 6 bytes while the order streams, so the ACK waits for the frame boundary
+        frame = bench.peer_frame(0, m.ACK | m.PSH, payload=message(6, delay))
+        outcome = bench.model.receive(frame)
+        if not outcome.ack:
+            raise BenchError("model does not answer the segment at once")
+        peer.seq = m.seq_add(peer.seq, 6)
+        bench.model.order_end(order)
+        bench.send_at(last_beat + delay - (segment_beats - 1), frame)
+        results = await bench.wait_results(1, timeout=200)
+        await bench.settle()
+        bench.model.count_results(order.results())
+        frames = bench.new_frames()
+        label = f"segment ending {delay} cycles from the last beat"
+        if [r.key() for r in results] != order.results():
+            faults.append(f"{label}: results {[r.key() for r in results]}")
+        packets = bench.new_host_packets()
+        if [p.data for p in packets] != [outcome.delivered]:
+            faults.append(f"{label}: host packets {[len(p.data) for p in packets]}")
+        if len(frames) != 2 or frames[0].data != order.frame():
+            raise BenchError(f"{label}: {len(frames)} frames, expected the order and its ACK")
+        starts[delay] = frames[1].start_cycle - frames[0].end_cycle
+        seq = m.parse_frame(frames[1].data).seq
+        if frames[1].data != bench.model.ack_frame(0):
+            faults.append(f"{label}: ACK {starts[delay]} cycle(s) after the last beat has sequence number"
+                          f" 0x{seq:08x}, expected 0x{bench.model.sessions[0].snd_nxt:08x}")
+        dut._log.info("%s: ACK first beat %d cycle(s) after the order's last beat, sequence 0x%08x", label,
+                      starts[delay], seq)
+        await bench.peer_send(0, m.ACK, note="ACK of the order")
+    if 1 not in starts.values():
+        raise BenchError(f"no ACK started right behind the order: {starts}")
+    await bench.check_session(0)
+    await bench.check_counters(0)
+    if faults:
+        raise BenchError(f"{len(faults)} faults, first: {faults[0]}; all: {faults}")
+    bench.finish("ack_starts_as_order_ends")
+
+
 async def find_packet_limit(bench, peer, acked):
     """Send more short packets until one is not acknowledged, then fail with the count taken."""
     taken = m.RX_FIFO_PACKETS + 1

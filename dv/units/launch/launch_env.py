@@ -462,11 +462,12 @@ def evaluate(env):
                       if by_cycle.get(c, {}).get("reset_valid") and by_cycle[c]["reset_session"] == order.session]
             snap = env.snapshots[cycle][order.session]
             template = order_template(env, order)
+            # An older committed order counts until the edge after its last transfer, where SND.NXT takes it
             inflight = 0
             for other in orders[:orders.index(order)]:
                 if (other.accepted and other.session == order.session and other.forced is None
                         and other.decision is not None and other.decision[0] == "commit"
-                        and other.frame[-1]["transfer"] + 1 >= cycle):
+                        and other.frame[-1]["transfer"] >= cycle):
                     inflight += template_length(env, other)
             if resets or snap["state"] not in (ESTABLISHED, CLOSE_WAIT):
                 order.refused = REFUSED_STATE
@@ -597,10 +598,11 @@ def evaluate(env):
         transfer = frame[-1]["transfer"]
         advance = (not poisoned and order.forced is None and order.decision is not None
                    and order.decision[0] == "commit")
+        # Write SND.NXT in the transfer cycle and report the acknowledgment in the next
         if advance:
-            nxt_expected.append((transfer + 1, order.session, (order.seq + template.length) & MASK32))
+            nxt_expected.append((transfer, order.session, (order.seq + template.length) & MASK32))
             ack_expected.append((transfer + 1, order.session, order.ack))
-        order.advance_cycle = transfer + 1 if advance else None
+        order.advance_cycle = transfer if advance else None
         for k, beat in enumerate(frame):
             if k >= 13:
                 keep = beat["keep"] & (0xC if k == 13 else 0xF)

@@ -255,6 +255,47 @@ async def test_back_to_back(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def test_advance_meets_check(dut):
+    """A check around the older order's last transfer sees SND.NXT and the in-flight length in step."""
+    env = await setup(dut, 25)
+    length = env.template(0, 0).length
+    beats = frame_beats(length)
+    plan = []
+    for credit in (2 * length, 2 * length - 1):
+        for stall in (0, 3):
+            for offset in range(-2, 3):
+                # Put the second check at the first order's last transfer plus offset
+                stalls = list(range(2 + beats, 2 + beats + stall))
+                first = env.add(OrderScript(0, 0, decision=(0, "commit"), stalls=stalls, gap=60,
+                                            setup=lambda entry, credit=credit: entry.set_credit(credit)))
+                second = env.add(OrderScript(0, 0, decision=(0, "commit"), gap=beats + stall + offset - 1))
+                plan.append((credit, stall, offset, first, second))
+    await env.run_until_idle(limit=20000)
+    orders = evaluate(env)
+    by_script = {id(order.script): order for order in orders}
+
+    # Check each pair against the specification's arithmetic
+    seen = set()
+    for credit, stall, offset, first, second in plan:
+        older = by_script[id(first)]
+        younger = by_script[id(second)]
+        label = f"credit {credit}, stall {stall}, offset {offset}"
+        transfer = older.frame[-1]["transfer"]
+        check = younger.handshake + 2
+        seen.add(check - transfer)
+        writes = [r["cycle"] for r in env.records if r["nxt_wr_valid"] and not r["nxt_wr_fin"]
+                  and older.handshake <= r["cycle"] <= transfer + 1]
+        assert writes == [transfer], f"{label}: SND.NXT written in cycles {writes}, transfer in {transfer}"
+        assert younger.seq == (older.seq + length) & 0xFFFFFFFF, f"{label}: sequence {younger.seq:08x}"
+        expected = None if credit == 2 * length else REFUSED_CREDIT
+        assert younger.refused == expected, f"{label}: check in cycle {check - transfer} of the transfer, " \
+            f"refusal {younger.refused}, expected {expected}"
+    assert {-1, 0, 1, 2} <= seen, f"checks at {sorted(seen)} cycles from the last transfer"
+    dut._log.info("%d checks from %d to %d cycles after the older order's last transfer agree", len(plan),
+                  min(seen), max(seen))
+
+
+@cocotb.test(**WATCHDOG)
 async def test_session_reset(dut):
     """Session reset forces in-flight orders and refuses a trigger in its cycle."""
     env = await setup(dut, 6)
