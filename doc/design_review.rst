@@ -63,7 +63,9 @@ First review
      - serious
      - The arbiter writes sequence, acknowledgment and window at frame
        start, with a same-cycle SND.NXT write forwarded.
-     - Unit test ``test_seq_forwarding`` (transmit arbiter).
+     - Unit test ``test_seq_forwarding`` (transmit arbiter). Top tests
+       ``ack_at_order_end`` and ``abort_rst_at_order_end`` (an ACK and an
+       RST that start in the cycle of an order's last-beat transfer).
    * - 7
      - Trigger B reads SND.NXT in the cycle that order A's last beat
        writes it, and B takes A's sequence number.

@@ -108,12 +108,22 @@ Top level
        and clear, ``IRQ_STATUS`` and ``EVENT_SESSIONS_LO`` or ``_HI``)
    * - Order path races
      - ``test_ack_right_after_order_end`` (an ACK of the last byte 1 to
-       20 cycles after it left), ``test_template_write_not_starved``
+       20 cycles after it left), ``test_pure_ack_around_order_end`` (a pure ACK
+       of SND.UNA and one of the last byte of a 40-byte order, each ending
+       12 to 8 cycles before the order's last beat, so that it takes effect
+       from the cycle before that transfer to 3 cycles after it),
+       ``ack_at_order_end`` (peer data swept across a 64-byte order with
+       ``DELACK_TIME`` at 0, and the ACK that starts in the cycle of the
+       order's last-beat transfer carrying the new SND.NXT),
+       ``abort_rst_at_order_end`` (a host abort while the MAC holds an
+       order's last beat, and the RST that starts in the cycle of that
+       beat's transfer carrying the new SND.NXT),
+       ``test_template_write_not_starved``
    * - Receive FIFO
      - ``test_receive_fifo_packet_limit`` (32 packets with the host
        stalled, the next one dropped and taken again once resent)
    * - Receive path
-     - ``test_receive`` (21 directed cases), ``test_receive_random`` (nine
+     - ``test_receive`` (22 directed cases), ``test_receive_random`` (nine
        seeds with errors, backpressure and orders on the line)
    * - Registers and templates
      - ``test_registers`` (16 cases, ``TIME_NOW`` rates and counter and

@@ -7,7 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from rx_bench import Bench, BenchError, m  # noqa: E402
+from rx_bench import Bench, BenchError, Trigger, m  # noqa: E402
 
 STATE_NAMES = {m.CLOSED: "CLOSED", m.SYN_SENT: "SYN_SENT", m.ESTABLISHED: "ESTABLISHED",
                m.FIN_WAIT_1: "FIN_WAIT_1", m.FIN_WAIT_2: "FIN_WAIT_2", m.CLOSING: "CLOSING",
@@ -26,6 +26,7 @@ class CtrlBench(Bench):
     def __init__(self, dut, seed=1, **kwargs):
         super().__init__(dut, seed=seed, **kwargs)
         self.rx_at = {}
+        self.trigger_cycles = {}
         self.irq_log = {}
         self.faults = []
         self.watchdog = WATCHDOG_CYCLES
@@ -35,6 +36,7 @@ class CtrlBench(Bench):
     def _drive(self):
         for frame, user in self.rx_at.pop(self.cycle, []):
             self.rx.send(frame, user=user, gap=0)
+        self.triggers += self.trigger_cycles.pop(self.cycle, [])
         if self.cycle > self.watchdog:
             raise BenchError(f"watchdog: test still running after {self.watchdog} cycles")
         super()._drive()
@@ -46,6 +48,12 @@ class CtrlBench(Bench):
     def send_at(self, cycle, frame, user=False):
         """Start a receive frame in exactly cycle (the source must be idle then)."""
         self.rx_at.setdefault(cycle, []).append((frame, user))
+
+    def trigger_at(self, cycle, session, template, decisions=None, fields=None):
+        """Present a trigger from exactly cycle (no other trigger may be queued then)."""
+        trigger = Trigger(session, template, decisions or {}, fields or {})
+        self.trigger_cycles.setdefault(cycle, []).append(trigger)
+        return trigger
 
     async def irq_now(self):
         await RisingEdge(self.dut.clk)

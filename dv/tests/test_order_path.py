@@ -10,8 +10,10 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb import model as m
-from tb.env import ABORT, COMMIT, Field, TopEnv, beats_of
+from tb.env import (ABORT, COMMIT, LOCAL_PORT_BASE, PEER_PORT_BASE, RESULT_NAMES, Field, OrderRequest,
+                    TopEnv, beats_of)
 from tb.peer import PeerOptions
+from tb.stimulus import Schedule, connection, inject, peer_frame
 
 SEED = int(os.environ.get("COA_SEED", "11"))
 
@@ -598,3 +600,171 @@ async def drops_without_open_order(dut):
         faults.append(f"closed session gave {[str(r) for r in refused.results]}")
     await env.drain()
     settle(env, faults, "drops_without_open_order")
+
+
+# Control frames at the end of an order
+
+def quiet_peer(session):
+    """A peer that never acknowledges data on its own, so only the test's segments reach the engine."""
+    return PeerOptions(isn=0x05000000 + 0x100000 * session, ack_every=False)
+
+
+def expected_seq(old, new, start, last_transfer, advanced):
+    """SND.NXT as a control frame starting in cycle start reads it, with a same-cycle write forwarded."""
+    return new if advanced and start >= last_transfer else old
+
+
+@cocotb.test()
+async def ack_at_order_end(dut):
+    """An ACK that starts in or after the cycle an order's last beat is transferred carries the new SND.NXT."""
+    env = await setup(dut, pacing=False, peer=quiet_peer)
+    await env.configure_timers(delack_time=0)
+    rng = random.Random(SEED + 12)
+    await env.write_template(0, 0, message(rng, 64))
+    schedule = Schedule(env)
+    conn = connection(env)
+    info = env.sessions[0]
+    beats = beats_of(64)
+    faults = []
+    at_boundary = []
+    for offset in range(-50, -22, 2):
+        # Trigger in t0, so beat k is valid in t0 + 3 + k and the last one is transferred in X
+        t0 = env.cycle + 80
+        planned = t0 + 3 + beats - 1
+        orders = []
+        schedule.at(t0 - 1, lambda c: orders.append(env.order(0, 0, decision=COMMIT, decision_cycle=1)))
+
+        # Let 6 bytes of peer data take effect (11 cycles after their last beat) in X + offset
+        data = message(rng, 6)
+        frame = peer_frame(env, conn, m.ACK | m.PSH, payload=data)
+        conn.send_buffer += data
+        conn.snd_nxt = m.seq_add(conn.snd_nxt, len(data))
+        conn.last_send_cycle = env.cycle
+        rcv_nxt = conn.snd_nxt
+        frame_beats = (len(frame) + 3) // 4
+        sent = []
+        start = planned + offset - 11 - (frame_beats - 1)
+        schedule.at(start - 1, lambda c: sent.append(inject(env, frame, "peer data")))
+        answered = conn.probes_answered
+        await env.wait_for(lambda: orders and orders[0].final is not None, 2000, "the order")
+        await env.drain()
+        order = orders[0]
+
+        if order.frame is None or isinstance(order.frame, str) or order.frame.end_cycle != planned \
+                or order.t0 != t0 or sent[0].end_cycle != start + frame_beats - 1:
+            raise AssertionError(f"offset {offset}: handshake in {order.t0} (planned {t0}), last beat transferred"
+                                 f" in {getattr(order.frame, 'end_cycle', None)} (planned {planned}), data ended in"
+                                 f" {sent[0].end_cycle} (planned {start + frame_beats - 1})")
+        last = order.frame.end_cycle
+        effect = sent[0].end_cycle + 11
+
+        # Check the order without the data when it took effect after the order read RCV.NXT in its cycle 2
+        late = effect >= t0 + 2
+        if late:
+            del conn.send_buffer[-len(data):]
+        faults += env.check_order(order)
+        if late:
+            conn.send_buffer += data
+        old = order.seq
+        new = m.seq_add(old, 64)
+
+        # Check the one ACK against SND.NXT in its start cycle, the cycle before its first beat
+        acks = [s for s in env.engine_segments(0, None, start) if s.flags == m.ACK and not s.payload]
+        name = f"data effect X{effect - last:+d}"
+        if len(acks) != 1:
+            faults.append(f"{name}: {len(acks)} ACKs, expected 1")
+            continue
+        ack = acks[0]
+        started = ack.cycle - 1
+        want = expected_seq(old, new, started, last, order.final.code == m.COMMITTED)
+        env.log(f"{name}: ACK starts in X{started - last:+d}, first beat in X{ack.cycle - last:+d}, seq {ack.seq:08x}"
+                f" (SND.NXT {old:08x} before X, {new:08x} from X), ack {ack.ack:08x}")
+        if started == last:
+            at_boundary.append(offset)
+        if ack.seq != want or ack.ack != rcv_nxt or ack.window != info.advertised:
+            faults.append(f"{name}: ACK starting in X{started - last:+d} has seq {ack.seq:08x} ack {ack.ack:08x}"
+                          f" window {ack.window}, expected seq {want:08x} ack {rcv_nxt:08x} window {info.advertised}")
+        if conn.probes_answered != answered:
+            faults.append(f"{name}: the peer found the ACK at {ack.seq:08x} unacceptable and answered it")
+    if not at_boundary:
+        faults.append("no ACK started in the cycle of an order's last-beat transfer, so the case was not reached")
+    env.log(f"ACKs started at the frame boundary for data offsets {at_boundary}")
+    settle(env, faults, "ack_at_order_end")
+
+
+@cocotb.test()
+async def abort_rst_at_order_end(dut):
+    """The RST of a host abort that spares an order carries the new SND.NXT, also from the last-beat cycle."""
+    env = await setup(dut, pacing=False, sessions=())
+    held = HeldBeat(env)
+    axil = env.record_axil()
+    rng = random.Random(SEED + 13)
+    await env.write_template(0, 0, message(rng, 64))
+    schedule = Schedule(env)
+    beats = beats_of(64)
+    faults = []
+    at_boundary = []
+    for index, hold in enumerate((1, 8, 16, 20, 22, 24, 25, 26, 28, 32, 40)):
+        # Open on new ports each time, so a connection that the peer kept is never taken for this one
+        info = await env.open_session(0, peer_options=quiet_peer(index), local_port=LOCAL_PORT_BASE + 100 + index,
+                                      remote_port=PEER_PORT_BASE + 100 + index)
+        conn = connection(env)
+        await env.cycles(20)
+
+        # Hold the last beat for hold cycles and write the abort in the cycle it is first valid
+        t0 = env.cycle + 40
+        loaded = t0 + 3 + beats - 1
+        order = OrderRequest(session=0, template=0, decision=COMMIT, decision_cycle=1)
+        schedule.at(t0 - 1, lambda c: env.strategy.queue(order))
+        held.hold(order, beats - 1, hold)
+        writes = []
+
+        def abort(cycle):
+            writes.append(cocotb.start_soon(env.write(m.REG_COMMAND, m.CMD_ABORT << 28)))
+
+        schedule.at(loaded - 1, abort)
+        await env.wait_order(order, 2000)
+        await env.drain()
+        await writes[0]
+        held.hold(None, None, 0)
+        status = await env.read(m.REG_COMMAND_STATUS)
+        handshake = axil.last_write(m.REG_COMMAND).start
+        faults += env.check_order(order)
+        if order.t0 != t0 or order.frame is None or isinstance(order.frame, str) \
+                or order.frame.first_valid[-1] != loaded:
+            raise AssertionError(f"hold {hold}: handshake in {order.t0} (planned {t0}), last beat first valid in"
+                                 f" {order.frame.first_valid[-1] if order.frame else None} (planned {loaded})")
+        last = order.frame.end_cycle
+        old = order.seq
+        new = m.seq_add(old, 64)
+        committed = order.final.code == m.COMMITTED
+
+        # Check the one RST against SND.NXT in its start cycle
+        rsts = [s for s in env.engine_segments(0, None, t0) if s.flags & m.RST]
+        name = f"hold {hold}"
+        if status != m.CMD_DONE << 8:
+            faults.append(f"{name}: COMMAND_STATUS 0x{status:x} after the abort")
+        if len(rsts) != 1:
+            faults.append(f"{name}: {len(rsts)} RSTs, expected 1")
+            continue
+        rst = rsts[0]
+        started = rst.cycle - 1
+        want = expected_seq(old, new, started, last, committed)
+        codes = [RESULT_NAMES[r.code] for r in order.results]
+        env.log(f"{name}: abort written in L{handshake - loaded:+d}, results {codes}, last beat transferred"
+                f" in X = L{last - loaded:+d}, RST starts in X{started - last:+d}, seq {rst.seq:08x}"
+                f" (SND.NXT {old:08x} before X, {new:08x} from X)")
+        if committed and started == last:
+            at_boundary.append(hold)
+        if rst.seq != want or rst.flags != m.RST | m.ACK or rst.ack != conn.snd_nxt:
+            faults.append(f"{name}: RST starting in X{started - last:+d} has flags {rst.flags:02x} seq {rst.seq:08x}"
+                          f" ack {rst.ack:08x}, expected RST ACK at {want:08x} acknowledging {conn.snd_nxt:08x}")
+        if not conn.reset_by_engine:
+            faults.append(f"{name}: the peer did not accept the RST at {rst.seq:08x}")
+        if committed and conn.delivered != bytes(info.committed):
+            faults.append(f"{name}: the peer holds {len(conn.delivered)} bytes, {len(info.committed)} committed")
+    if not at_boundary:
+        faults.append("no RST of a spared order started in the cycle of its last-beat transfer, so the case was"
+                      " not reached")
+    env.log(f"RSTs of spared orders started at the frame boundary for holds {at_boundary}")
+    env.finish("abort_rst_at_order_end", extra=faults, peer=False)

@@ -612,6 +612,103 @@ async def test_ack_right_after_order_end(dut):
     bench.finish("ack_after_order_end")
 
 
+async def session_counts(bench, session):
+    """Read the duplicate-ACK and drop counts that a pure ACK can change."""
+    counts = {}
+    for counter in (m.DUP_ACKS, m.SEGMENTS_RECEIVED, m.SEGMENTS_DROPPED):
+        counts[m.COUNTER_NAMES[counter]] = (await bench.read(m.COUNTER_BASE + 64 * session + 4 * counter))[1]
+    counts["DROP_SEQUENCE"] = (await bench.read(m.REG_DROP_COUNT + 4 * (m.DROP_SEQUENCE - 1)))[1]
+    return counts
+
+
+def model_counts(bench, session):
+    """The same counts as the model has them."""
+    counts = {m.COUNTER_NAMES[c]: bench.model.counter(session, c)
+              for c in (m.DUP_ACKS, m.SEGMENTS_RECEIVED, m.SEGMENTS_DROPPED)}
+    counts["DROP_SEQUENCE"] = bench.model.drop_counts[m.DROP_SEQUENCE]
+    return counts
+
+
+@cocotb.test()
+async def test_pure_ack_around_order_end(dut):
+    """A pure ACK ending 12 to 8 cycles before an order's last beat sees the new SND.NXT from 10 cycles before."""
+    bench = await started(dut, 72, pacing=False)
+    await bench.open_session(0, isn=WRAP_ISN, peer_isn=WRAP_PEER_ISN, peer_window=60000)
+    length = 40
+    await bench.load_template(0, 0, ctrl_bench.message(length, 2))
+    s = bench.model.sessions[0]
+    beats = (m.HEADER_BYTES + length + 3) // 4
+    faults = []
+    for kind in ("SND.UNA", "last byte"):
+        for offset in range(-12, -7):
+            code, order = bench.model.accept_order(0, 0)
+            if code is not None or s.snd_una != s.snd_nxt:
+                raise BenchError(f"the model refuses the order with {code} or has data outstanding")
+            order.decide(True)
+            before = await session_counts(bench, 0)
+            expected_before = model_counts(bench, 0)
+
+            # Time the order and the ACK from the handshake, as on an idle line with tready high
+            t0 = bench.cycle + 20
+            last_beat = t0 + 3 + beats - 1
+            trigger = bench.trigger_at(t0, 0, 0, decisions={1: "commit"})
+            ack = s.snd_una if kind == "SND.UNA" else m.seq_add(s.snd_nxt, length)
+            frame = bench.peer_ack(0, ack=ack)
+            frame += bytes(60 - len(frame))
+            bench.send_at(last_beat + offset - (len(frame) // 4 - 1), frame)
+
+            # Apply the SND.NXT write first when the ACK takes effect after its cycle
+            effect = last_beat + offset + 11
+            if effect > last_beat:
+                bench.model.order_end(order)
+                outcome = bench.model.receive(frame)
+            else:
+                outcome = bench.model.receive(frame)
+                bench.model.order_end(order)
+            results = await bench.wait_results(1, timeout=200)
+            await bench.settle()
+            bench.model.count_results(order.results())
+            expected_frames = [order.frame()] + ([bench.model.ack_frame(0)] if outcome.ack else [])
+            frames = bench.new_frames()
+            ack_end = bench.rx.sent[-1].end_cycle
+
+            # Confirm the planned cycles on the ports
+            if trigger.cycle != t0 or not frames or frames[0].end_cycle != last_beat or \
+                    ack_end != last_beat + offset:
+                raise BenchError(f"{kind} at {offset}: handshake in cycle {trigger.cycle} (planned {t0}), order"
+                                 f" last beat in {frames[0].end_cycle if frames else None} (planned {last_beat}),"
+                                 f" ACK last beat in {ack_end} (planned {last_beat + offset})")
+            una = await bench.session_register(0, m.SESSION_SND_UNA)
+            after = await session_counts(bench, 0)
+            expected_after = model_counts(bench, 0)
+            name = f"{kind} ACK ending at X{offset:+d} (effect X{effect - last_beat:+d})"
+            if [r.key() for r in results] != order.results():
+                faults.append(f"{name}: results {[r.key() for r in results]}, expected {order.results()}")
+            if [f.data for f in frames] != expected_frames:
+                shown = [(hex(m.parse_frame(f.data).seq), m.parse_frame(f.data).flags) for f in frames]
+                faults.append(f"{name}: frames (seq, flags) {shown}, the model expects the order"
+                              f"{' and an ACK' if outcome.ack else ' alone'}")
+            if una != s.snd_una:
+                faults.append(f"{name}: SND.UNA 0x{una:08x}, expected 0x{s.snd_una:08x}")
+            for counter, value in after.items():
+                got = (value - before[counter]) & m.MASK32
+                want = (expected_after[counter] - expected_before[counter]) & m.MASK32
+                if got != want:
+                    faults.append(f"{name}: {counter} rose by {got}, expected {want}")
+            dut._log.info("%s: SND.UNA 0x%08x, %d reply frame(s), DUP_ACKS +%d, DROP_SEQUENCE +%d (model: %s)",
+                          name, una, len(frames) - 1, (after["DUP_ACKS"] - before["DUP_ACKS"]) & m.MASK32,
+                          (after["DROP_SEQUENCE"] - before["DROP_SEQUENCE"]) & m.MASK32,
+                          " ".join(outcome.notes))
+
+            # Acknowledge the order before the next round
+            if s.snd_una != s.snd_nxt:
+                await bench.peer_send(0, m.ACK, ack=s.snd_nxt, note="ACK of the order")
+    await bench.check_session(0)
+    if faults:
+        raise BenchError(f"{len(faults)} faults, first: {faults[0]}; all: {faults}")
+    bench.finish("pure_ack_around_order_end")
+
+
 async def find_packet_limit(bench, peer, acked):
     """Send more short packets until one is not acknowledged, then fail with the count taken."""
     taken = m.RX_FIFO_PACKETS + 1
