@@ -167,7 +167,8 @@ drain after reset and the top-level decision and verdict ports.
        ``event_mismatch``, ``event_engine_reset``
      - out
      - 1 each
-     - pulses for counters and events
+     - combinational: pulses in the cycle of their cause, for counters
+       and events
 
 The tracker uses verdicts only from cycle 8 of the order, so a verdict
 of the previous order is never current. The record bound is asserted.
@@ -306,7 +307,7 @@ entry are neither lost nor applied twice.
    * - ``event_undo``
      - out
      - 1
-     - an undo taken
+     - combinational: an undo taken in this cycle
    * - ``clearing``
      - out
      - 1
@@ -464,4 +465,6 @@ Control
 ``coa_risk_regs`` holds the registers, counters, events and status,
 computes ``SETTLED`` and the effective enable, and drives ``irq``. It
 counts verdicts from ``m_verdict_*``, results from ``s_result_*`` by
-code, and the pulses of track and exposure.
+code, and the pulses of track and exposure. Every counted source pulses
+in the cycle of its event, and the counter adds it one cycle later, so a
+``COUNTER_CLEAR`` in the next cycle still removes it.

@@ -443,25 +443,15 @@ module coa_risk_exposure #(
         end
     end
 
-    assign m_host_done  = host_done_reg;
+    assign m_host_done = host_done_reg;
     assign m_host_rdata = host_rdata_reg;
 
     // Token strobes and status
-    reg event_undo_reg;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            event_undo_reg <= 1'b0;
-        end else begin
-            event_undo_reg <= take_undo;
-        end
-    end
-
     assign m_take_valid = take_commit;
     assign m_take_session = s_commit_add_session;
     assign m_give_valid = take_undo;
     assign m_give_session = undo_session;
-    assign event_undo = event_undo_reg;
+    assign event_undo = take_undo;
     assign clearing = clear_reg;
 
 endmodule

@@ -121,9 +121,6 @@ module coa_risk_track #(
     reg  [                31:0] commit_add_quantity_reg;
     reg  [                63:0] commit_add_notional_reg;
 
-    reg                         decision_drop_reg;
-    reg                         engine_reset_reg;
-
     reg  [                 3:0] decision_code;
 
     wire                        active = !rst && !engine_rst;
@@ -238,13 +235,9 @@ module coa_risk_track #(
         if (rst) begin
             verdict_valid_reg    <= 1'b0;
             commit_add_valid_reg <= 1'b0;
-            decision_drop_reg    <= 1'b0;
-            engine_reset_reg     <= 1'b0;
         end else begin
             verdict_valid_reg    <= forward;
             commit_add_valid_reg <= commit_forward;
-            decision_drop_reg    <= decision_drop;
-            engine_reset_reg     <= engine_rst;
         end
     end
 
@@ -305,7 +298,7 @@ module coa_risk_track #(
     assign m_commit_add_quantity   = commit_add_quantity_reg;
     assign m_commit_add_notional   = commit_add_notional_reg;
     assign draining                = draining_reg;
-    assign event_decision_drop     = decision_drop_reg;
-    assign event_engine_reset      = engine_reset_reg;
+    assign event_decision_drop     = decision_drop;
+    assign event_engine_reset      = engine_rst && !rst;
 
 endmodule

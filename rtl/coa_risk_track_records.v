@@ -91,8 +91,6 @@ module coa_risk_track_records #(
 
     reg undo_valid_reg;
     reg [DATA_WIDTH-1:0] undo_data_reg;
-    reg result_drop_reg;
-    reg mismatch_reg;
 
     integer i;
     integer j;
@@ -247,16 +245,12 @@ module coa_risk_track_records #(
         end
     end
 
-    // Register the undo and the events
+    // Register the undo
     always @(posedge clk) begin
         if (rst) begin
-            undo_valid_reg  <= 1'b0;
-            result_drop_reg <= 1'b0;
-            mismatch_reg    <= 1'b0;
+            undo_valid_reg <= 1'b0;
         end else begin
-            undo_valid_reg  <= undo;
-            result_drop_reg <= result_final && !hit;
-            mismatch_reg    <= mismatch;
+            undo_valid_reg <= undo;
         end
     end
 
@@ -270,7 +264,7 @@ module coa_risk_track_records #(
     assign m_undo_session    = undo_data_reg[SESSION_LSB+:SESSION_WIDTH];
     assign m_undo_quantity   = undo_data_reg[QUANTITY_LSB+:QUANTITY_WIDTH];
     assign m_undo_notional   = undo_data_reg[NOTIONAL_LSB+:NOTIONAL_WIDTH];
-    assign event_result_drop = result_drop_reg;
-    assign event_mismatch    = mismatch_reg;
+    assign event_result_drop = result_final && !hit && !rst;
+    assign event_mismatch    = mismatch;
 
 endmodule

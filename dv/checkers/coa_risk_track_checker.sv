@@ -174,7 +174,7 @@ module coa_risk_track_checker #(
     assert property (@(posedge clk) disable iff (rst) shown_refused && !order_start |-> !order_open);
     decision_counted :
     assert property (@(posedge clk) disable iff (rst)
-        (s_decision_commit || s_decision_abort) && !order_open |=> event_decision_drop);
+        (s_decision_commit || s_decision_abort) && !order_open |-> event_decision_drop);
 
     // Formal proof properties
 

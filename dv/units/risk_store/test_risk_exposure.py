@@ -314,6 +314,10 @@ class Bench:
         assert give == int(expected["give"] is not None), f"{where}: m_give_valid {give}"
         if give:
             assert int(dut.m_give_session.value) == expected["give"], f"{where}: m_give_session"
+
+        # UNDOS counts an undo in the cycle in which the store takes it
+        undo_event = int(dut.event_undo.value)
+        assert undo_event == int(expected["give"] is not None), f"{where}: event_undo {undo_event}"
         done = int(dut.m_host_done.value)
         assert done == int(expected["done"] is not None), f"{where}: m_host_done {done}"
         if done:

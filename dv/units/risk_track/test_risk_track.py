@@ -74,7 +74,7 @@ async def test_decision_cycles(dut):
         dict(name="trigger-time failure with a commit", decisions=[(0, "commit")], early=3,
              expect=("abort", 4, 3)),
         dict(name="trigger-time failure with a late abort", decisions=[(6, "abort")], early=5,
-             expect=("abort", 4, 5), drops=(7,)),
+             expect=("abort", 4, 5), drops=(6,)),
         dict(name="trigger-time failure with an early abort", decisions=[(1, "abort")], early=2,
              expect=("abort", 4, 2)),
         dict(name="failing verdict", decisions=[(2, "commit")], codes={0: code}, expect=("abort", 9, code)),
@@ -87,7 +87,7 @@ async def test_decision_cycles(dut):
         dict(name="field masks the commit twice", decisions=[(0, "commit")], touch=(9, 17),
              expect=("commit", 25, PASS)),
         dict(name="second decision", decisions=[(5, "commit"), (7, "abort")], expect=("commit", 9, PASS),
-             drops=(8,)),
+             drops=(7,)),
         dict(name="trigger-time result missing", decisions=[(0, "commit")], early_missing=True,
              expect=("abort", 4, DISABLED)),
         dict(name="abort after a ready verdict", decisions=[(10, "abort")], expect=("abort", 11, STRATEGY_ABORT)),
@@ -101,7 +101,7 @@ async def test_decision_cycles(dut):
     # Refused orders take nothing, and a decision in cycle 3 of one is dropped
     refused = [dict(name="refused with a commit", decisions=[(0, "commit")]),
                dict(name="refused with a decision in cycle 3", decisions=[(1, "abort"), (3, "commit")],
-                    drops=(4,))]
+                    drops=(3,))]
     for case in refused:
         env.engine.plan[len(env.strategy.script)] = True
         env.strategy.script.append(dict(at=at, decisions=case["decisions"]))
@@ -128,7 +128,7 @@ async def test_decision_cycles(dut):
             f"expected {kind} in cycle {cycle}")
         assert order.code == verdict, f"{case['name']}: verdict {order.code}, expected {verdict}"
         dut._log.info("%s: %s in cycle %d, verdict %d", case["name"], kind, cycle, verdict)
-    stray = env.cycle - 8 + 3 + 1
+    stray = env.cycle - 8 + 3
     assert event_cycles(env, "event_decision_drop") == drops + [stray], (
         f"decision drops in cycles {event_cycles(env, 'event_decision_drop')}, expected {drops + [stray]}")
 
@@ -247,9 +247,9 @@ async def test_reset_stale_results(dut):
     assert env.engine.dropped == len(drains), "the engine took a drain abort with no open order"
 
     # The line order's result finds no record, the staged one's takes the new order's record
-    assert event_cycles(env, "event_result_drop") == [line.end + 3, after.end + 3], (
+    assert event_cycles(env, "event_result_drop") == [line.end + 2, after.end + 2], (
         f"result drops in cycles {event_cycles(env, 'event_result_drop')}")
-    assert event_cycles(env, "event_mismatch") == [staged.end + 3], (
+    assert event_cycles(env, "event_mismatch") == [staged.end + 2], (
         f"mismatches in cycles {event_cycles(env, 'event_mismatch')}")
     assert tracked(env)[-1].forwarded == ("commit", after.handshake + 9)
     dut._log.info("%d drain aborts, stale results dropped and one matched with the wrong session", len(drains))
@@ -266,9 +266,9 @@ async def test_reset_stale_results(dut):
     line, staged, after = env.engine.orders[-3:]
     assert staged.final != COMMITTED and staged.issued
     assert after.handshake < staged.end + 2 < after.decision[1], "new order decided before the stale result"
-    assert event_cycles(env, "event_mismatch")[mismatches:] == [staged.end + 3], (
+    assert event_cycles(env, "event_mismatch")[mismatches:] == [staged.end + 2], (
         f"mismatches in cycles {event_cycles(env, 'event_mismatch')[mismatches:]}")
-    assert event_cycles(env, "event_result_drop")[-2:] == [line.end + 3, staged.end + 3], (
+    assert event_cycles(env, "event_result_drop")[-2:] == [line.end + 2, staged.end + 2], (
         f"result drops in cycles {event_cycles(env, 'event_result_drop')[-2:]}")
     assert tracked(env)[-1].forwarded == ("commit", after.handshake + 81)
     assert tracked(env)[-1].result == (after.end + 2, after.final), f"own result {tracked(env)[-1].result}"
@@ -283,7 +283,7 @@ async def test_reset_stale_results(dut):
     await env.run_until_quiet(limit=400)
     line, staged, after = env.engine.orders[-3:]
     assert staged.final == COMMITTED and after.decision == ("abort", after.handshake + 4)
-    assert event_cycles(env, "event_mismatch")[-1] == staged.end + 3
+    assert event_cycles(env, "event_mismatch")[-1] == staged.end + 2
     dut._log.info("stale commit result matched to an aborted order")
 
 
@@ -333,12 +333,12 @@ async def test_stale_result_undecided(dut):
         undecided = 3 <= k and order.forwarded[1] >= stale
         if undecided or k < 3:
             assert order.result == (new.end + 2, new.final), f"cycle {k}: own result {order.result}"
-            assert got_drops == [stale + 1], f"cycle {k}: result drops in cycles {got_drops}"
-            assert got_mismatches == ([stale + 1] if undecided else []), (
+            assert got_drops == [stale], f"cycle {k}: result drops in cycles {got_drops}"
+            assert got_mismatches == ([stale] if undecided else []), (
                 f"cycle {k}: mismatches in cycles {got_mismatches}")
         else:
             assert order.result == (stale, COMMITTED), f"cycle {k}: record took {order.result}"
-            assert got_drops == [new.end + 3] and got_mismatches == [stale + 1], (
+            assert got_drops == [new.end + 2] and got_mismatches == [stale], (
                 f"cycle {k}: result drops in cycles {got_drops}, mismatches in {got_mismatches}")
         dut._log.info("stale COMMITTED result in cycle %d of an order that takes a %s: %s", k,
                       "commit" if kind == "commit" else "DISABLED abort",
@@ -540,7 +540,7 @@ async def test_engine_reset(dut):
     await env.run(3000)
     await env.run_until_quiet()
     resets = event_cycles(env, "event_engine_reset")
-    expected = [at + k + 1 for at, length in lengths.items() for k in range(length)]
+    expected = [at + k for at, length in lengths.items() for k in range(length)]
     assert resets == expected, f"engine reset events in {resets}, expected {expected}"
     assert env.counts["engine_resets"] == 4
     assert env.counts["mismatches"] == 0 and env.counts["result_drops"] == 0

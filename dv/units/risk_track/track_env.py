@@ -512,7 +512,7 @@ class Env:
                 assert matched.start == order.handshake, (
                     f"cycle {self.cycle}: result of order {order.number} (cycle {order.handshake}) matched "
                     f"to the record of cycle {matched.start}")
-                assert not model.registered["event_mismatch"], f"cycle {self.cycle}: mismatch on a trusted order"
+                assert not expect["event_mismatch"], f"cycle {self.cycle}: mismatch on a trusted order"
                 counts["true_matches"] += 1
 
         # A tracked decision lands on the engine order it was made for

@@ -17,9 +17,11 @@ READY_SHOWN = 3
 FIRST_FORWARD = 4
 FIRST_VERDICT = 8
 
-QUIET = dict(
-    m_verdict_valid=0, m_commit_add_valid=0, m_undo_valid=0, event_decision_drop=0,
-    event_result_drop=0, event_mismatch=0, event_engine_reset=0)
+# Registered outputs, shown in the cycle after their cause
+QUIET = dict(m_verdict_valid=0, m_commit_add_valid=0, m_undo_valid=0)
+
+# Event pulses, shown in the cycle of their cause
+NO_EVENTS = dict(event_decision_drop=0, event_result_drop=0, event_mismatch=0, event_engine_reset=0)
 
 
 class Order:
@@ -100,7 +102,7 @@ class TrackModel:
         cycle = self.cycle
         rst, engine_rst = inp["rst"], inp["engine_rst"]
         active = not rst and not engine_rst
-        expect = dict(self.registered)
+        expect = dict(self.registered, **NO_EVENTS)
         expect["draining"] = int(self.draining)
         registered = dict(QUIET)
 
@@ -131,7 +133,7 @@ class TrackModel:
             elif order_open and newest.strategy is None:
                 newest.strategy = (decision, cycle)
             else:
-                registered["event_decision_drop"] = 1
+                expect["event_decision_drop"] = 1
 
         # Forwarded decisions
         commit = abort = False
@@ -187,7 +189,7 @@ class TrackModel:
         if engine_rst:
             self.records = []
             self.newest = None
-            registered["event_engine_reset"] = 1
+            expect["event_engine_reset"] = 1
         code = inp["s_result_code"]
         final = code in (COMMITTED, ABORTED) or code in REFUSED_CODES
         if inp["s_result_valid"] and final:
@@ -196,17 +198,17 @@ class TrackModel:
             undecided = (want == "accepted" and oldest is not None
                          and (oldest.forwarded is None or oldest.forwarded[1] >= cycle))
             if undecided:
-                registered["event_mismatch"] = 1
+                expect["event_mismatch"] = 1
             else:
                 matched = oldest
             if matched is None:
-                registered["event_result_drop"] = 1
+                expect["event_result_drop"] = 1
             else:
                 self.records.remove(matched)
                 matched.result = (cycle, code)
                 if (matched.session != inp["s_result_session"]
                         or (code == COMMITTED and not matched.commit_forwarded_before(cycle))):
-                    registered["event_mismatch"] = 1
+                    expect["event_mismatch"] = 1
                 if matched.commit_values is not None and code != COMMITTED:
                     instrument, side, session, quantity, notional = matched.commit_values
                     registered.update(m_undo_valid=1, m_undo_instrument=instrument, m_undo_side=side,
