@@ -1172,7 +1172,8 @@ class GateModel:
         """Count and match one engine result; return the order to undo, if any."""
         if code in (COMMITTED, ABORTED):
             self._count("committed" if code == COMMITTED else "aborted")
-            candidates = [r for r in self.records if not r.refused]
+            # A record counts as accepted from cycle 3 of its order
+            candidates = [r for r in self.records if r.accepted]
         elif code in REFUSALS:
             self._count("refused")
             candidates = [r for r in self.records if r.refused]
