@@ -9,6 +9,15 @@ timer model (``dv/tb/sender_model.py``), the peer model (``dv/tb/peer.py``)
 or a Python computation written for the test, and every frame that the MAC
 model passes goes through scapy and tshark.
 
+The initial state comes from seed 1, from ``COA_INIT_SEED``, or from the
+``init_seed`` argument of ``run`` in ``dv/sim.py`` for one run. The
+checkers hold from the first cycle after a reset of any length, including
+one cycle from power-up: a property that looks back several cycles counts
+only the cycles since the reset. A test that starts from its own initial
+state calls ``power_up`` from ``dv/clock_reset.py`` before the clock
+starts, because Verilator can otherwise show a rising clock edge at time
+zero while ``rst`` is still random.
+
 Every data segment the engine sends, first copy or retransmission, is
 compared byte for byte with the bytes committed at its sequence numbers, and
 the peer compares every byte it receives again with its first copy. A timer
@@ -320,6 +329,11 @@ findings in the Risk gate section of the design review.
        dropped with ``RESULT_DROP`` and ``MISMATCH`` and the order still
        commits; a ``COMMITTED`` result for an aborted order sets
        ``MISMATCH``; codes 7 and 15 count in ``RESULT_OTHER``
+   * - ``counter_timing``
+     - an undo, a decision with no open order and a result with no record:
+       a read of its counter with the handshake two cycles after the event
+       counts it, and a ``COUNTER_CLEAR`` with the handshake one cycle after
+       it removes it
    * - ``settle_and_enable``
      - orders before ``SETTLED`` are aborted with ``DISABLED`` although the
        enable bit is set, and triggers restart the count

@@ -1,6 +1,7 @@
 # Clock and reset start-up of the unit testbenches
 
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 
 CLOCK_PS = 3103
 
@@ -14,10 +15,18 @@ def start_clock(dut, period=CLOCK_PS, unit="ps"):
 
 
 def start_in_reset(dut, period=CLOCK_PS, unit="ps"):
-    """Drive rst high before the first rising edge and start the clock.
-
-    Hold rst for at least two edges before you release it, so the checkers' $past
-    looks back at reset state only.
-    """
+    """Drive rst high before the first rising edge and start the clock."""
     dut.rst.value = 1
     return start_clock(dut, period, unit)
+
+
+def power_up(dut):
+    """Drive rst high and clk low before the simulator's first evaluation.
+
+    Call it first in a test that starts from a random initial state (run with init_seed), before
+    the environment starts the clock. Verilator draws the clock port and its internal copy apart,
+    so without it a quarter of the initial states show a rising clock edge at time zero, while rst
+    is still random.
+    """
+    dut.clk.set(Immediate(0))
+    dut.rst.set(Immediate(1))

@@ -39,19 +39,21 @@ module coa_risk_check_checker (
     assert property (@(posedge clk) disable iff (rst)
         early_valid |-> early_fail == (early_code != 4'd0) && early_code <= 4'd5);
 
-    // Tag each verdict with the values and version of six cycles before
+    // Tag each verdict with the values and version of six cycles before, none of them in reset
+    wire tag_known = verdict_valid && reset_history_reg == '0;
+
     verdict_not_after_start :
     assert property (@(posedge clk) disable iff (rst)
         verdict_valid |-> start_history_reg == '0 && reset_history_reg == '0);
     verdict_version_tag :
     assert property (@(posedge clk) disable iff (rst)
-        verdict_valid |-> verdict_version == $past(version, 6));
+        tag_known |-> verdict_version == $past(version, 6));
     verdict_quantity_tag :
     assert property (@(posedge clk) disable iff (rst)
-        verdict_valid |-> verdict_quantity == $past(quantity, 6));
+        tag_known |-> verdict_quantity == $past(quantity, 6));
     verdict_product :
     assert property (@(posedge clk) disable iff (rst)
-        verdict_valid |-> verdict_notional == 64'($past(price, 6)) * 64'($past(quantity, 6)));
+        tag_known |-> verdict_notional == 64'($past(price, 6)) * 64'($past(quantity, 6)));
 
     // Never pass an order whose trigger-time checks failed
     verdict_keeps_early_fail :

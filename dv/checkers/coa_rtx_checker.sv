@@ -40,6 +40,14 @@ module coa_rtx_checker #(
 
     `include "coa_defs.vh"
 
+    // Count the cycles since reset, so that no look back reaches into a reset
+    reg [1:0] since_reset_reg;
+
+    always @(posedge clk) begin
+        if (rst) since_reset_reg <= 2'd0;
+        else if (since_reset_reg != 2'd3) since_reset_reg <= since_reset_reg + 2'd1;
+    end
+
     // Hold a refused request until it is taken
     host_request_held :
     assert property (@(posedge clk) disable iff (rst)
@@ -47,11 +55,10 @@ module coa_rtx_checker #(
         s_host_addr
     ));
 
-    // Answer every accepted request once, two cycles later
+    // Answer every accepted request once, two cycles later, and nothing in the two cycles after reset
     host_one_response :
-    assert property (@(posedge clk) disable iff (rst) s_host_rsp_valid == $past(
-        s_host_valid && s_host_ready, 2
-    ));
+    assert property (@(posedge clk) disable iff (rst)
+        s_host_rsp_valid == (since_reset_reg >= 2'd2 && $past(s_host_valid && s_host_ready, 2)));
 
     // Take no request in reset or in the cycle after it
     host_ready_in_reset :
@@ -229,13 +236,11 @@ module coa_rtx_sched_checker #(
         recovery_reg & ~$past(recovery_reg)
     ));
 
-    // Leave recovery only on an ACK, an open or a reset
+    // Leave recovery only on an ACK, an open or a session reset; a reset of the block clears it
     recovery_exit :
-    assert property (@(posedge clk) disable iff (rst) ($past(
-        recovery_reg
-    ) & ~recovery_reg) != {SESSIONS{1'b0}} |-> $past(
-        exit_valid_reg || clear_hit != {SESSIONS{1'b0}}
-    ));
+    assert property (@(posedge clk) disable iff (rst)
+        !$past(rst) && ($past(recovery_reg) & ~recovery_reg) != {SESSIONS{1'b0}} |->
+        $past(exit_valid_reg || clear_hit != {SESSIONS{1'b0}}));
 
     // Drop all work of a session that enters CLOSED
     close_clears :
@@ -272,7 +277,8 @@ module coa_rtx_sched_checker #(
 
     // Report a lone FIN of a fast retransmit once, in the cycle after it is asked for
     fin_fast_report :
-    assert property (@(posedge clk) disable iff (rst) fin_fast_valid_reg == $past(dup_fin));
+    assert property (@(posedge clk) disable iff (rst)
+        fin_fast_valid_reg == (!$past(rst) && $past(dup_fin)));
 
     // Track go-back rounds, one bit per session toggled by every restart, open, reset and
     // close. A plan belongs to the round of its table read, and a job keeps its plan's round.
@@ -565,14 +571,22 @@ module coa_rtx_resolve_checker #(
 
     localparam [1:0] RESOLVE_IDLE = 2'd0;
 
+    // Count the cycles since reset, so that no look back reaches into a reset
+    reg [1:0] since_reset_reg;
+
+    always @(posedge clk) begin
+        if (rst) since_reset_reg <= 2'd0;
+        else if (since_reset_reg != 2'd3) since_reset_reg <= since_reset_reg + 2'd1;
+    end
+
     // Take one event at a time, in a cycle the planner leaves the table port
     resolve_one_at_a_time :
     assert property (@(posedge clk) disable iff (rst)
         load |-> stage_reg == RESOLVE_IDLE && !plan_load);
 
-    // Apply three cycles after the table read was asked for
+    // Apply three cycles after the table read was asked for, never for a load before a reset
     resolve_latency :
-    assert property (@(posedge clk) disable iff (rst) apply |-> $past(load, 3));
+    assert property (@(posedge clk) disable iff (rst) apply |-> since_reset_reg == 2'd3 && $past(load, 3));
 
     // Never apply to a session cleared in the apply cycle
     wire cleared = clear_hit[session];

@@ -79,6 +79,14 @@ module coa_rx_parser_checker #(
     assert property (@(posedge clk) (rst || rst_past_reg) |-> !s_axis_rx_tready);
     assert property (@(posedge clk) disable iff (rst) !rst_past_reg |-> s_axis_rx_tready);
 
+    // Count the cycles since reset, so that no look back reaches into a reset
+    reg [2:0] since_reset_reg;
+
+    always @(posedge clk) begin
+        if (rst) since_reset_reg <= 3'd0;
+        else if (since_reset_reg != 3'd7) since_reset_reg <= since_reset_reg + 3'd1;
+    end
+
     // Host stream holds while stalled
     assert property (@(posedge clk) disable iff (rst)
         m_axis_host_tvalid && !m_axis_host_tready |=> m_axis_host_tvalid &&
@@ -123,9 +131,10 @@ module coa_rx_parser_checker #(
     assert property (@(posedge clk) disable iff (rst)
         commit_valid |-> !fifo_active && fifo_words_done == commit_words && !fifo_wr_en);
 
-    // Answer every lookup two cycles later and never without one
+    // Answer every lookup two cycles later and never without one, none before a reset
     assert property (@(posedge clk) disable iff (rst) lookup_valid |-> ##2 cam_valid);
-    assert property (@(posedge clk) disable iff (rst) cam_valid |-> $past(lookup_valid, 2));
+    assert property (@(posedge clk) disable iff (rst)
+        cam_valid |-> since_reset_reg >= 3'd2 && $past(lookup_valid, 2));
 
     // Enable table fields only with a table write
     assert property (@(posedge clk) disable iff (rst) rx_wr_una_en |-> rx_wr_valid);
@@ -188,18 +197,20 @@ module coa_rx_parser_checker #(
     else $error("coa_rx_parser: last beats of two frames less than 15 cycles apart");
 
     // Finish every segment 11 cycles after its last beat, a taken FIN event one cycle later
-    assert property (@(posedge clk) disable iff (rst) segment_start |-> $past(rx_last, 5));
-    assert property (@(posedge clk) disable iff (rst) rx_wr_valid |-> $past(segment_start, 6));
-    assert property (@(posedge clk) disable iff (rst) req_valid |-> $past(segment_start, 6));
-    assert property (@(posedge clk) disable iff (rst) drop_valid |-> $past(segment_start, 6));
-    assert property (@(posedge clk) disable iff (rst) ev_valid |-> $past(
-        segment_start, 6
-    ) || $past(
-        segment_start, 7
-    ));
+    // A frame cut by a reset finishes nothing after it, so each look back stays clear of a reset.
+    wire after_5 = since_reset_reg >= 3'd5;
+    wire after_6 = since_reset_reg >= 3'd6;
+    wire after_7 = since_reset_reg == 3'd7;
+
+    assert property (@(posedge clk) disable iff (rst) segment_start |-> after_5 && $past(rx_last, 5));
+    assert property (@(posedge clk) disable iff (rst) rx_wr_valid |-> after_6 && $past(segment_start, 6));
+    assert property (@(posedge clk) disable iff (rst) req_valid |-> after_6 && $past(segment_start, 6));
+    assert property (@(posedge clk) disable iff (rst) drop_valid |-> after_6 && $past(segment_start, 6));
+    assert property (@(posedge clk) disable iff (rst)
+        ev_valid |-> (after_6 && $past(segment_start, 6)) || (after_7 && $past(segment_start, 7)));
 
     // Report every segment with its table write
-    assert property (@(posedge clk) disable iff (rst) seg_valid |-> $past(segment_start, 6));
+    assert property (@(posedge clk) disable iff (rst) seg_valid |-> after_6 && $past(segment_start, 6));
     assert property (@(posedge clk) disable iff (rst)
         rx_wr_valid |-> seg_valid && seg_session == rx_wr_session);
     assert property (@(posedge clk) disable iff (rst) commit_valid |-> seg_valid);

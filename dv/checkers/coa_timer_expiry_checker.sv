@@ -67,7 +67,7 @@ module coa_timer_expiry_checker #(
     always @(posedge clk) begin
         deadline_three_reg <= two_deadline_reg;
         deadline_out_reg   <= deadline_three_reg;
-        kind_out_reg       <= three_valid_reg ? three_kind_reg : KIND_SEGMENT;
+        kind_out_reg       <= three_valid_reg && !rst ? three_kind_reg : KIND_SEGMENT;
     end
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -98,7 +98,7 @@ module coa_timer_expiry_checker #(
 
     // A segment that found TIME_WAIT leaves the transmit timer alone, whatever SND.NXT writes follow
     always @(posedge clk) begin
-        segment_time_wait_reg <= two_valid_reg && two_kind_reg == KIND_SEGMENT && two_time_wait;
+        segment_time_wait_reg <= two_valid_reg && two_kind_reg == KIND_SEGMENT && two_time_wait && !rst;
     end
 
     segment_keeps_time_wait :

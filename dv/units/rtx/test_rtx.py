@@ -372,6 +372,33 @@ async def reset_mid_order(dut):
     assert bench.stats["bytes_checked"] > 1000
 
 
+@cocotb.test(**WATCHDOG)
+async def one_cycle_reset_after_read(dut):
+    """A one-cycle reset right after a host read drops the read, and the port and checkers carry on."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    sessions = sorted(bench.rng.sample(range(bench.sessions), min(3, bench.sessions)))
+    for attempt in range(4):
+        start_sequences(bench, sessions)
+        await bench.traffic(10, sessions, read_rate=0.3, abort_rate=0.2)
+
+        # Reset in the cycle after a read is taken, so its answer would fall in the first cycle after reset
+        reads = bench.stats["reads"]
+        while bench.stats["reads"] == reads:
+            bench.request = bench.request or bench.new_request(sessions)
+            await bench.step(0.0, sessions)
+        await bench.reset(cycles=1)
+        for _ in range(4):
+            assert int(dut.s_host_rsp_valid.value) == 0, "answer to a read taken before the reset"
+            await bench.step(0.0, sessions)
+    start_sequences(bench, sessions)
+    await bench.traffic(40, sessions, read_rate=0.3, abort_rate=0.2)
+    await bench.drain(sessions)
+    await bench.read_back(sessions)
+    bench.log("after one-cycle resets")
+    assert bench.stats["bytes_checked"] > 500
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_rtx_runner(build):
     from sim import DV, LARGE, RTL, SMALL, run
