@@ -16,7 +16,8 @@ one cycle from power-up: a property that looks back several cycles counts
 only the cycles since the reset. A test that starts from its own initial
 state calls ``power_up`` from ``dv/clock_reset.py`` before the clock
 starts, because Verilator can otherwise show a rising clock edge at time
-zero while ``rst`` is still random.
+zero while ``rst`` is still random. With ``one_edge_reset`` it also ends
+the reset after the first rising edge.
 
 Every data segment the engine sends, first copy or retransmission, is
 compared byte for byte with the bytes committed at its sequence numbers, and
