@@ -122,7 +122,13 @@ Top level
      - ``test_reset_alone``, ``test_reset_in_traffic``,
        ``test_access_first_cycle_after_reset``,
        ``test_reset_keeps_counters_and_clears_status``,
-       ``test_control_access_first_cycle_after_reset``
+       ``test_control_access_first_cycle_after_reset``,
+       ``power_up_one_cycle_reset`` (eight power-up states, each with
+       ``rst`` high for one cycle and the checkers on from the next; a
+       register access and a trigger in the first cycle after it, a
+       session, orders and a read-back, then a one-cycle reset while an
+       order streams with an access and a trigger in the first cycle after
+       it)
    * - Reference model
      - ``test_model`` and ``test_model_control`` (plain pytest)
    * - Retransmission
@@ -289,6 +295,14 @@ findings in the Risk gate section of the design review.
    * - ``four_records``
      - a delayed result, an order on the line, a refused order and a new
        order hold four records, and every result finds its own
+   * - ``counters_at_event_cycle``
+     - every counter's event placed at a known cycle E (the undo of a
+       commit forwarded after its frame has ended, its ``ABORTED`` and
+       forced results, its verdict and trigger, a commit, a refusal, a
+       decision with no open order, a result with no record and one with
+       code 7), and a read or a ``COUNTER_CLEAR`` handshake in each cycle
+       from E - 1 to E + 3: a read counts E from E + 2, and a clear removes
+       E from E + 1
    * - ``undo_meets_commit``
      - an undo and a commit add in one cycle: the add is taken first, which
        a bucket above its lowered burst shows (3 tokens left, not 2)
@@ -334,6 +348,14 @@ findings in the Risk gate section of the design review.
      - four engine resets in random traffic with records held, the
        ``ENGINE_RESET`` event, and an access on every port in the first
        cycle after each
+   * - ``power_up_one_cycle_reset``
+     - eight power-up states, each with ``rst`` high for one cycle and the
+       checkers on from the next: the decision outputs low in the reset
+       cycle, a trigger, field, decision, result and register requests in
+       the first cycle after it, orders of every outcome and a read-back of
+       the counters and the store, then a one-cycle gate reset while the
+       engine holds an open order, with every port accessed in the first
+       cycle after it
    * - ``registers``
      - reset values, ``ID`` and ``BUILD``, unused bits, reserved addresses,
        ``SLVERR``, the plain adjustment delta words and the halves of 64-bit

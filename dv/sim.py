@@ -53,8 +53,12 @@ def coverage_file(build_name, stem, parameters):
 
 def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
         testcase=None, seed=None, extra_build_args=(), extra_env=None, timescale=("1ns", "1ps"),
-        test_filter=None):
-    """Build top with Verilator (assertions on, random initial state from a fixed seed) and run a cocotb module."""
+        test_filter=None, init_seed=None):
+    """Build top with Verilator (assertions on, random initial state from a fixed seed) and run a cocotb module.
+
+    init_seed picks the random initial state of this run; without it the state comes from COA_INIT_SEED,
+    or from seed 1.
+    """
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -93,8 +97,15 @@ def run(top, sources, test_module, build_name, parameters=None, test_dir=None,
         # Keep file names short when a run names many tests
         case = f"{case[:40]}-{hashlib.sha1(case.encode()).hexdigest()[:8]}"
     stem = f"{name}{'.' + case if case else ''}"
+    if init_seed is None:
+        init_seed = int(os.environ.get("COA_INIT_SEED", "1"))
+    else:
+        # Keep the results and coverage of each initial state apart
+        stem += f".init{init_seed}"
     results_xml = build_dir / f"{stem}.results.xml"
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{os.environ.get('COA_INIT_SEED', '1')}"]
+    # Verilator takes seed 0 as a request for an unrepeatable seed
+    assert init_seed > 0, f"initial state seed {init_seed}: give a seed of 1 or more"
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{init_seed}"]
     if COVERAGE:
         data = coverage_file(build_name, stem, parameters or {})
         data.unlink(missing_ok=True)

@@ -178,6 +178,7 @@ class Bench:
         self.inject = None
         self.inject_after = None
         self.first_cycle = None
+        self.actions = {}
         self.previous = {"rst": 1, "engine_rst": 0}
         self.counts = {"commits": 0, "aborts": 0, "verdicts": [0] * 13, "masked": 0, "drain_aborts": 0,
                        "cycles": 0, "irq_cycles": 0}
@@ -205,6 +206,10 @@ class Bench:
         if self.engine.reset_left == 1:
             last_reset = "engine_rst"
         values = dict(self.engine.drive(n))
+
+        # Actions placed in this exact cycle, ahead of the strategy and the injections
+        for action in self.actions.pop(n, []):
+            action()
         hold = (table_write_pending or self.guard > 0 or self.model.trigger_hazard() or self.hold_triggers)
         if self.trigger_with_table_write:
             hold = not table_write_now or self.model.trigger_hazard()
@@ -441,6 +446,7 @@ class GateEnv:
         self.monitor_task = None
         self.cocotb = cocotb
         self.max_errors = 8
+        self.read_faults = None
 
     @property
     def model(self):
@@ -473,6 +479,34 @@ class GateEnv:
         self.bench.hold_triggers = True
         self.monitor_task = self.cocotb.start_soon(self._monitor())
         await self.until(lambda: self.bench.resets["rst"] > 0, 100, "end of the first reset")
+
+    async def power_up(self, accesses=()):
+        """Start from the power-up state with rst high at the first rising edge only, and raise register
+        requests so that they are presented in the first cycle after it; return their tasks."""
+        from cocotb.triggers import Timer
+
+        from clock_reset import start_from_power_up
+
+        for handle in self.inputs:
+            if handle is not self.dut.rst:
+                handle.value = 0
+        start_from_power_up(self.dut)
+        self.bench.hold_triggers = True
+        tasks = []
+        self._launch(accesses, tasks)
+
+        # The monitor drives the first cycle after the reset from the first falling edge
+        self.monitor_task = self.cocotb.start_soon(self._monitor())
+        # Check the reset cycle, which the monitor does not see
+        await Timer(1, "ns")
+        dut = self.dut
+        decisions = (int(dut.m_decision_commit.value), int(dut.m_decision_abort.value))
+        readies = (int(dut.s_axil_awready.value), int(dut.s_axil_wready.value), int(dut.s_axil_arready.value))
+        self.log.info("power-up: decision outputs %s and readies %s with rst high", decisions, readies)
+        if any(decisions) or any(readies):
+            self.bench.errors.append("power-up: a decision output or a ready is high while rst is high")
+        await self.until(lambda: self.bench.resets["rst"] > 0, 10, "first cycle after the reset")
+        return tasks
 
     async def _monitor(self):
         from cocotb.triggers import FallingEdge, ReadOnly
@@ -537,6 +571,12 @@ class GateEnv:
     # Waiting
 
     def check(self):
+        if self.read_faults is not None:
+            # Collect the read mismatches that the model finds, so that a test can report them all
+            kept = []
+            for error in self.bench.errors:
+                (self.read_faults if ": read 0x" in error else kept).append(error)
+            self.bench.errors[:] = kept
         if self.bench.errors:
             context = "; ".join(f"{n}:{'c' if d['commit'] else ''}{'a' if d['abort'] else ''}"
                                 f"{'v' if d['verdict'] else ''}" for n, _, d in list(self.bench.trace)[-8:])
@@ -601,6 +641,18 @@ class GateEnv:
             if self.cycle - start > limit:
                 raise AssertionError(f"cycle {self.cycle}: SETTLED not set {limit} cycles after reset")
             await self.cycles(8)
+
+    def at_cycle(self, cycle, action):
+        """Run action at the start of cycle's drive, before the strategy and injected inputs."""
+        if cycle <= self.cycle:
+            raise AssertionError(f"cycle {self.cycle}: an action for cycle {cycle} comes too late")
+        self.bench.actions.setdefault(cycle, []).append(action)
+
+    def launch_at(self, cycle, accesses):
+        """Raise register requests in cycle; return the list that their tasks join."""
+        tasks = []
+        self.at_cycle(cycle, lambda: self._launch(accesses, tasks))
+        return tasks
 
     def _launch(self, accesses, tasks):
         """Start register accesses on the master; their requests are presented from the next cycle."""

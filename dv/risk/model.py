@@ -391,6 +391,7 @@ class GateModel:
         self.token_log = []
         self.tick_log = []
         self.forward_log = []
+        self.count_log = []
         self.masked_total = 0
 
         self.rst_prev = True
@@ -501,6 +502,7 @@ class GateModel:
         self.errors.append(f"cycle {self.cycle}: {text}")
 
     def _count(self, name, amount=1, delay=1):
+        self.count_log.append((self.cycle, name))
         self.counter_values[name] = (self.counter_values[name] + amount) & MASK32
         self.counters[name].set(self.cycle + delay, self.counter_values[name])
 

@@ -638,6 +638,141 @@ async def kill_reaches_held_commit(dut):
         await env.until(lambda: not order.has_record, 2000, "final result")
 
 
+# Counters at the cycle of their event
+
+# Each counter with the scenario that gives it exactly one event at a fixed cycle after the scenario
+# starts. A late commit is forwarded after the order's frame of 14 beats has ended, so the engine
+# answers FORCED_UNDECIDED and then ABORTED, and the store takes the undo.
+COUNTER_EVENTS = (
+    ("undos", m.UNDOS, "late_commit"),
+    ("aborted", m.RESULT_ABORTED, "late_commit"),
+    ("forced", m.RESULT_FORCED, "late_commit"),
+    ("verdict0", m.VERDICT_COUNT, "late_commit"),
+    ("triggers", m.TRIGGERS, "late_commit"),
+    ("committed", m.RESULT_COMMITTED, "commit"),
+    ("refused", m.RESULT_REFUSED, "refused"),
+    ("decision_drops", m.DECISION_DROPS, "late_decision"),
+    ("result_drops", m.RESULT_DROPS, "stray_result"),
+    ("other", m.RESULT_OTHER, "other_result"),
+)
+
+# Read and clear handshakes from one cycle before the event to three after it
+EVENT_OFFSETS = (-1, 0, 1, 2, 3)
+
+
+def start_scenario(env, kind, start):
+    """Script one scenario from cycle start; return its order plan, or None for a lone result."""
+    if kind in ("stray_result", "other_result"):
+        code = m.ABORTED if kind == "stray_result" else 7
+        env.at_cycle(start, lambda: env.bench.inject_result(code, S0))
+        return None
+    if kind == "late_commit":
+        env.engine.plan_next(beats=14)
+        order_plan = plan(env, S0, T_CONSTANT, decision=(16, "commit"))
+    elif kind == "commit":
+        env.engine.plan_next(beats=14)
+        order_plan = plan(env, S0, T_CONSTANT)
+    elif kind == "refused":
+        env.engine.plan_next(refused=True, refuse_code=2)
+        order_plan = plan(env, S0, T_CONSTANT, decision=(0, "abort"))
+    else:
+        env.engine.plan_next(beats=14)
+        order_plan = plan(env, S0, T_CONSTANT, extra=[(30, "abort")])
+    env.strategy.script(order_plan, at=start)
+    return order_plan
+
+
+async def finish_scenario(env, order_plan, start):
+    """Wait until the scenario's events are over and the gate is quiet."""
+    if order_plan is not None:
+        await env.until(lambda: order_plan.n0 is not None, 200, "trigger")
+        assert order_plan.n0 == start, f"trigger in cycle {order_plan.n0}, placed in cycle {start}"
+    await env.until(lambda: env.cycle > start + 45 and env.model.quiet() and env.engine.idle(), 2000,
+                    "quiet gate")
+    await env.cycles(4)
+
+
+def counted_at(env, name, first):
+    """Cycles from first on in which the model counted an event of one counter."""
+    return [cycle for cycle, counted in env.model.count_log if counted == name and cycle >= first]
+
+
+async def access_latency(env, access):
+    """Cycles from raising a request to its handshake on an idle port."""
+    start = env.cycle + 4
+    tasks = env.launch_at(start, [access])
+    await env.cycles(6)
+    await tasks[0]
+    handshake = env.model.read_first if access[0] == "read" else env.bench.last_write[0]
+    return handshake - start
+
+
+@cocotb.test(**WATCHDOG)
+async def counters_at_event_cycle(dut):
+    """A counter read counts the events up to two cycles before its handshake, and COUNTER_CLEAR removes
+    those up to the cycle before its handshake, for every counter and its event cycle."""
+    env = await directed_env(dut, 24)
+    read_latency = await access_latency(env, ("read", m.ID))
+    write_latency = await access_latency(env, ("write", m.IRQ_ENABLE, 0))
+    dut._log.info("handshakes %d (read) and %d (write) cycles after the request is raised", read_latency,
+                  write_latency)
+
+    # Find each event's cycle in the scenario with the model
+    offsets = {}
+    for kind in dict.fromkeys(kind for _, _, kind in COUNTER_EVENTS):
+        start = env.cycle + 10
+        await finish_scenario(env, start_scenario(env, kind, start), start)
+        for name, _, scenario in COUNTER_EVENTS:
+            if scenario == kind:
+                cycles = counted_at(env, name, start)
+                assert len(cycles) == 1, f"{kind}: {name} counted in cycles {cycles}, expected once"
+                offsets[name] = cycles[0] - start
+        if kind == "late_commit":
+            late = env.engine.orders[-1]
+            assert late.late_commit and late.decision_cycle > late.last_transfer, "commit not after the frame"
+    undo = [entry for entry in env.model.store_log if entry[1] == "undo"]
+    dut._log.info("event cycles after the scenario start: %s; last undo %s", offsets, undo[-1:])
+    assert undo and offsets["undos"] == offsets["aborted"] + 1, "undo not taken in the cycle after ABORTED"
+
+    # Place a read or a clear handshake at each offset from the event, and collect the model's
+    # mismatches as well as those of the rule below
+    faults = []
+    env.read_faults = []
+    for name, address, kind in COUNTER_EVENTS:
+        for offset in EVENT_OFFSETS:
+            for access in ("read", "clear"):
+                # Start every case from zero, so that one wrong count does not carry into the next
+                await env.write(m.COUNTER_CLEAR, 1)
+                await env.cycles(4)
+                assert await env.read(address) == 0, f"{name} not cleared"
+                start = env.cycle + 10
+                event = start + offsets[name]
+                if access == "read":
+                    tasks = env.launch_at(event + offset - read_latency, [("read", address)])
+                else:
+                    tasks = env.launch_at(event + offset - write_latency, [("write", m.COUNTER_CLEAR, 1)])
+                await finish_scenario(env, start_scenario(env, kind, start), start)
+                response = await tasks[0]
+                handshake = env.model.read_first if access == "read" else env.bench.last_write[0]
+                assert counted_at(env, name, start) == [event], f"{name}: event not in cycle {event}"
+                assert handshake == event + offset, \
+                    f"{name}: {access} handshake in cycle {handshake}, placed in cycle {event + offset}"
+
+                # Expected from the register map rule, independently of the model
+                if access == "read":
+                    value = int.from_bytes(response.data, "little")
+                    expected = int(handshake - 2 >= event)
+                else:
+                    value = await env.read(address)
+                    expected = int(handshake <= event)
+                line = f"{name} {access} handshake at event cycle {offset:+d}: {value}, expected {expected}"
+                dut._log.info(line)
+                if value != expected:
+                    faults.append(line)
+    model_faults, env.read_faults = env.read_faults, None
+    assert not faults and not model_faults, "\n".join(faults + model_faults)
+
+
 # Rate buckets
 
 @cocotb.test(**WATCHDOG)
@@ -851,6 +986,87 @@ async def engine_reset_mid_traffic(dut):
     dut._log.info(env.summary())
 
 
+@cocotb.test(**WATCHDOG)
+async def power_up_one_cycle_reset(dut):
+    """rst high for one cycle from power-up, checkers on from the next; register requests and a trigger
+    in the first cycle after it get the stated outcome, orders run and the registers read back, and the
+    same holds after a one-cycle reset in mid-traffic."""
+    build = build_of(dut)
+    env = GateEnv(dut, build, 25, directed_config(build), calm_engine(), scripted())
+    logging.getLogger("cocotb.coa_risk_gate.s_axil").setLevel(logging.WARNING)
+    env.bench.first_cycle_accesses("rst", m.ABORTED)
+    tasks = await env.power_up([("write", m.SETTLE_TIME, 64), ("read", m.ID)])
+    write, read = [await task for task in tasks]
+    assert_every_port(env.bench.first_cycle)
+    dut._log.info("first cycle after the reset: %s; write handshake in cycle %d, read in cycle %d",
+                  env.bench.first_cycle, env.bench.last_write[0], env.model.read_first)
+    assert int(write.resp) == m.OKAY and int.from_bytes(read.data, "little") == m.ID_VALUE
+    assert min(env.bench.last_write[0], env.model.read_first) >= 1
+
+    # The trigger of the first cycle ends the drain and is aborted DISABLED in its cycle 4
+    await env.cycles(10)
+    first = env.model.orders[0]
+    dut._log.info("first order: %s", describe(first))
+    assert first.n0 == 0 and first.forwarded == "abort" and first.forward_cycle == 4, describe(first)
+    assert first.verdict_code == m.DISABLED, describe(first)
+
+    # Program the tables, enable the gate and run orders
+    await env.setup(settle_time=64, tick_modulus=20625 // 8, tick_increment=64)
+    await env.until(lambda: env.model.token_values[S0] == 4 * 256, 20000, "full bucket")
+    env.bench.hold_triggers = False
+    passed = await run_order(env, plan(env, S0, T_CONSTANT))
+    aborted = await run_order(env, plan(env, S0, T_LATE, {0: (PRICE_OFFSET, 150), 1: (QUANTITY_OFFSET, 10)},
+                                        decision=(6, "abort")))
+    late = await run_order(env, plan(env, S0, T_CONSTANT, decision=(16, "commit")), engine_plan={"beats": 14})
+    refused = await run_order(env, plan(env, S0, T_CONSTANT, decision=(0, "abort")),
+                              engine_plan={"refused": True, "refuse_code": 3})
+    for order in (passed, aborted, late, refused):
+        dut._log.info("%s, result %s", describe(order), order.result_code)
+    assert passed.verdict_code == m.PASS and passed.result_code == m.COMMITTED, describe(passed)
+    assert aborted.verdict_code == m.STRATEGY_ABORT and aborted.result_code == m.ABORTED, describe(aborted)
+    assert late.forwarded == "commit" and late.result_code == m.ABORTED, describe(late)
+    assert refused.refused and refused.result_code == 3, describe(refused)
+
+    # Read back; the monitor compares every read with the model
+    counts = await read_counters(env)
+    exposure = await env.read64(m.EXPOSURE_BASE + 0x10 * I0)
+    used = await env.read64(m.SESSION_BASE + 0x20 * S0 + m.SESSION_USED_LO)
+    tokens = await env.read(m.SESSION_BASE + 0x20 * S0 + m.SESSION_TOKENS)
+    dut._log.info("counters %s; exposure %d, used notional %d, tokens %d",
+                  {k: v for k, v in counts.items() if v}, exposure, used, tokens)
+    assert counts["triggers"] == 5 and counts["undos"] == 1 and counts["refused"] == 1, counts
+    assert exposure == 10 and used == 1500, (exposure, used)
+
+    # Reset the gate alone for one cycle while the engine holds an open order, and access every port in
+    # the first cycle after it
+    order_plan = plan(env, S0, T_CONSTANT, decision=(60, "commit"))
+    env.strategy.script(order_plan)
+    await env.until(lambda: order_plan.n0 is not None, 2000, "trigger")
+    await env.cycles(6)
+    env.bench.hold_triggers = True
+    assert env.engine.open is not None
+    write, read = await env.reset_gate(1, first_cycle=True,
+                                       accesses=[("write", m.TICK_INCREMENT, 0), ("read", m.ID)])
+    dut._log.info("one-cycle gate reset: first cycle after it %s", env.bench.first_cycle)
+    assert_every_port(env.bench.first_cycle)
+    assert int(write.resp) == m.OKAY and int.from_bytes(read.data, "little") == m.ID_VALUE
+    await env.until(lambda: env.engine.open is None, 2000, "drain abort consumed")
+    await env.until(lambda: not env.model.draining, 2000, "end of the drain")
+
+    # Program the cleared tables again and run an order
+    await env.write_all([(m.SETTLE_TIME, 64), (m.TICK_MODULUS, 20625 // 8), (m.TICK_INCREMENT, 64)]
+                        + [w for key in env.config.descriptors for w in env.config.descriptor_writes(*key)]
+                        + [w for i in env.config.instruments for w in env.config.instrument_writes(i)])
+    await env.wait_settled()
+    await env.write(m.CONTROL, 1)
+    await env.until(lambda: env.model.token_values[S0] == 4 * 256, 20000, "full bucket")
+    env.bench.hold_triggers = False
+    order = await run_order(env, plan(env, S0, T_CONSTANT))
+    dut._log.info("after the one-cycle gate reset: %s", describe(order))
+    assert order.verdict_code == m.PASS and order.result_code == m.COMMITTED, describe(order)
+    await read_counters(env)
+
+
 # Registers
 
 @cocotb.test(**WATCHDOG)
@@ -932,18 +1148,33 @@ BUILDS = ("large", "small")
 TESTS = ("random_traffic", "random_traffic_busy_line", "every_verdict_code", "rewrite_while_commit_held",
          "masked_commit", "constant_price_overwrite", "late_field_in_commit_cycle", "refusal_after_next_trigger",
          "three_orders_awaiting_results", "undo_meets_commit", "token_given_back_at_burst",
+         "counters_at_event_cycle",
          "adjustment_meets_check", "latency_target", "four_records", "table_write_meets_trigger",
          "kill_reaches_held_commit", "rate_refill", "events_and_irq", "settle_and_enable",
          "gate_reset_with_open_order", "gate_reset_mid_traffic", "engine_reset_mid_traffic", "registers")
+
+# Power-up states of the one-cycle reset test, as Verilator seeds
+POWER_UP_SEEDS = tuple(range(1, 9))
 
 
 @pytest.mark.parametrize("name", TESTS)
 @pytest.mark.parametrize("size", BUILDS)
 def test_risk_gate(size, name):
+    run_gate(size, name)
+
+
+@pytest.mark.parametrize("seed", POWER_UP_SEEDS)
+@pytest.mark.parametrize("size", BUILDS)
+def test_risk_gate_power_up(size, seed):
+    run_gate(size, "power_up_one_cycle_reset", seed)
+
+
+def run_gate(size, name, seed=None):
     from sim import run, sim_sources
 
     build = m.BUILDS[size]
-    print(f"running {name} on the {size} build of coa_risk_gate", flush=True)
+    origin = "" if seed is None else f" from power-up seed {seed}"
+    print(f"running {name} on the {size} build of coa_risk_gate{origin}", flush=True)
     start = time.time()
     run(
         top="coa_risk_gate",
@@ -955,5 +1186,6 @@ def test_risk_gate(size, name):
         testcase=name,
         test_filter=rf"^test_risk_gate\.{name}$",
         extra_env={"COA_RISK_BUILD": size},
+        init_seed=seed,
     )
-    print(f"{name} on the {size} build passed in {time.time() - start:.0f} s", flush=True)
+    print(f"{name} on the {size} build{origin} passed in {time.time() - start:.0f} s", flush=True)

@@ -8,11 +8,12 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from clock_reset import start_from_power_up  # noqa: E402
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 from tb.mac import RxSource, TxMac  # noqa: E402
@@ -130,6 +131,35 @@ class Bench:
         cocotb.start_soon(self._loop())
         self.begin_reset(reset_cycles)
         await self.wait_reset_end()
+
+    async def power_up(self, requests=(), triggers=()):
+        """Start from the power-up state with rst high at the first rising edge only.
+
+        Raw register requests (kind, address, data) and triggers (session, template) are presented from
+        the first cycle after the reset; return the request records and the triggers.
+        """
+        start_from_power_up(self.dut, CLOCK_PS)
+        self._idle_inputs()
+        self.raw_axil = True
+        self.raw_ops = []
+        self.raw_active = {}
+        self.begin_reset(0)
+
+        # Let the first drive end the reset, because rst is already high for the first edge
+        self.driving_reset = True
+        ops = [self.raw_request(kind, address, data) for kind, address, data in requests]
+        queued = [self.trigger(session, template) for session, template in triggers]
+        cocotb.start_soon(self._loop())
+
+        # Check the readies in the reset cycle, which the loop does not sample
+        await Timer(1, "ns")
+        dut = self.dut
+        readies = [int(ready.value) for ready in (dut.s_trig_ready, dut.s_axis_rx_tready, dut.s_axil_awready,
+                                                  dut.s_axil_wready, dut.s_axil_arready)]
+        if any(readies):
+            self._error(f"a ready is high in the power-up reset cycle: {readies}")
+        await self.wait_reset_end()
+        return ops, queued
 
     def _idle_inputs(self):
         dut = self.dut

@@ -24,6 +24,9 @@ LONG = {
     "ack_loss_only": {"large"},
 }
 
+# Modules whose tests start from the power-up state, run once for each of these Verilator seeds
+POWER_UP_SEEDS = {"test_power_up": tuple(range(1, 9))}
+
 # Tests that fail on the design as it stands: the builds, the reason and a text that the failure
 # must contain, in the failed check or in the simulation output; delete a line once its fix is merged
 KNOWN_ISSUES = {}
@@ -51,25 +54,27 @@ def cocotb_tests():
                 sizes, reason, _ = KNOWN_ISSUES.get(match.group(2), ((), None, None))
                 if size in sizes:
                     marks.append(pytest.mark.xfail(strict=True, raises=KnownIssue, reason=reason))
-                found.append(pytest.param(size, path.stem, match.group(2), marks=marks,
-                                          id=f"{size}-{path.stem}-{match.group(2)}"))
+                for seed in POWER_UP_SEEDS.get(path.stem, (None,)):
+                    suffix = "" if seed is None else f"-seed{seed}"
+                    found.append(pytest.param(size, path.stem, match.group(2), seed, marks=marks,
+                                              id=f"{size}-{path.stem}-{match.group(2)}{suffix}"))
     return found
 
 
-@pytest.mark.parametrize("size, module, name", cocotb_tests())
-def test_top_runner(size, module, name, capfd):
+@pytest.mark.parametrize("size, module, name, seed", cocotb_tests())
+def test_top_runner(size, module, name, seed, capfd):
     parameters = BUILDS[size]
     pcap_dir = Path(os.environ.get("COA_BUILD", HERE.parents[1] / "build")) / f"top_{size}" / "pcap"
     pcap_dir.mkdir(parents=True, exist_ok=True)
-    print(f"running {module}.{name} on the {size} build")
+    print(f"running {module}.{name} on the {size} build{'' if seed is None else f' from power-up seed {seed}'}")
     sizes, _, signature = KNOWN_ISSUES.get(name, ((), None, None))
     if size not in sizes:
-        run_top(size, module, name, parameters, pcap_dir)
+        run_top(size, module, name, parameters, pcap_dir, seed)
         return
-    results = pcap_dir.parent / f"{module}.{name}.results.xml"
+    results = pcap_dir.parent / f"{module}.{name}{'' if seed is None else f'.init{seed}'}.results.xml"
     results.unlink(missing_ok=True)
     try:
-        run_top(size, module, name, parameters, pcap_dir)
+        run_top(size, module, name, parameters, pcap_dir, seed)
     except (Exception, SystemExit) as error:
         # Pass the output on, and take only the failure of the known issue as expected
         out, err = capfd.readouterr()
@@ -89,7 +94,7 @@ def failure_message(results):
     return "; ".join(f.get("message", "").splitlines()[0] for f in failures if f.get("message"))
 
 
-def run_top(size, module, name, parameters, pcap_dir):
+def run_top(size, module, name, parameters, pcap_dir, seed=None):
     run(
         top="coa_toe",
         sources=sim_sources("coa_toe"),
@@ -99,6 +104,7 @@ def run_top(size, module, name, parameters, pcap_dir):
         test_dir=HERE,
         testcase=name,
         test_filter=rf"^{module}\.{name}(/.*)?$",
+        init_seed=seed,
         extra_env={
             "COA_RING_WIDTH": str(parameters["RING_WIDTH"]),
             "COA_BUILD_SIZE": size,
