@@ -485,12 +485,13 @@ class GateEnv:
         requests so that they are presented in the first cycle after it; return their tasks."""
         from cocotb.triggers import Timer
 
-        from clock_reset import start_from_power_up
+        from clock_reset import power_up, start_clock
 
+        power_up(self.dut)
         for handle in self.inputs:
             if handle is not self.dut.rst:
                 handle.value = 0
-        start_from_power_up(self.dut)
+        start_clock(self.dut)
         self.bench.hold_triggers = True
         tasks = []
         self._launch(accesses, tasks)

@@ -13,7 +13,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from clock_reset import start_from_power_up  # noqa: E402
+from clock_reset import power_up  # noqa: E402
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 from tb.mac import RxSource, TxMac  # noqa: E402
@@ -138,7 +138,9 @@ class Bench:
         Raw register requests (kind, address, data) and triggers (session, template) are presented from
         the first cycle after the reset; return the request records and the triggers.
         """
-        start_from_power_up(self.dut, CLOCK_PS)
+        dut = self.dut
+        power_up(dut)
+        Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start(start_high=False)
         self._idle_inputs()
         self.raw_axil = True
         self.raw_ops = []
@@ -153,7 +155,6 @@ class Bench:
 
         # Check the readies in the reset cycle, which the loop does not sample
         await Timer(1, "ns")
-        dut = self.dut
         readies = [int(ready.value) for ready in (dut.s_trig_ready, dut.s_axis_rx_tready, dut.s_axil_awready,
                                                   dut.s_axil_wready, dut.s_axil_arready)]
         if any(readies):
