@@ -824,9 +824,9 @@ handshake cycle on are counted. Events are taken in these cycles:
    * - ``TRIGGERS``
      - the trigger handshake
    * - ``DECISION_DROPS``
-     - the cycle after the dropped decision
+     - the dropped decision's cycle
    * - ``RESULT_DROPS``
-     - the cycle after the dropped result
+     - the dropped result's ``s_result_valid`` cycle
    * - ``UNDOS``
      - the cycle in which the store takes the undo
 
@@ -855,15 +855,15 @@ is set, one cycle after the bit.
    * - 0
      - ``RESULT_DROP``
      - a final result with no record
-     - the cycle after the result
+     - the result's ``s_result_valid`` cycle
    * - 1
      - ``DECISION_DROP``
      - a strategy decision with no open order
-     - the cycle after the decision
+     - the decision's cycle
    * - 2
      - ``MISMATCH``
      - a result that contradicts its record
-     - the cycle after the result
+     - the result's ``s_result_valid`` cycle
    * - 3
      - ``REJECT``
      - a verdict with a failing check (codes 1 to 11)
@@ -871,7 +871,7 @@ is set, one cycle after the bit.
    * - 4
      - ``ENGINE_RESET``
      - the engine's reset
-     - the cycle after each cycle in which ``engine_rst`` is high
+     - each cycle in which ``engine_rst`` is high and ``rst`` is low
 
 Where requests meet
 -------------------
