@@ -91,6 +91,14 @@ limit of 600 seconds.
      - induction, 6
      - proved
      - (same run)
+   * - The trigger ready is low in cycles 1 and 2 of every trigger, and in
+       cycle 3 of an order undecided through cycle 2 it is high exactly
+       when the order was refused
+     - ``coa_launch``
+     - smtbmc bitwuzla
+     - induction, 6
+     - proved
+     - (same run)
    * - The MAC stream belongs to one source from a frame's first transfer
        to its tlast, a stalled beat (tuser included) is held, and tvalid
        stays high inside a frame

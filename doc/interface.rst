@@ -271,10 +271,12 @@ The order path
 Acceptance
 ~~~~~~~~~~
 
-``s_trig_ready`` is high when no order is open and the staging slot is
-free. The engine holds at most two orders, an active one on the wire and
-a staged one waiting for the line, and at most one of them is open
-(undecided).
+``s_trig_ready`` is high when no order is open, the staging slot is free
+and no trigger handshake was taken in the two cycles before. So it is
+low in cycles 1 and 2 of every trigger, also of one decided in its
+handshake cycle, and high in cycle 3 of a refused one. The engine holds
+at most two orders, an active one on the wire and a staged one waiting
+for the line, and at most one of them is open (undecided).
 
 An order is open from its trigger handshake (cycle 0) until its decision
 is taken. It is in flight from cycle 0 until its last beat is
@@ -325,7 +327,7 @@ the check.
 
 A refused order sends no beat. Its result is caused in cycle 2 and is
 issued in cycle 3, or later behind an older result caused in the same
-cycle. ``s_trig_ready`` is high again from cycle 3.
+cycle.
 
 Timing on an idle line
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -179,8 +179,12 @@ module coa_launch #(
     wire trig_fire = s_trig_valid && s_trig_ready;
     wire alloc_slot = slot_valid_reg[head_reg] ? ~head_reg : head_reg;
 
-    assign s_trig_ready = started_reg && !rst && !open_any && !(&slot_valid_reg);
-    assign desc_rd_en   = trig_fire;
+    // Hold the ready low in cycles 1 and 2 of every trigger
+    // A trigger decided in its handshake cycle is no longer open, but its check is still to come.
+    // Waiting for it leaves cycle 3 of a refusal to background frames, so retries cannot starve them.
+    assign s_trig_ready = started_reg && !rst && !open_any && !(&slot_valid_reg) &&
+        !stage1_valid_reg && !stage2_valid_reg;
+    assign desc_rd_en = trig_fire;
     assign desc_rd_addr = {s_trig_session, s_trig_template};
 
     // Check the order in cycle 2

@@ -243,6 +243,34 @@ module coa_launch_checker #(
         formal_last && !m_order_tuser |=> nxt_wr_session == $past(formal_out_session) &&
         nxt_wr_value == $past(formal_end_value));
 
+    // Note the last three cycles of each trigger
+    // The history restarts with rst, so the checks hold from the first cycle after a short reset.
+    reg [1:0] formal_trigger_age_reg;
+    reg [2:0] formal_undecided_age_reg;
+    reg formal_refusal_reg;
+    always @(posedge clk) begin
+        if (rst) begin
+            formal_trigger_age_reg   <= 2'b00;
+            formal_undecided_age_reg <= 3'b000;
+            formal_refusal_reg       <= 1'b0;
+        end else begin
+            formal_trigger_age_reg <= {formal_trigger_age_reg[0], formal_fire};
+            formal_undecided_age_reg <= {formal_undecided_age_reg[1:0] & {2{!formal_decision}},
+                                         formal_fire && !formal_decision};
+            formal_refusal_reg <= check_refuse;
+        end
+    end
+
+    // Hold the trigger ready low in cycles 1 and 2 of every trigger
+    ready_low_after_trigger :
+    assert property (@(posedge clk) disable iff (rst)
+        formal_trigger_age_reg != 2'b00 |-> !s_trig_ready);
+
+    // Raise it in cycle 3 of an order undecided through cycle 2 exactly when the order was refused
+    ready_tells_refusal :
+    assert property (@(posedge clk) disable iff (rst)
+        formal_undecided_age_reg[2] |-> s_trig_ready == formal_refusal_reg);
+
 endmodule
 
 bind coa_launch coa_launch_checker #(

@@ -436,6 +436,31 @@ module coa_launch_formal #(
     lemma_free_quiet :
     assert property (@(posedge clk) rst || !out_valid || slot_valid[out_slot]);
 
+    // Hold the trigger ready low in cycles 1 and 2 of every trigger
+    reg [1:0] trigger_age_reg;
+    reg [2:0] undecided_age_reg;
+    reg refusal_reg;
+    always @(posedge clk) begin
+        if (rst) begin
+            trigger_age_reg   <= 2'b00;
+            undecided_age_reg <= 3'b000;
+            refusal_reg       <= 1'b0;
+        end else begin
+            trigger_age_reg   <= {trigger_age_reg[0], trig_fire};
+            undecided_age_reg <= {undecided_age_reg[1:0] & {2{!decision}}, trig_fire && !decision};
+            refusal_reg       <= dut.check_refuse;
+        end
+    end
+    ready_low_after_trigger :
+    assert property (@(posedge clk) rst || trigger_age_reg == 2'b00 || !s_trig_ready);
+
+    // Raise it in cycle 3 of an order undecided through cycle 2 exactly when the order was refused
+    ready_tells_refusal :
+    assert property (@(posedge clk) rst || !undecided_age_reg[2] || s_trig_ready == refusal_reg);
+    lemma_trigger_stages :
+    assert property (@(posedge clk) rst ||
+        trigger_age_reg == {dut.stage2_valid_reg, dut.stage1_valid_reg});
+
     // Reach both ends of a watched order
     cover_committed :
     cover property (@(posedge clk) !rst && written_due_reg);

@@ -652,6 +652,20 @@ def evaluate(env):
             assert not busy, f"cycle {rec['cycle']}: FIN with an order of the session in flight"
     assert sum(r["fin_done_valid"] for r in records) == len(fins), "FIN done count"
 
+    # Hold the trigger ready in cycles 1 and 2 of every trigger, and give cycle 3 away on a refusal
+    # An accepted order still undecided at the end of cycle 2 is open in cycle 3.
+    for order in orders:
+        ready = [by_cycle[order.handshake + k]["s_trig_ready"] if order.handshake + k in by_cycle else None
+                 for k in (1, 2, 3)]
+        assert ready[0] in (0, None) and ready[1] in (0, None), \
+            f"trigger at {order.handshake}: s_trig_ready {ready[:2]} in cycles 1 and 2"
+        undecided = order.decision is None or order.decision[1] > order.handshake + 2
+        if ready[2] is not None and not by_cycle[order.handshake + 3]["rst"]:
+            if not order.accepted:
+                assert ready[2] == 1, f"refused trigger at {order.handshake}: s_trig_ready low in cycle 3"
+            elif undecided:
+                assert ready[2] == 0, f"open order at {order.handshake}: s_trig_ready high in cycle 3"
+
     # Order wait to first transfer or refusal, and checked orders from cycle 3
     # A handshake in the cycle after a refusal is not counted in its own cycle.
     turns = {order.handshake + 3 for order in orders if not order.accepted}

@@ -172,6 +172,65 @@ async def test_refused_retries(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def test_decided_trigger_holds_ready(dut):
+    """A trigger committed in its handshake cycle holds the ready low until its check is done."""
+    env = await setup(dut, 15)
+
+    def closed(session):
+        session.set_credit(0)
+
+    # Refuse a committed trigger, then a 31-byte order of another session at the first ready
+    env.add(OrderScript(1, 0, decision=(0, "commit"), gap=20, setup=closed))
+    env.add(OrderScript(0, 5, decision=(0, "commit"), gap=0))
+
+    # Accept a committed trigger, then stage the next at the first ready
+    env.add(OrderScript(2, 0, decision=(0, "commit"), gap=60))
+    env.add(OrderScript(3, 5, decision=(0, "commit"), gap=0))
+    await env.run_until_idle()
+    orders = evaluate(env)
+    assert [order.refused for order in orders] == [REFUSED_CREDIT, None, None, None]
+    by_cycle = {rec["cycle"]: rec for rec in env.records}
+    for first, second in ((orders[0], orders[1]), (orders[2], orders[3])):
+        ready = [by_cycle[first.handshake + k]["s_trig_ready"] for k in (1, 2, 3)]
+        assert ready == [0, 0, 1], f"trigger at {first.handshake}: s_trig_ready {ready} in cycles 1 to 3"
+        assert second.handshake == first.handshake + 3, \
+            f"next handshake {second.handshake - first.handshake} cycles after a decided trigger"
+    assert orders[1].frame[0]["first"] == orders[1].handshake + 3, \
+        f"order after a refusal starts in cycle {orders[1].frame[0]['first'] - orders[1].handshake}"
+    assert orders[3].frame[0]["first"] == orders[2].frame[-1]["transfer"] + 1, "staged order not next"
+    dut._log.info("ready low in cycles 1 and 2 of committed triggers, next handshakes in cycle 3")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_decided_retries(dut):
+    """Committed triggers retried at the port rate into a closed window free every cycle 3."""
+    env = await setup(dut, 16)
+
+    def closed(session):
+        session.set_credit(0)
+
+    env.add(OrderScript(1, 0, decision=(0, "commit"), gap=0, setup=closed))
+    for _ in range(11):
+        env.add(OrderScript(1, 0, decision=(0, "commit"), gap=0))
+    env.add(OrderScript(2, 5, decision=(0, "commit"), gap=0))
+    await env.run_until_idle()
+    orders = evaluate(env)
+    refused = [order.refused for order in orders]
+    assert refused == [REFUSED_CREDIT] * 12 + [None], refused
+    handshakes = [order.handshake for order in orders]
+    spacing = [b - a for a, b in zip(handshakes, handshakes[1:])]
+    assert spacing == [3] * 12, f"handshakes not at the port rate: {spacing}"
+
+    # Leave background frames a turn in the handshake cycle after each refusal
+    by_cycle = {rec["cycle"]: rec for rec in env.records}
+    turns = [by_cycle[order.handshake + 3]["order_wait"] for order in orders[:12]]
+    assert turns == [0] * 12, f"order_wait in cycle 3 of the refused triggers: {turns}"
+    last = orders[12]
+    assert last.frame[0]["first"] == last.handshake + 3, "order after the retries not sent in cycle 3"
+    dut._log.info("%d committed retries 3 cycles apart, order_wait low in each cycle 3", len(refused) - 1)
+
+
+@cocotb.test(**WATCHDOG)
 async def test_decisions(dut):
     """Commit, abort mid-frame, abort and commit on the last beat, late commit, early abort."""
     env = await setup(dut, 3)
@@ -341,10 +400,12 @@ async def test_reset_sweep(dut):
         if second is not None:
             later = by_script[id(second)]
             later_forced = later.forced[0] if later.forced else None
-            if offset == 0:
+            # Take the reset's cycle from the staged order's own handshake
+            age = offset - (later.handshake - order.handshake)
+            if age < 0:
                 assert later.refused is None and later_forced is None, f"{label}: staged order hit"
                 assert later.seq == order.seq, f"{label}: staged order sequence"
-            elif offset < 3:
+            elif age < 2:
                 assert later.refused == REFUSED_STATE, f"{label}: staged {later.refused}"
             else:
                 assert later_forced == FORCED_RESET, f"{label}: staged order forced {later_forced}"
