@@ -292,7 +292,9 @@ ports follow those of launch.
      - session reset from control (RST accepted, host abort or give-up),
        applied as described in the interface specification. An order
        whose last beat was loaded before the reset finishes as it was
-       decided, with its SND.NXT write and ``ack_sent`` pulse
+       decided, with its SND.NXT write and ``ack_sent`` pulse. They also
+       reach ``hdr_rd_addr`` in the same cycle, where a frame cut by the
+       reset gives its header read to the next order's first word
    * - ``inflight_valid``, ``inflight_session``
      - the two order slots, for control's open and close waits
    * - ``field_drop``, ``decision_drop``

@@ -666,6 +666,18 @@ def evaluate(env):
             elif undecided:
                 assert ready[2] == 0, f"open order at {order.handshake}: s_trig_ready high in cycle 3"
 
+    # Start each order in cycle 3, or in the cycle after the previous frame's last transfer
+    previous = None
+    for order in orders:
+        if not order.accepted:
+            continue
+        wanted = order.handshake + 3
+        if previous is not None:
+            wanted = max(wanted, previous.frame[-1]["transfer"] + 1)
+        assert order.frame[0]["first"] == wanted, \
+            f"order at {order.handshake}: first beat in cycle {order.frame[0]['first']}, expected {wanted}"
+        previous = order
+
     # Order wait to first transfer or refusal, and checked orders from cycle 3
     # A handshake in the cycle after a refusal is not counted in its own cycle.
     turns = {order.handshake + 3 for order in orders if not order.accepted}

@@ -230,6 +230,61 @@ async def test_decided_retries(dut):
     dut._log.info("%d committed retries 3 cycles apart, order_wait low in each cycle 3", len(refused) - 1)
 
 
+def staged_pair(env, first, cut, behind=True):
+    """An order with its cut, and an order of another session triggered at the first ready."""
+    session, template, decision, extra = first
+    active = env.add(OrderScript(session, template, decision=decision, gap=60, **extra))
+    staged = env.add(OrderScript((session + 1) % env.session_count, 0, decision=(0, "commit"), gap=0))
+    return active, staged, cut, behind
+
+
+@cocotb.test(**WATCHDOG)
+async def test_staged_behind_cut(dut):
+    """A staged order follows a cut frame in the next cycle, as it follows a whole one."""
+    env = await setup(dut, 17)
+    beats = frame_beats(64)
+    pairs = []
+
+    # Abort a 200-byte order, or force it with a field at offset 20, while the MAC holds its beat 6
+    # The next order is staged unless the hold ends before its check.
+    for hold in (3, 5, 8, 30):
+        stalls = list(range(9, 9 + hold))
+        decided = 9 + hold // 2
+        pairs.append(staged_pair(env, (0, 6, (decided, "abort"), {"stalls": stalls}), f"abort, hold {hold}",
+                                 behind=hold > 3))
+        pairs.append(staged_pair(env, (0, 6, (decided + 1, "abort"),
+                                      {"stalls": stalls, "fields": [(decided, 20, 0x1)]}),
+                                 f"field at 20, hold {hold}", behind=hold > 5))
+
+    # Abort an order in its handshake cycle, so it leaves as one beat before the next trigger is checked
+    pairs.append(staged_pair(env, (2, 0, (0, "abort"), {}), "abort in cycle 0", behind=False))
+
+    # Reset the session of a committed order in its header and message beats, line ready
+    for offset in (6, 8, 11, 14, 15, 20, beats - 2, beats + 1):
+        pairs.append(staged_pair(env, (1, 0, (0, "commit"), {"resets": [(offset, 1)]}), f"reset at +{offset}"))
+
+    # Reset it while the MAC holds a beat
+    for offset in (10, 16):
+        pairs.append(staged_pair(env, (1, 0, (0, "commit"), {"resets": [(offset, 1)], "stalls": range(8, 18)}),
+                                 f"reset at +{offset} in a hold"))
+    await env.run_until_idle(limit=20000)
+    orders = evaluate(env)
+    by_script = {id(order.script): order for order in orders}
+    for active, staged, cut, behind in pairs:
+        first = by_script[id(active)]
+        second = by_script[id(staged)]
+        assert first.accepted and second.accepted, f"{cut}: refused"
+        assert first.frame[-1]["user"] == 1, f"{cut}: frame not cut"
+        end = first.frame[-1]["transfer"]
+        start = second.frame[0]["first"]
+        dut._log.info("%s: %d beats, last transfer +%d, next order triggered +%d, first beat +%d",
+                      cut, len(first.frame), end - first.handshake, second.handshake - first.handshake,
+                      start - first.handshake)
+        assert (end + 1 > second.handshake + 3) == behind, f"{cut}: next order staged {not behind}"
+        wanted = max(second.handshake + 3, end + 1)
+        assert start == wanted, f"{cut}: first beat {start - end} cycles after the cut frame's last beat"
+
+
 @cocotb.test(**WATCHDOG)
 async def test_decisions(dut):
     """Commit, abort mid-frame, abort and commit on the last beat, late commit, early abort."""
