@@ -172,6 +172,120 @@ async def test_refused_retries(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def test_decided_trigger_holds_ready(dut):
+    """A trigger committed in its handshake cycle holds the ready low until its check is done."""
+    env = await setup(dut, 15)
+
+    def closed(session):
+        session.set_credit(0)
+
+    # Refuse a committed trigger, then a 31-byte order of another session at the first ready
+    env.add(OrderScript(1, 0, decision=(0, "commit"), gap=20, setup=closed))
+    env.add(OrderScript(0, 5, decision=(0, "commit"), gap=0))
+
+    # Accept a committed trigger, then stage the next at the first ready
+    env.add(OrderScript(2, 0, decision=(0, "commit"), gap=60))
+    env.add(OrderScript(3, 5, decision=(0, "commit"), gap=0))
+    await env.run_until_idle()
+    orders = evaluate(env)
+    assert [order.refused for order in orders] == [REFUSED_CREDIT, None, None, None]
+    by_cycle = {rec["cycle"]: rec for rec in env.records}
+    for first, second in ((orders[0], orders[1]), (orders[2], orders[3])):
+        ready = [by_cycle[first.handshake + k]["s_trig_ready"] for k in (1, 2, 3)]
+        assert ready == [0, 0, 1], f"trigger at {first.handshake}: s_trig_ready {ready} in cycles 1 to 3"
+        assert second.handshake == first.handshake + 3, \
+            f"next handshake {second.handshake - first.handshake} cycles after a decided trigger"
+    assert orders[1].frame[0]["first"] == orders[1].handshake + 3, \
+        f"order after a refusal starts in cycle {orders[1].frame[0]['first'] - orders[1].handshake}"
+    assert orders[3].frame[0]["first"] == orders[2].frame[-1]["transfer"] + 1, "staged order not next"
+    dut._log.info("ready low in cycles 1 and 2 of committed triggers, next handshakes in cycle 3")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_decided_retries(dut):
+    """Committed triggers retried at the port rate into a closed window free every cycle 3."""
+    env = await setup(dut, 16)
+
+    def closed(session):
+        session.set_credit(0)
+
+    env.add(OrderScript(1, 0, decision=(0, "commit"), gap=0, setup=closed))
+    for _ in range(11):
+        env.add(OrderScript(1, 0, decision=(0, "commit"), gap=0))
+    env.add(OrderScript(2, 5, decision=(0, "commit"), gap=0))
+    await env.run_until_idle()
+    orders = evaluate(env)
+    refused = [order.refused for order in orders]
+    assert refused == [REFUSED_CREDIT] * 12 + [None], refused
+    handshakes = [order.handshake for order in orders]
+    spacing = [b - a for a, b in zip(handshakes, handshakes[1:])]
+    assert spacing == [3] * 12, f"handshakes not at the port rate: {spacing}"
+
+    # Leave background frames a turn in the handshake cycle after each refusal
+    by_cycle = {rec["cycle"]: rec for rec in env.records}
+    turns = [by_cycle[order.handshake + 3]["order_wait"] for order in orders[:12]]
+    assert turns == [0] * 12, f"order_wait in cycle 3 of the refused triggers: {turns}"
+    last = orders[12]
+    assert last.frame[0]["first"] == last.handshake + 3, "order after the retries not sent in cycle 3"
+    dut._log.info("%d committed retries 3 cycles apart, order_wait low in each cycle 3", len(refused) - 1)
+
+
+def staged_pair(env, first, cut, behind=True):
+    """An order with its cut, and an order of another session triggered at the first ready."""
+    session, template, decision, extra = first
+    active = env.add(OrderScript(session, template, decision=decision, gap=60, **extra))
+    staged = env.add(OrderScript((session + 1) % env.session_count, 0, decision=(0, "commit"), gap=0))
+    return active, staged, cut, behind
+
+
+@cocotb.test(**WATCHDOG)
+async def test_staged_behind_cut(dut):
+    """A staged order follows a cut frame in the next cycle, as it follows a whole one."""
+    env = await setup(dut, 17)
+    beats = frame_beats(64)
+    pairs = []
+
+    # Abort a 200-byte order, or force it with a field at offset 20, while the MAC holds its beat 6
+    # The next order is staged unless the hold ends before its check.
+    for hold in (3, 5, 8, 30):
+        stalls = list(range(9, 9 + hold))
+        decided = 9 + hold // 2
+        pairs.append(staged_pair(env, (0, 6, (decided, "abort"), {"stalls": stalls}), f"abort, hold {hold}",
+                                 behind=hold > 3))
+        pairs.append(staged_pair(env, (0, 6, (decided + 1, "abort"),
+                                      {"stalls": stalls, "fields": [(decided, 20, 0x1)]}),
+                                 f"field at 20, hold {hold}", behind=hold > 5))
+
+    # Abort an order in its handshake cycle, so it leaves as one beat before the next trigger is checked
+    pairs.append(staged_pair(env, (2, 0, (0, "abort"), {}), "abort in cycle 0", behind=False))
+
+    # Reset the session of a committed order in its header and message beats, line ready
+    for offset in (6, 8, 11, 14, 15, 20, beats - 2, beats + 1):
+        pairs.append(staged_pair(env, (1, 0, (0, "commit"), {"resets": [(offset, 1)]}), f"reset at +{offset}"))
+
+    # Reset it while the MAC holds a beat
+    for offset in (10, 16):
+        pairs.append(staged_pair(env, (1, 0, (0, "commit"), {"resets": [(offset, 1)], "stalls": range(8, 18)}),
+                                 f"reset at +{offset} in a hold"))
+    await env.run_until_idle(limit=20000)
+    orders = evaluate(env)
+    by_script = {id(order.script): order for order in orders}
+    for active, staged, cut, behind in pairs:
+        first = by_script[id(active)]
+        second = by_script[id(staged)]
+        assert first.accepted and second.accepted, f"{cut}: refused"
+        assert first.frame[-1]["user"] == 1, f"{cut}: frame not cut"
+        end = first.frame[-1]["transfer"]
+        start = second.frame[0]["first"]
+        dut._log.info("%s: %d beats, last transfer +%d, next order triggered +%d, first beat +%d",
+                      cut, len(first.frame), end - first.handshake, second.handshake - first.handshake,
+                      start - first.handshake)
+        assert (end + 1 > second.handshake + 3) == behind, f"{cut}: next order staged {not behind}"
+        wanted = max(second.handshake + 3, end + 1)
+        assert start == wanted, f"{cut}: first beat {start - end} cycles after the cut frame's last beat"
+
+
+@cocotb.test(**WATCHDOG)
 async def test_decisions(dut):
     """Commit, abort mid-frame, abort and commit on the last beat, late commit, early abort."""
     env = await setup(dut, 3)
@@ -382,10 +496,12 @@ async def test_reset_sweep(dut):
         if second is not None:
             later = by_script[id(second)]
             later_forced = later.forced[0] if later.forced else None
-            if offset == 0:
+            # Take the reset's cycle from the staged order's own handshake
+            age = offset - (later.handshake - order.handshake)
+            if age < 0:
                 assert later.refused is None and later_forced is None, f"{label}: staged order hit"
                 assert later.seq == order.seq, f"{label}: staged order sequence"
-            elif offset < 3:
+            elif age < 2:
                 assert later.refused == REFUSED_STATE, f"{label}: staged {later.refused}"
             else:
                 assert later_forced == FORCED_RESET, f"{label}: staged order forced {later_forced}"
