@@ -75,6 +75,18 @@ Top level
        ``refused_retries_during_go_back`` (retries at the port rate into a
        full ring, the resend leaves, the credit returns and every accepted
        order starts within one capped frame plus 3 cycles)
+   * - Line sharing
+     - ``first_beat_after_refused_trigger`` (an order triggered in cycle 1,
+       2 or 3 of a refused trigger decided in cycle 0, 1 or 2 starts in its
+       own cycle 3), ``staged_order_behind_one_beat_abort`` (an order
+       aborted in cycle 0, 1 or 2 is one beat, and the next order follows
+       that beat at once), ``staged_order_behind_cut_frame`` (a strategy or
+       forced abort during 3 to 30 cycles of MAC backpressure, with the
+       staged order's first beat in the cycle after the cut beat),
+       ``go_back_under_decided_retries`` (retries committed in their
+       handshake cycle and refused for credit, while the resend leaves in
+       its RTO window, a peer segment is acknowledged within 400 cycles and
+       the credit returns)
    * - Connection states and commands
      - ``test_active_close`` (TIME_WAIT timed against
        ``TIME_WAIT_TIME``), ``test_passive_close``,

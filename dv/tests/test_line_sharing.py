@@ -1,0 +1,391 @@
+# Line sharing after early decisions and cut frames
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from tb import model as m  # noqa: E402
+from tb import sender_model as sm  # noqa: E402
+from tb.env import ABORT, COMMIT, RESULT_NAMES, Field, TopEnv  # noqa: E402
+from tb.pcap import LOSS_WARNINGS, WINDOW_WARNINGS  # noqa: E402
+from tb.peer import DROP, PeerOptions  # noqa: E402
+from tb.stimulus import connection  # noqa: E402
+
+SEED = int(os.environ.get("COA_SEED", "53"))
+WATCHDOG_MS = 40
+ALLOWED = tuple(dict.fromkeys(LOSS_WARNINGS + WINDOW_WARNINGS))
+
+# Cycles allowed for building a frame and for the wheel, on top of a timer (as the timer tests use)
+BUILD_SLACK = 400
+
+
+def message(rng, length):
+    return bytes(rng.randrange(256) for _ in range(length))
+
+
+def codes(order):
+    return [RESULT_NAMES.get(r.code, r.code) for r in order.results]
+
+
+def first_valid(order):
+    """Cycle in which the order's first beat was valid, or None without a frame."""
+    frame = order.frame
+    return None if frame is None or isinstance(frame, str) else frame.first_valid[0]
+
+
+async def setup(dut, seed, sessions=(0,), timers=None, peer=None):
+    """Start on a MAC that is always ready, set the timers and open the sessions."""
+    env = TopEnv(dut, seed=seed)
+    env.mac.pacing = False
+    await env.start()
+    await env.configure()
+    if timers:
+        await env.configure_timers(**timers)
+    for session in sessions:
+        await env.open_session(session, peer_options=peer(session) if peer else None)
+    env.log(f"setup done at cycle {env.cycle}, sessions {list(sessions)}")
+    return env
+
+
+class Stall:
+    """MAC ready that is low for a number of cycles from a cycle counted from one order's handshake."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ready = env.mac.ready
+        self.order = None
+        self.start = 0
+        self.length = 0
+        env.mac.ready = self
+
+    def hold(self, order, start, length):
+        self.order, self.start, self.length = order, start, length
+
+    def __call__(self, cycle):
+        ready = self.ready(cycle)
+        order = self.order
+        if order is not None and order.t0 is not None:
+            first = order.t0 + self.start
+            if first <= cycle < first + self.length:
+                ready = False
+        self.env.mac.tready = ready
+        return ready
+
+
+def beat_faults(name, frame, first):
+    """Beat k of an unstalled frame is valid in cycle first + k."""
+    if frame is None or isinstance(frame, str):
+        return [f"{name}: no frame on the line"]
+    faults = []
+    if frame.first_valid[0] != first:
+        faults.append(f"{name}: first beat valid in cycle {frame.first_valid[0]}, expected {first}")
+    late = [k for k, c in enumerate(frame.first_valid) if c != first + k]
+    if late and not faults:
+        faults.append(f"{name}: beats {late[:4]} not valid in cycle {first} + k")
+    return faults
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def first_beat_after_refused_trigger(dut):
+    """An order triggered behind a refused trigger starts in its own cycle 3 on an idle line.
+
+    Session 1 has a zero peer window, so its trigger (decided in cycle 0, 1 or 2) is refused for
+    credit. A 40-byte order of session 0 follows in cycle 1, 2 or 3 of it, as early as the ready
+    allows. The line is idle and tready high, so the order's beat k is valid in its cycle 3 + k, and
+    its handshake comes by cycle 3 of the refused trigger, when the ready is high again.
+    """
+    env = await setup(dut, SEED, sessions=(0, 1))
+    rng = random.Random(SEED)
+    faults = []
+    await env.write_template(0, 0, message(rng, 40))
+    await env.write_template(1, 0, message(rng, 40))
+
+    # Close session 1's window
+    env.peer.set_window(connection(env, 1), 0, cycle=env.cycle)
+    await env.drain()
+    registers = await env.session_registers(1)
+    env.log(f"session 1 credit {registers['credit']} after the zero window")
+    if registers["credit"] != 0:
+        faults.append(f"session 1 credit {registers['credit']} after a zero window, expected 0")
+
+    for decided in (0, 1, 2):
+        for offset in range(decided + 1, 4):
+            await env.cycles(20)
+            refused = env.order(1, 0, decision=COMMIT, decision_cycle=decided)
+            order = env.order(0, 0, decision=COMMIT, decision_cycle=4, delay=offset - decided - 1)
+            await env.wait_order(refused)
+            await env.wait_order(order)
+            await env.drain()
+            faults += env.check_orders([refused, order])
+            name = f"refused trigger decided in cycle {decided}, next presented in its cycle {offset}"
+            handshake = order.t0 - refused.t0
+            start = first_valid(order) - order.t0 if first_valid(order) is not None else None
+            env.log(f"{name}: {codes(refused)} then {codes(order)}, handshake in cycle {handshake},"
+                    f" first beat in its cycle {start}")
+            if [r.code for r in refused.results] != [m.REFUSED_CREDIT]:
+                faults.append(f"{name}: first trigger gave {codes(refused)}, expected REFUSED_CREDIT")
+            if [r.code for r in order.results] != [m.COMMITTED]:
+                faults.append(f"{name}: order gave {codes(order)}, expected COMMITTED")
+            if not offset <= handshake <= 3:
+                faults.append(f"{name}: handshake in cycle {handshake} of the refused trigger, expected"
+                              f" {offset} to 3")
+            faults += beat_faults(name, order.frame, order.t0 + 3)
+    env.finish("first_beat_after_refused_trigger", extra=faults, allowed=ALLOWED)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def staged_order_behind_one_beat_abort(dut):
+    """An order aborted in cycle 0, 1 or 2 is one beat in its cycle 3, and the next order follows it at once.
+
+    The second order is presented in cycle 1 to 4 of the first, as early as the ready allows. Its
+    first beat is valid in the cycle after the aborted beat, or in its own cycle 3 if that is later,
+    and no MAC-ready cycle passes idle while it waits.
+    """
+    env = await setup(dut, SEED + 1)
+    rng = random.Random(SEED + 1)
+    faults = []
+    await env.write_template(0, 0, message(rng, 100))
+    await env.write_template(0, 1, message(rng, 64))
+    for aborted in (0, 1, 2):
+        for offset in range(aborted + 1, 5):
+            await env.cycles(20)
+            gaps = env.gap_cycles
+            env.measure_gaps = True
+            first = env.order(0, 0, decision=ABORT, decision_cycle=aborted)
+            second = env.order(0, 1, decision=COMMIT, decision_cycle=4, delay=offset - aborted - 1)
+            await env.wait_order(first)
+            await env.wait_order(second)
+            await env.drain()
+            env.measure_gaps = False
+            faults += env.check_orders([first, second])
+            name = f"abort in cycle {aborted}, next presented in cycle {offset}"
+            cut = first.frame
+            if cut is None or isinstance(cut, str):
+                faults.append(f"{name}: the aborted order sent no frame")
+                continue
+            handshake = second.t0 - first.t0
+            expected = max(second.t0 + 3, cut.end_cycle + 1)
+            env.log(f"{name}: aborted frame of {cut.beats} beats from cycle {cut.first_valid[0] - first.t0}"
+                    f" ({cut.status}), next handshake in cycle {handshake}, its first beat in cycle"
+                    f" {first_valid(second) - first.t0 if first_valid(second) is not None else None}, expected"
+                    f" {expected - first.t0}")
+            if [r.code for r in first.results] != [m.ABORTED]:
+                faults.append(f"{name}: first order gave {codes(first)}, expected ABORTED")
+            faults += beat_faults(f"{name}: aborted order", cut, first.t0 + 3)
+            faults += beat_faults(f"{name}: next order", second.frame, expected)
+            if env.gap_cycles != gaps:
+                faults.append(f"{name}: {env.gap_cycles - gaps} MAC-ready cycles idle while the order waited,"
+                              f" at {env.gap_log[-(env.gap_cycles - gaps):][:4]}")
+    env.finish("staged_order_behind_one_beat_abort", extra=faults, allowed=ALLOWED)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def staged_order_behind_cut_frame(dut):
+    """A staged order follows a frame cut during MAC backpressure in the next cycle.
+
+    A 200-byte order starts on an idle line and the MAC holds tready low for 3 to 30 cycles from its
+    cycle 9 (beat 6). During the stall the strategy aborts it, or a late field at offset 20 forces
+    FORCED_RANGE and a commit is consumed in the same cycle, at the first stall cycle or 3 cycles
+    before the end. The next order is triggered in the cycle after that decision and is staged. The
+    held beat 6 and the cut beat 7 (tlast and tuser) are transferred when tready rises, and the
+    staged order's first beat is valid in the next cycle, with no idle MAC-ready cycle.
+    """
+    env = await setup(dut, SEED + 2)
+    rng = random.Random(SEED + 2)
+    stall = Stall(env)
+    faults = []
+    await env.write_template(0, 0, message(rng, 200))
+    await env.write_template(0, 1, message(rng, 64))
+    cases = 0
+    for kind in ("abort", "forced"):
+        for length in range(3, 31):
+            for at in sorted({9, 9 + length - 3}):
+                await env.cycles(20)
+                gaps = env.gap_cycles
+                env.measure_gaps = True
+                if kind == "abort":
+                    cut = env.order(0, 0, decision=ABORT, decision_cycle=at)
+                else:
+                    cut = env.order(0, 0, fields=[Field(20, rng.getrandbits(32), cycle=at)], decision=COMMIT,
+                                    decision_cycle=at)
+                stall.hold(cut, 9, length)
+                staged = env.order(0, 1, decision=COMMIT, decision_cycle=4)
+                await env.wait_order(cut)
+                await env.wait_order(staged)
+                await env.drain()
+                env.measure_gaps = False
+                stall.hold(None, 0, 0)
+                cases += 1
+                faults += env.check_orders([cut, staged])
+                name = f"{kind} in cycle {at} of a {length}-cycle stall"
+                frame = cut.frame
+                if frame is None or isinstance(frame, str) or staged.frame is None or isinstance(staged.frame, str):
+                    faults.append(f"{name}: a frame is missing")
+                    continue
+                want = [m.FORCED_RANGE, m.ABORTED] if kind == "forced" else [m.ABORTED]
+                if [r.code for r in cut.results] != want:
+                    faults.append(f"{name}: cut order gave {codes(cut)}")
+                if frame.beats != 8 or frame.beat_cycles[-2:] != [cut.t0 + 9 + length, cut.t0 + 10 + length]:
+                    faults.append(f"{name}: cut frame of {frame.beats} beats, last two transferred in cycles"
+                                  f" {[c - cut.t0 for c in frame.beat_cycles[-2:]]}, expected 8 beats and"
+                                  f" {[9 + length, 10 + length]}")
+                if staged.t0 + 3 > frame.end_cycle + 1:
+                    faults.append(f"{name}: next trigger in cycle {staged.t0 - cut.t0}, too late to be staged"
+                                  f" behind the cut frame")
+                first = staged.frame.first_valid[0]
+                env.log(f"{name}: cut frame ended in cycle {frame.end_cycle - cut.t0}, staged order"
+                        f" (handshake in cycle {staged.t0 - cut.t0}) first beat in cycle {first - cut.t0}")
+                faults += beat_faults(f"{name}: staged order", staged.frame, frame.end_cycle + 1)
+                if env.gap_cycles != gaps:
+                    faults.append(f"{name}: {env.gap_cycles - gaps} MAC-ready cycles idle while the order waited,"
+                                  f" at {env.gap_log[-(env.gap_cycles - gaps):][:4]}")
+    env.log(f"{cases} cut-frame cases run")
+    env.finish("staged_order_behind_cut_frame", extra=faults, allowed=ALLOWED)
+
+
+def start_faults(env, orders, cap):
+    """Each accepted order starts in its cycle 3, right after the frame ahead of it, and behind a
+    background frame within the remainder of one capped frame plus 3 cycles."""
+    faults = []
+    frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
+    position = {id(f): i for i, f in enumerate(frames)}
+    background = {id(f) for f in env.background}
+    remainder = (cap - 4 + 3) // 4
+    for order in orders:
+        frame = order.frame
+        if frame is None or isinstance(frame, str):
+            faults.append(f"order at t0 {order.t0}: no frame")
+            continue
+        allowed = order.t0 + 3
+        index = position[id(frame)]
+        before = frames[index - 1] if index > 0 else None
+        if before is not None and before.end_cycle + 1 > allowed:
+            allowed = before.end_cycle + 1
+            if id(before) in background:
+                allowed = min(allowed, order.t0 + 3 + remainder)
+        if frame.first_valid[0] > allowed:
+            faults.append(f"order at t0 {order.t0}: first beat in cycle {frame.first_valid[0] - order.t0},"
+                          f" allowed {allowed - order.t0}")
+    return faults
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def go_back_under_decided_retries(dut):
+    """Retries committed in their handshake cycle and refused for credit let the go-back and an ACK leave.
+
+    Peer window 200 bytes, RTO_MIN = RTO_MAX = RTO_INITIAL = 50 us, RETRY_LIMIT 255, DELACK_TIME 0.
+    Two 100-byte orders fill the window and the peer loses both. The strategy then triggers a
+    100-byte order again and again, each committed in its handshake cycle, as soon as the ready
+    allows. A refusal never postpones the RTO, so the resent segment must leave within the RTO
+    window of the first order's last beat (50 us, 1 us of arming and 2 us of wheel lateness, plus
+    the build allowance). A data segment of the peer sent during the retries must be acknowledged
+    within the build allowance of its last beat. Once the peer acknowledges the resend, a retry is
+    accepted, all while the strategy retries.
+    """
+    rto = 50
+    length = 100
+    timers = {"rto_min": rto, "rto_max": rto, "rto_initial": rto, "retry_limit": 255, "delack_time": 0}
+    env = await setup(dut, SEED + 3, timers=timers,
+                      peer=lambda session: PeerOptions(isn=0x5EED0000, window=2 * length))
+    rng = random.Random(SEED + 3)
+    faults = []
+    await env.write_template(0, 0, message(rng, length))
+    conn = connection(env, 0)
+
+    # Lose both orders on the way to the peer
+    for _ in range(2):
+        env.peer.to_peer.on_next(lambda frame: bool(m.parse_frame(frame).payload), DROP)
+    lost = [env.order(0, 0, decision=COMMIT, decision_cycle=4) for _ in range(2)]
+    for order in lost:
+        await env.wait_order(order)
+    faults += env.check_orders(lost)
+    assert all(o.final.code == m.COMMITTED for o in lost), f"window not filled: {[codes(o) for o in lost]}"
+    armed = lost[0].frame.end_cycle
+    latest_resend = armed + env.tick.window(rto, BUILD_SLACK)[1]
+    env.log(f"two orders lost, RTO armed in cycle {armed}, resend due by cycle {latest_resend}")
+
+    # Retry at once after every refusal
+    retries = []
+    retrying = [True]
+
+    def keep_retrying(cycle):
+        while retrying[0] and len(env.strategy.pending) < 2:
+            retries.append(env.order(0, 0, decision=COMMIT, decision_cycle=0))
+
+    def accepted():
+        return [o for o in retries if o.final is not None and not o.refused]
+
+    start = env.cycle
+    env.monitors.append(keep_retrying)
+
+    # Send peer data during the retries
+    await env.cycles(2000)
+    data = message(rng, 20)
+    env.peer.send_data(conn, data, cycle=env.cycle)
+    data_ack = m.seq_add(conn.iss, 1 + len(conn.send_buffer))
+    env.log(f"peer data sent in cycle {env.cycle}, {len(retries)} retries so far")
+
+    deadline = latest_resend + 2 * BUILD_SLACK
+    try:
+        await env.wait_until(lambda: accepted() or env.cycle > deadline, deadline - env.cycle + 1000,
+                             "a retry accepted", step=64)
+    finally:
+        retrying[0] = False
+        env.monitors.remove(keep_retrying)
+    stopped = env.cycle
+    env.log(f"retries stopped in cycle {stopped} after {len(retries)} triggers,"
+            f" {len(accepted())} accepted")
+
+    # Let the resend reach the peer whether or not it left during the retries
+    try:
+        await env.wait_until(lambda: len(conn.delivered) >= 2 * length, env.tick.cycles(4 * rto),
+                             "the lost orders at the peer", step=64)
+    except AssertionError as error:
+        faults.append(f"after the retries stopped: {error}")
+    await env.drain(timeout=env.tick.cycles(4 * rto))
+    faults += env.check_orders()
+
+    # Check the retry outcomes and their rate
+    before = [o for o in retries if o.t0 is not None and o.t0 < stopped]
+    refused = [o for o in before if o.refused]
+    wrong = [codes(o) for o in refused if o.final.code != m.REFUSED_CREDIT]
+    spacing = sorted({b.t0 - a.t0 for a, b in zip(before, before[1:])})
+    env.log(f"{len(refused)} refused retries, handshakes {spacing} cycles apart")
+    if wrong:
+        faults.append(f"{len(wrong)} retries refused for another reason, first {wrong[0]}")
+
+    # Check the resend left while the strategy retried
+    resent = env.engine_segments(0, ("retransmit",), start)
+    if not resent:
+        faults.append("no resent segment")
+    else:
+        first = resent[0]
+        env.log(f"first resent segment in cycle {first.cycle}, {first.cycle - armed} cycles after the RTO was"
+                f" armed, retries stopped in cycle {stopped}")
+        faults += env.timing("resend under retries", armed, first.cycle, rto, late=BUILD_SLACK)
+        if first.cycle > stopped:
+            faults.append(f"resent segment only in cycle {first.cycle}, after the retries stopped in cycle"
+                          f" {stopped}")
+
+    # Check the ACK of the peer data left at once
+    arrived = [f for f in env.rx.sent if getattr(m.parse_frame(f.data), "payload", b"")[:len(data)] == data]
+    acks = [s for s in env.engine_segments(0) if s.flags & m.ACK and m.seq_diff(s.ack, data_ack) >= 0]
+    if not arrived or not acks:
+        faults.append(f"peer data {'not received' if not arrived else 'never acknowledged'}")
+    else:
+        delay = acks[0].cycle - arrived[0].end_cycle
+        env.log(f"peer data acknowledged {delay} cycles after its last beat, by a frame of kind {acks[0].kind}")
+        if delay > BUILD_SLACK:
+            faults.append(f"peer data acknowledged {delay} cycles after its last beat, allowed {BUILD_SLACK}")
+
+    # Check a retry was taken once the peer acknowledged the resend
+    if not accepted() or min(o.t0 for o in accepted()) > stopped:
+        faults.append(f"no retry accepted while the strategy retried (until cycle {stopped})")
+    faults += start_faults(env, accepted(), m.BG_CAP_RESET)
+    faults += env.check_stream(0, sm.max_payload(1460, m.BG_CAP_RESET))
+    env.finish("go_back_under_decided_retries", extra=faults, allowed=ALLOWED)
