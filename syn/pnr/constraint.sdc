@@ -40,5 +40,25 @@ if {[llength $descriptor_in] > 0} {
     set_input_delay -max [expr {$period * 0.55}] -clock clk -reference_pin $reference $descriptor_in
 }
 
+# Split the MAC's tready through the arbiter and the launch to the SND.NXT write
+# An order's last transfer writes SND.NXT in the same cycle, so the arbiter's order tready, the
+# launch's write and the write's readers share the cycle after the MAC's tready arrives.
+set order_tready_out [get_ports -quiet -filter "direction == output" s_order_tready]
+if {[llength $order_tready_out] > 0} {
+    set_output_delay -max [expr {$period * 0.70}] -clock clk -reference_pin $reference $order_tready_out
+}
+set order_tready_in [get_ports -quiet -filter "direction == input" m_order_tready]
+if {[llength $order_tready_in] > 0} {
+    set_input_delay -max [expr {$period * 0.30}] -clock clk -reference_pin $reference $order_tready_in
+}
+set next_write_out [get_ports -quiet -filter "direction == output" nxt_wr_*]
+if {[llength $next_write_out] > 0} {
+    set_output_delay -max [expr {$period * 0.60}] -clock clk -reference_pin $reference $next_write_out
+}
+set next_write_in [get_ports -quiet -filter "direction == input" nxt_wr_*]
+if {[llength $next_write_in] > 0} {
+    set_input_delay -max [expr {$period * 0.40}] -clock clk -reference_pin $reference $next_write_in
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 $outputs
