@@ -1,7 +1,7 @@
 Design review
 =============
 
-The engine's architecture was reviewed five times against the
+The engine's architecture was reviewed six times against the
 requirements, first before design work started. The risk gate's plan was
 reviewed before its design started, and its specification once more
 before integration (see Risk gate). Each row is a concrete case that breaks the
@@ -718,6 +718,107 @@ alone.
      - minor
      - Both items were removed from the known issues.
      - The README known issues, read against the specification.
+
+Sixth review
+------------
+
+The sixth review ran both blocks at their ports against their
+specifications with the bound checkers on, and read the layout
+constraints against the paths they time. S1 to S7 were found that way,
+and S8 while S2 was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - S1
+     - A go-back waits while the strategy retries a trigger into a full
+       window, committing each one in its handshake cycle. The ready
+       rises in cycle 1 or 2 of every retry, every cycle counts as an
+       order waiting, and no resent segment or ACK leaves until the
+       retries stop. A trigger taken in cycle 1 of one decided in its
+       handshake cycle also starts in its cycle 4.
+     - serious
+     - ``s_trig_ready`` stays low in cycles 1 and 2 of every trigger, so
+       cycle 3 of a refusal is left to background frames and a trigger
+       is never taken before the one ahead of it is checked.
+     - ``go_back_under_decided_retries``,
+       ``first_beat_after_refused_trigger``,
+       ``committed_retries_during_go_back``; ``test_decided_trigger_holds_ready``
+       and ``test_decided_retries`` (launch)
+   * - S2
+     - The SND.NXT write of an order's last transfer was registered. An
+       ACK or RST starting in the cycle after the transfer carried the
+       old SND.NXT, and a peer segment taking effect in that cycle
+       missed the advance (a duplicate ACK not counted, an ACK of the
+       last byte dropped).
+     - serious
+     - The launch writes SND.NXT in the transfer cycle, from registers
+       and the order tready, and the in-flight length of the check
+       drops the order at the same edge.
+     - ``ack_at_order_end``, ``abort_rst_at_order_end``,
+       ``test_pure_ack_around_order_end``; ``test_advance_meets_check``
+       (launch)
+   * - S3
+     - An order cut while the MAC stalls, with the next order staged:
+       the staged order's first word was read only after the cut beat
+       was loaded, so one MAC-ready cycle passed idle.
+     - minor
+     - The launch reads the next slot's first header word ahead into a
+       register of its own.
+     - ``staged_order_behind_cut_frame``,
+       ``staged_order_behind_one_beat_abort``; ``test_staged_behind_cut``
+       (launch)
+   * - S4
+     - The gate's ``UNDOS``, ``DECISION_DROPS`` and ``RESULT_DROPS``
+       counted their event one cycle late against the register map's
+       read and clear rule.
+     - minor
+     - Each event reaches the counters and the event bits in its own
+       cycle.
+     - ``counters_at_event_cycle``, ``counter_timing``; the exposure
+       unit bench checks ``event_undo`` in every cycle
+   * - S5
+     - A one-cycle reset from power-up: ``host_one_response`` of the
+       retransmit checker looked back two cycles, into the cycle before
+       the reset, and fired for some initial states. Six other checkers
+       looked back across a reset in the same way.
+     - minor
+     - Every property that looks back more than one cycle also requires
+       the cycles it reads to be out of reset.
+     - ``power_up_one_cycle_reset`` (engine and gate, 8 initial states
+       per build); ``one_cycle_reset_after_read`` (retransmit)
+   * - S6
+     - The template store's layout timed its descriptor address from 0.2
+       of the period, although the trigger drives it through the launch
+       from 0.5 of the period.
+     - serious
+     - The layout constraints give the launch's descriptor outputs and
+       the store's descriptor inputs 0.45 and 0.55 of the period.
+     - ``make pnr`` and ``make synth`` of both units
+   * - S7
+     - ``make synth`` cut every path from ``rst``, and only the small
+       build is laid out, so the large build's reset was timed nowhere.
+     - minor
+     - The reset is timed through the buffer tree that repair builds
+       before placement, and each unit reports its worst reset slack.
+     - ``make synth``
+   * - S8
+     - With S2 the SND.NXT write depends on the MAC's tready in the same
+       cycle, through the arbiter and the launch, while each unit's
+       layout timed ``nxt_wr_*`` and the order tready from 0.2 of the
+       period.
+     - serious
+     - The constraints split that cycle between the arbiter's order
+       tready (out at 0.3), the launch's write (out at 0.4) and its
+       readers.
+     - ``make synth`` joined, ``make pnr`` of the launch, session table,
+       receive parser, arbiter and timer wheel
 
 Risk gate
 ---------
