@@ -74,7 +74,9 @@ Top level
        while a CLOSED session is triggered every 16 cycles),
        ``refused_retries_during_go_back`` (retries at the port rate into a
        full ring, the resend leaves, the credit returns and every accepted
-       order starts within one capped frame plus 3 cycles)
+       order starts within one capped frame plus 3 cycles),
+       ``committed_retries_during_go_back`` (the same with every retry
+       committed in its handshake cycle)
    * - Connection states and commands
      - ``test_active_close`` (TIME_WAIT timed against
        ``TIME_WAIT_TIME``), ``test_passive_close``,

@@ -391,6 +391,17 @@ async def refused_retries_during_go_back(dut):
     return the credit so that a later trigger is accepted, and every accepted order must start
     within the remainder of one capped frame plus 3 cycles.
     """
+    await retries_during_go_back(dut, 4, "refused_retries_during_go_back")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def committed_retries_during_go_back(dut):
+    """As refused_retries_during_go_back, with every retry committed in its handshake cycle."""
+    await retries_during_go_back(dut, 0, "committed_retries_during_go_back")
+
+
+async def retries_during_go_back(dut, decision_cycle, name):
+    """Fill session 0's ring with its ACKs lost, then retry on it with the given commit cycle."""
     cap = 128
     length = 256
     rng = random.Random(SEED + 40)
@@ -409,7 +420,7 @@ async def refused_retries_during_go_back(dut):
 
     def keep_retrying(cycle):
         while retrying[0] and len(env.strategy.pending) < 4:
-            retries.append(env.order(0, 0, decision=COMMIT, decision_cycle=4))
+            retries.append(env.order(0, 0, decision=COMMIT, decision_cycle=decision_cycle))
 
     def accepted():
         return [o for o in retries if o.final is not None and not o.refused]
@@ -460,8 +471,7 @@ async def refused_retries_during_go_back(dut):
                           f" allowed {allowed - order.t0}")
     env.log(f"{len(accepted())} accepted retries, worst trigger to first beat behind a background frame"
             f" {worst_behind_background} cycles (bound 3 + {remainder})")
-    env.finish("refused_retries_during_go_back", extra=faults + env.check_stream(0, sm.max_payload(1460, cap)),
-               allowed=LOSS_WARNINGS)
+    env.finish(name, extra=faults + env.check_stream(0, sm.max_payload(1460, cap)), allowed=LOSS_WARNINGS)
 
 
 def expert_messages(env, name):
