@@ -84,7 +84,9 @@ Top level
        while a CLOSED session is triggered every 16 cycles),
        ``refused_retries_during_go_back`` (retries at the port rate into a
        full ring, the resend leaves, the credit returns and every accepted
-       order starts within one capped frame plus 3 cycles)
+       order starts within one capped frame plus 3 cycles),
+       ``committed_retries_during_go_back`` (the same with every retry
+       committed in its handshake cycle)
    * - Line sharing
      - ``first_beat_after_refused_trigger`` (an order triggered in cycle 1,
        2 or 3 of a refused trigger decided in cycle 0, 1 or 2 starts in its
