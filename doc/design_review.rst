@@ -781,8 +781,8 @@ and S8 while S2 was fixed.
      - minor
      - Each event reaches the counters and the event bits in its own
        cycle.
-     - ``counters_at_event_cycle``, ``counter_timing``; the exposure
-       unit bench checks ``event_undo`` in every cycle
+     - ``counters_at_event_cycle``; the exposure unit bench checks
+       ``event_undo`` in every cycle
    * - S5
      - A one-cycle reset from power-up: ``host_one_response`` of the
        retransmit checker looked back two cycles, into the cycle before

@@ -52,6 +52,14 @@ fail.
 Row M08 was removed because it did not build. Its operator turned ``>>``
 into ``>=>``, which is not a Verilog operator.
 
+Row M07 was removed because the line it stood on, the registered SND.NXT
+write of the launch, was rewritten when that write moved into the
+transfer cycle. When every unit of a block has its rows and the block has
+fewer than 30, ``draw.py`` refills it, one row at a time, from the unit
+furthest below its share of the block's lines and in the class behind,
+skipping lines already in the table. It drew M32 in the retransmit
+builder for M07.
+
 The G rows were first run together, three at a time, in 7 min 50 s. Of
 the 30 rows, 28 were killed by their unit testbench, two of them (G12 and
 G30) by a bound checker's assertion, and G04 and G23 survived. Both are

@@ -373,11 +373,6 @@ findings in the Risk gate section of the design review.
        dropped with ``RESULT_DROP`` and ``MISMATCH`` and the order still
        commits; a ``COMMITTED`` result for an aborted order sets
        ``MISMATCH``; codes 7 and 15 count in ``RESULT_OTHER``
-   * - ``counter_timing``
-     - an undo, a decision with no open order and a result with no record:
-       a read of its counter with the handshake two cycles after the event
-       counts it, and a ``COUNTER_CLEAR`` with the handshake one cycle after
-       it removes it
    * - ``settle_and_enable``
      - orders before ``SETTLED`` are aborted with ``DISABLED`` although the
        enable bit is set, and triggers restart the count

@@ -163,6 +163,40 @@ def draw_block(prefix, units, rows, source):
             next_id += 1
         print(f"draw: {unit}: {len(picks)} rows from {lines[unit]} lines")
 
+    # Refill a drawn block whose rows fell below its total because lines they stood on were rewritten
+    if any(u not in drawn_units for u in unit_files):
+        return
+    taken = {(row["file"], row["line"]) for row in rows}
+    while len(block_rows) < TOTAL:
+        # Take the unit furthest below its share, and the class behind
+        def deficit(unit):
+            have = sum(1 for row in block_rows if row["unit"] == unit)
+            return have - TOTAL * lines[unit] / expected_total
+        unit = min(sorted(unit_files), key=deficit)
+        control_rows = sum(1 for row in block_rows if row["class"] == "control")
+        kind = "control" if control_rows < len(block_rows) - control_rows else "datapath"
+        pool = candidates(unit_files[unit])[kind]
+        pick = None
+        for location in shuffled(pool, source, f"{unit}{kind}refill{next_id}"):
+            file_name, number = location.rsplit(":", 1)
+            if (file_name, number) in taken:
+                continue
+            old = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+            new = mutate(old, location)
+            if new is not None and new != old:
+                pick = (file_name, number, old, new)
+                break
+        if pick is None:
+            raise SystemExit(f"draw: no line left to refill {prefix} rows from {unit}")
+        file_name, number, old, new = pick
+        row = {"id": f"{prefix}{next_id:02d}", "unit": unit, "file": file_name, "line": number,
+               "class": kind, "old": old.strip(), "new": new.strip(), "test": units[unit][1]}
+        rows.append(row)
+        block_rows.append(row)
+        taken.add((file_name, number))
+        next_id += 1
+        print(f"draw: {prefix} block refilled with {row['id']} from {unit}")
+
 
 def main():
     rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []

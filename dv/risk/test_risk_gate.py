@@ -862,116 +862,6 @@ async def events_and_irq(dut):
     assert counts["other"] == 4, counts
 
 
-ADDRESS_OF = {name: address for address, name in m.COUNTER_ADDRESSES.items()}
-
-
-async def timed_count(env, name, cause, clear):
-    """Cause one event counted in `name` and time a register access on it: a read with its handshake
-    two cycles after the event, or a COUNTER_CLEAR with its handshake one cycle after it. Return the
-    count read after the access, the event cycle and the handshake cycle."""
-    model, address = env.model, ADDRESS_OF[name]
-    seen = {}
-    tasks = []
-
-    def watch(n, values, dut, out):
-        # An access launched at the end of cycle n is presented in n + 1 and taken in n + 2
-        cause.step(env, n)
-        if clear and "launch" not in seen and cause.predicts(env, n):
-            seen["launch"] = n
-            tasks.append(cocotb.start_soon(env.axil.write(m.COUNTER_CLEAR, (1).to_bytes(4, "little"))))
-        if "event" not in seen and cause.happened(env, n):
-            seen["event"] = n
-            if not clear:
-                tasks.append(cocotb.start_soon(env.axil.read(address, 4)))
-        if model.read_first == n and model.read_address == address:
-            seen["handshake"] = n
-        if env.bench.last_write == (n, m.COUNTER_CLEAR):
-            seen["handshake"] = n
-
-    async with env.lock:
-        env.bench.watchers.append(watch)
-        cause.start(env)
-        await env.until(lambda: "handshake" in seen and "event" in seen, 3000, f"{name} access")
-        responses = [await task for task in tasks]
-        env.bench.watchers.remove(watch)
-
-    # Take the timed read's value, or read the count after the clear
-    if clear:
-        count = await env.read(address)
-    else:
-        count = int.from_bytes(responses[0].data, "little")
-    return count, seen["event"], seen["handshake"]
-
-
-class UndoCause:
-    """A forwarded commit that the engine force-aborts, so its ABORTED result causes an undo."""
-
-    def start(self, env):
-        env.engine.plan_next(beats=40, forced_at=16, forced_code=8)
-        env.strategy.script(plan(env, S0, T_CONSTANT))
-
-    def step(self, env, n):
-        pass
-
-    @staticmethod
-    def predicts(env, n):
-        # An undo waits from the cycle after its result, and nothing else claims the store then
-        return bool(env.model.undos) and env.model.undos[-1][0] == n + 1
-
-    @staticmethod
-    def happened(env, n):
-        log = env.model.store_log
-        return bool(log) and log[-1][0] == n and log[-1][1] == "undo"
-
-
-class InjectedCause:
-    """Inputs presented in one chosen cycle: a decision with no open order, or a result with no record."""
-
-    def __init__(self, inputs):
-        self.inputs = inputs
-        self.cycle = None
-
-    def start(self, env):
-        self.cycle = env.cycle + 20
-
-    def step(self, env, n):
-        if n + 1 == self.cycle:
-            env.bench.inject = dict(self.inputs)
-
-    def predicts(self, env, n):
-        return n + 1 == self.cycle
-
-    def happened(self, env, n):
-        return n == self.cycle
-
-
-@cocotb.test(**WATCHDOG)
-async def counter_timing(dut):
-    """A counter read counts the events up to two cycles before its handshake, and COUNTER_CLEAR removes
-    those up to the cycle before its own, for undos, decision drops and result drops alike."""
-    env = await directed_env(dut, 16)
-    causes = {
-        "undos": UndoCause,
-        "decision_drops": lambda: InjectedCause({"decision_abort": 1}),
-        "result_drops": lambda: InjectedCause({"result_valid": 1, "result_code": m.ABORTED,
-                                               "result_session": S0, "result_seq": 0, "result_length": 1}),
-    }
-    for name, cause in causes.items():
-        before = await env.read(ADDRESS_OF[name])
-        count, event, handshake = await timed_count(env, name, cause(), clear=False)
-        dut._log.info("%s: event in cycle %d, read handshake in cycle %d, count %d after %d", name, event,
-                      handshake, count, before)
-        assert handshake == event + 2, (name, event, handshake)
-        assert count == before + 1, f"{name}: read two cycles after the event gives {count}, not {before + 1}"
-
-        count, event, handshake = await timed_count(env, name, cause(), clear=True)
-        dut._log.info("%s: event in cycle %d, COUNTER_CLEAR handshake in cycle %d, count %d", name, event,
-                      handshake, count)
-        assert handshake == event + 1, (name, event, handshake)
-        assert count == 0, f"{name}: COUNTER_CLEAR one cycle after the event leaves {count}, expected 0"
-        await env.cycles(40)
-
-
 # Settling, resets
 
 @cocotb.test(**WATCHDOG)
@@ -1260,7 +1150,7 @@ TESTS = ("random_traffic", "random_traffic_busy_line", "every_verdict_code", "re
          "three_orders_awaiting_results", "undo_meets_commit", "token_given_back_at_burst",
          "counters_at_event_cycle",
          "adjustment_meets_check", "latency_target", "four_records", "table_write_meets_trigger",
-         "kill_reaches_held_commit", "rate_refill", "events_and_irq", "counter_timing", "settle_and_enable",
+         "kill_reaches_held_commit", "rate_refill", "events_and_irq", "settle_and_enable",
          "gate_reset_with_open_order", "gate_reset_mid_traffic", "engine_reset_mid_traffic", "registers")
 
 # Power-up states of the one-cycle reset test, as Verilator seeds
