@@ -417,8 +417,14 @@ async def retries_during_go_back(dut, decision_cycle, name):
     env.peer.to_engine.loss = 0.0
     retries = []
     retrying = [True]
+    too_close = []
 
     def keep_retrying(cycle):
+        # Stop at two handshakes less than 3 cycles apart, which the ready never allows
+        taken = [o.t0 for o in retries[-6:] if o.t0 is not None]
+        if len(taken) >= 2 and taken[-1] - taken[-2] < 3:
+            too_close.append(taken[-1] - taken[-2])
+            retrying[0] = False
         while retrying[0] and len(env.strategy.pending) < 4:
             retries.append(env.order(0, 0, decision=COMMIT, decision_cycle=decision_cycle))
 
@@ -429,7 +435,7 @@ async def retries_during_go_back(dut, decision_cycle, name):
     env.strategy.retry_at_once = True
     env.monitors.append(keep_retrying)
     try:
-        await env.wait_until(lambda: len(accepted()) >= 4, env.tick.cycles(400),
+        await env.wait_until(lambda: len(accepted()) >= 4 or too_close, env.tick.cycles(400),
                              "accepted orders after the go-back", step=64)
     finally:
         retrying[0] = False
@@ -441,13 +447,17 @@ async def retries_during_go_back(dut, decision_cycle, name):
     refused = [o for o in retries if o.refused]
     spacing = sorted({b.t0 - a.t0 for a, b in zip(retries, retries[1:]) if a.refused and b.refused})
     resent = env.engine_segments(0, ("retransmit",), start)
-    first_accepted = min(o.t0 for o in accepted())
+    first_accepted = min((o.t0 for o in accepted()), default=None)
     env.log(f"{len(refused)} refused retries {spacing} cycles apart, first resend in cycle"
             f" {resent[0].cycle - start if resent else None} and first accepted trigger in cycle"
-            f" {first_accepted - start} after the retries began")
+            f" {first_accepted - start if first_accepted is not None else None} after the retries began")
+    if too_close:
+        faults.append(f"retries stopped at two handshakes {too_close[0]} cycles apart")
     if spacing != [3]:
         faults.append(f"refused retries {spacing} cycles apart, not at the port rate of 3")
-    if not resent or resent[0].cycle > first_accepted:
+    if first_accepted is None:
+        faults.append("no retry was accepted")
+    elif not resent or resent[0].cycle > first_accepted:
         faults.append("no resend left before the credit returned")
 
     # Bound each accepted order by the frame before it, and by one capped frame behind a background frame
