@@ -9,7 +9,7 @@ BUILDS  := large small
 JOBS    ?= $(shell nproc)
 SYNTH_JOBS ?= 3
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab model synth synth-gate pnr gate gate-toe gate-risk mutants \
+.PHONY: all lint lint-verilator lint-slang lint-format test elab model synth synth-gate pnr pnr-signoff gate gate-toe gate-risk mutants \
         formal clean
 
 all: lint elab test coverage mutants
@@ -109,6 +109,9 @@ synth-gate:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+pnr-signoff:
+	$(MAKE) -C syn pnr-signoff
 
 # Synthesize the small builds and run their netlists in Icarus with the ASAP7 cell models, the risk
 # gate's in front of the engine's RTL

@@ -76,7 +76,7 @@ define sta_run
 	@test -s $(2)/report.txt
 endef
 
-.PHONY: synth synth-toe synth-gate netlist timing pnr clean
+.PHONY: synth synth-toe synth-gate netlist timing pnr pnr-signoff clean
 
 # Time every unit of the large builds of the engine and the risk gate, then the units of each
 # joined by its top to time the paths between them
@@ -161,6 +161,17 @@ $(PNR_BUILD)/%.done: $(SOURCES) pnr/config.mk pnr/constraint.sdc
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl \
 	  RUN_LOG_NAME_STEM=coa_corners 2>&1 | tee -a $(PNR_BUILD)/$*.log
 	touch $@
+
+# Time finished layouts again at both corners with the current SDC, after a change of the
+# constraints alone
+pnr-signoff: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit).signoff)
+	python3 pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
+
+$(PNR_BUILD)/%.signoff: FORCE
+	@test -f $(PNR_BUILD)/$*.done || { echo "pnr: $* has no finished layout to time"; exit 1; }
+	@echo "pnr: $*, timing the layout again with the current SDC"
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/pnr/corners.tcl \
+	  RUN_LOG_NAME_STEM=coa_corners 2>&1 | tee -a $(PNR_BUILD)/$*.log
 
 clean:
 	rm -rf $(BUILD) $(PNR_BUILD)

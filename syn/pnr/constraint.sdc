@@ -40,6 +40,18 @@ if {[llength $descriptor_in] > 0} {
     set_input_delay -max [expr {$period * 0.55}] -clock clk -reference_pin $reference $descriptor_in
 }
 
+# Split the cycle of the launch's header read address with the template store
+# A session reset that cuts the current frame turns the header read to the staged order's first
+# word in the same cycle, so the address depends on the launch's reset inputs.
+set header_address_out [get_ports -quiet -filter "direction == output" hdr_rd_addr*]
+if {[llength $header_address_out] > 0} {
+    set_output_delay -max [expr {$period * 0.60}] -clock clk -reference_pin $reference $header_address_out
+}
+set header_address_in [get_ports -quiet -filter "direction == input" hdr_rd_addr*]
+if {[llength $header_address_in] > 0} {
+    set_input_delay -max [expr {$period * 0.40}] -clock clk -reference_pin $reference $header_address_in
+}
+
 # Split the MAC's tready through the arbiter and the launch to the SND.NXT write
 # An order's last transfer writes SND.NXT in the same cycle, so the arbiter's order tready, the
 # launch's write and the write's readers share the cycle after the MAC's tready arrives.

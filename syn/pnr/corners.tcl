@@ -1,7 +1,11 @@
 # Sign-off timing of a finished layout at each corner
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# Time with the repository's constraints, so that a layout made before a change of the
+# constraints alone can be signed off again
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/coa_signoff.sdc
+load_design 6_final.odb coa_signoff.sdc
 set_propagated_clock [all_clocks]
 
 # Use the extracted parasitics of the routed layout
