@@ -770,10 +770,13 @@ and S8 while S2 was fixed.
        was loaded, so one MAC-ready cycle passed idle.
      - minor
      - The launch reads the next slot's first header word ahead into a
-       register of its own.
+       register of its own. A session reset that cuts the current frame
+       turns the header read to that word in the same cycle, so the
+       layout constraints split the header read address's cycle between
+       the launch (out at 0.4 of the period) and the template store.
      - ``staged_order_behind_cut_frame``,
        ``staged_order_behind_one_beat_abort``; ``test_staged_behind_cut``
-       (launch)
+       (launch); ``make pnr-signoff`` of the template store
    * - S4
      - The gate's ``UNDOS``, ``DECISION_DROPS`` and ``RESULT_DROPS``
        counted their event one cycle late against the register map's
