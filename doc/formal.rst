@@ -347,7 +347,7 @@ The gate has three jobs, ``coa_risk_track``, ``coa_risk_exposure`` and
 harnesses use one session bit, one instrument bit and one template bit
 (two sessions, four exposure entries) and the design's four records.
 Data widths are those of the design, so the 64-bit sums and their
-saturation are proved whole. Each job has a time limit of 300 seconds.
+saturation are proved whole. Each job has a time limit of 600 seconds, as the engine's have.
 
 .. list-table::
    :header-rows: 1

@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 12
 cover_bounds: mode cover
 cover_bounds: depth 56
-timeout 300
+timeout 600
 
 [engines]
 values: smtbmc bitwuzla

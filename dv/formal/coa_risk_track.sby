@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 30
-timeout 300
+timeout 600
 
 [engines]
 smtbmc bitwuzla

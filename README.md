@@ -268,7 +268,7 @@ run again.
 | Late field at byte offset B | accepted up to cycle B/4 - 2 | pad mode: accepted at B/4 - 2 and forced abort at B/4 - 1, even and odd B; in-order mode, whose fields must come before the checksum beat: accepted in cycle 10 and forced abort in cycle 11; both deadlines move with a held beat or a busy line (`late_field_deadline`, `late_field_deadline_moved`) | `make test` |
 | First beat under saturating retransmission | remainder of one capped frame plus 3 cycles | cap 1,518: worst 375 cycles behind a retransmitted frame against a bound of 382 (large), 337 (small); cap 128: worst 31 against 34 (both builds); asserted for every order of the run (`latency_under_retransmission`) | `make test` |
 | Tick | 1 us from the core clock | `TIME_NOW` moved 1,241 us in 400,005 cycles against 1,241.23 expected (`tick_rate`); after a smaller and a larger `TICK_MODULUS` written while running, 53 us in 10,607 cycles against 53.0 and 43 us in 42,492 cycles against 42.5 (`tick_change_while_running`, `tick_change_no_burst`) | `make test` |
-| Counter read under the heaviest load | answered, no increment lost (interface specification, 63 cycles) | every RTO due in one microsecond, refusals at the trigger rate, a peer segment every 16 cycles and go-backs: worst read 11 cycles over 1,848 reads (large) and 1,605 (small), every read equal to its events (`test_counter_read_under_load`) | `make test` |
+| Counter read under the heaviest load | answered, no increment lost (interface specification, 63 cycles) | every RTO due in one microsecond, refusals at the trigger rate, a peer segment every 16 cycles and go-backs: worst read 11 cycles over 1,857 reads (large) and 1,617 (small), every read equal to its events (`test_counter_read_under_load`) | `make test` |
 | Background frames under refused retries | retransmissions, ACKs and probes fill idle time | triggers retried at the port rate into a full ring: the go-back leaves and the session recovers, and an accepted order waits at most 8 cycles behind a background frame against a bound of 34 (`refused_retries_during_go_back`, both builds) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +78.9 ps in the launch alone, at its share of the trigger's cycle, and +532.5 ps with the units joined (table below) | `make synth` |
