@@ -274,12 +274,12 @@ run again.
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +78.9 ps in the launch alone, at its share of the trigger's cycle, and +532.5 ps with the units joined (table below) | `make synth` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | seven of eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC (worst setup +667 ps in launch at WC, worst hold +0.1 ps in the receive parser at BC); the template store finished with every net routed and 0 DRC violations but misses hold at BC by 7.5 ps on 9 RAM data pins (known issue 1, table below) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 116,326 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 76 s and 131 s of simulation after synthesis | `make gate` |
-| Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 815/818 (99.6%), branches 1,361/1,370 (99.3%); small: lines 816/818 (99.8%), branches 1,361/1,370 (99.3%); 75 of 75 cover points in each build; no exclusion (CI run of commit fa6a6c7) | `make test`, `make coverage` |
+| Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 817/820 (99.6%), branches 1,384/1,390 (99.6%); small: lines 818/820 (99.8%), branches 1,384/1,390 (99.6%); 75 of 75 cover points in each build; no exclusion (CI run of commit c25c5a2) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M31: 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (CI run of commit fa6a6c7) | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` on commit 0db886b) | `make mutants` |
 | Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`) and both `rto_one_second` runs passed in 22 min 30 s | `make test-long` |
-| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit fa6a6c7 on a clean clone with an empty HOME took about 45 min on 8 cores shared with one other job (a mutant proof run): lint and elab of both builds of both blocks, 555 test items in 31 min 25 s, coverage, 38 formal tasks (the gate's 3 proof jobs with 8 tasks came after that commit and took 2 min 26 s run one after another) and 60 mutants, of which G04 and G23 survived because their equivalence proofs were added after that commit. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
+| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit c25c5a2 on a clean clone with an empty HOME, on 8 cores shared with two or three layout runs: lint and elab of both builds of both blocks, 611 test items passed in 73 min 16 s and coverage passed, 85 minutes to that point. One gate cover task then ran past its 300-second limit on 55 s of process time, so the gate's proofs now have the engine's 600-second limit, and `make formal mutants` on commit 0db886b (46 tasks, 60 mutants) passed in 27 min 14 s. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
 back to back behind the MAC model's pause between frames: no MAC-ready
@@ -306,9 +306,9 @@ of the engine.
 | Records | a record for every order whose final result is outstanding | three in use at line rate (`three_orders_awaiting_results`, `line_rate`), four reached (`four_records`), and the bound of four asserted in every simulation | `make test` |
 | Committed orders under 1% loss, reordering and duplication | byte-exact at the peer, tshark clean | every committed order received byte-exact and every frame clean (`loss_reorder_duplicate`, system; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +487.5 ps in the exposure store alone and with the units joined (table below) | `make synth-gate` |
-| Coverage of the gate's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 216/216 (100%), branches 338/342 (98.8%); small: lines 216/216 (100%), branches 339/342 (99.1%); 31 of 31 cover points in each build; no exclusion (CI run of commit fa6a6c7) | `make test`, `make coverage` |
+| Coverage of the gate's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 215/215 (100%), branches 338/340 (99.4%); small: lines 215/215 (100%), branches 338/340 (99.4%); 31 of 31 cover points in each build; no exclusion (CI run of commit c25c5a2) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 3 jobs proved in full at one session bit and one instrument bit: the tracker (one forwarded decision per accepted order and none for a refused one, none before cycle 4 or in a handshake cycle, a commit only after a current passing verdict and never with a touching field, at most four records, an undo exactly for a forwarded commit that did not commit; k-induction, depth 8), the exposure store (every stored value the saturating sum of the updates taken, the view two cycles behind, each update taken once and within its bound; k-induction, depth 3, and abc pdr) and the rate buckets (k-induction, depth 4); see `doc/formal.rst` | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows G01 to G30: 28 killed by the small-build run of their unit testbench, G04 and G23 proved equivalent by eqy from the reset state, none waived (about 11 min for the 30 rows, 3 at a time) | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows G01 to G30: 28 killed by the small-build run of their unit testbench, G04 and G23 proved equivalent by eqy from the reset state, none waived (`make mutants` on commit 0db886b) | `make mutants` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run (known issue 25) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 72,871 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 51 s and 175 s of simulation after synthesis | `make gate-risk` |
 
@@ -491,13 +491,14 @@ as the specification does.
     a CLOSED session without the RST reply of RFC 9293, as the
     specification states. This is checked only with a peer that sends
     nothing afterwards.
-21. `bash .ci/run` takes about 45 minutes with both blocks (555 test
-    items, 46 formal tasks in 12 jobs and 60 mutants), measured on a
-    machine shared with one other job, against an aim of 30 minutes. Its
-    time on an idle machine was not measured, and no test was shortened
-    or moved to `make test-long` for it yet. The slowest items are the
-    large-build timer wheel timing run (12 min), the large retransmit
-    builder (10 min) and the large system line-rate run (9 min).
+21. `bash .ci/run` took about 112 minutes for this release (611 test
+    items, 46 formal tasks in 12 jobs and 60 mutants), measured in two
+    parts on a machine shared with two or three layout runs, against an
+    aim of 30 minutes. The release before took about 45 minutes with one
+    other job on the machine. Its time on an idle machine was not
+    measured, and no test was shortened or moved to `make test-long` for
+    it yet. The slowest items are the large-build timer wheel timing run,
+    the large retransmit builder and the large system line-rate run.
 22. The risk gate's `SETTLED` rule is a timing assumption. It holds when
     every order has its result within `SETTLE_TIME` cycles, so a MAC that
     pauses longer than that after a reset of the gate alone can bring an
