@@ -228,7 +228,10 @@ Outside CI:
   both corners, and fails on a missing report, an unparsed line, a
   violation or negative slack. Units are independent, so `make -C syn -jN
   pnr` lays several out at once (`NUM_CORES` threads each), but the
-  detailed router takes 3 to 11 GB per unit, so N must fit the memory.
+  detailed router takes 3 to 11 GB per unit (16 GB for the template
+  store), so N must fit the memory. `make pnr-signoff` times finished
+  layouts again at both corners with the current SDC, for a change of
+  the constraints alone.
 - `make gate` synthesizes the small build and simulates its netlist in
   Icarus Verilog with the ASAP7 RVT cell models of the OpenROAD flow
   (`FLOW_HOME`) and the macro models in `dv/models`. It runs a reset from
@@ -272,7 +275,7 @@ run again.
 | Background frames under refused retries | retransmissions, ACKs and probes fill idle time | triggers retried at the port rate into a full ring: the go-back leaves and the session recovers, and an accepted order waits at most 8 cycles behind a background frame against a bound of 34 (`refused_retries_during_go_back`, both builds) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +78.9 ps in the launch alone, at its share of the trigger's cycle, and +532.5 ps with the units joined (table below) | `make synth` |
-| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | seven of eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC (worst setup +667 ps in launch at WC, worst hold +0.1 ps in the receive parser at BC); the template store finished with every net routed and 0 DRC violations but misses hold at BC by 7.5 ps on 9 RAM data pins (known issue 1, table below) | `make pnr` |
+| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC; worst setup +48 ps in the launch at WC, worst hold +5.5 ps in the receive parser at BC (table below) | `make pnr`, `make pnr-signoff` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 116,326 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 76 s and 131 s of simulation after synthesis | `make gate` |
 | Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 817/820 (99.6%), branches 1,384/1,390 (99.6%); small: lines 818/820 (99.8%), branches 1,384/1,390 (99.6%); 75 of 75 cover points in each build; no exclusion (CI run of commit c25c5a2) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
@@ -339,9 +342,9 @@ write share the cycle of an order's last transfer (order tready out of
 the arbiter at 0.3, the write out of the launch at 0.4), so these units
 show less slack alone than in the joined run, which times those paths
 whole. The template store, retransmit unit, control and timer wheel were
-synthesized from the commit before the launch changes of this release,
+synthesized from the commit before the launch changes of this version,
 whose RTL for them is unchanged, and the other units and the joined top
-from the release's RTL. The runs shared 8 cores with layout runs and
+from this version's RTL. The runs shared 8 cores with layout runs and
 tests.
 
 ### Risk gate clock per unit
@@ -367,26 +370,34 @@ layout runs.
 ### Layout per unit
 
 `make pnr` on the small build, each unit from `syn/pnr/config.mk` and
-`syn/pnr/constraint.sdc`. The session table and the receive parser were
-laid out from the commit before the receive side's constants were named,
-and the template store from the commit before the handshake rename, both
-changes that Yosys proves equivalent; the other units from the release's
-RTL before that rename. The template store was laid out alone on the
-machine in 114 minutes. Cells and area are after routing, and WNS and TNS
-come from `syn/pnr/corners.tcl` on the routed layout with its extracted
-parasitics. Every unit has 0 unrouted nets, and TNS is 0 at both corners
-except the template store's hold TNS at BC.
+`syn/pnr/constraint.sdc`, and `make pnr-signoff` for the timing of a
+finished layout with the current SDC. The launch, the session table, the
+receive parser, the arbiter, the timer wheel and the template store were
+laid out from this version's RTL (the template store's RTL is unchanged
+since the commit it was laid out from). The retransmit unit and control
+were laid out from an earlier version's RTL, which is the same for
+them, with an SDC that gives their ports the same budgets. The launch and
+the session table were laid out before the header read address got its
+budget, and the template store before that and the SND.NXT write's, so
+their figures are from `make pnr-signoff` with the current SDC. Cells and
+area are after routing, and WNS comes from `syn/pnr/corners.tcl` on the
+routed layout with its extracted parasitics. Every unit has 0 unrouted
+nets and a TNS of 0 at both corners. The template store repairs hold with
+a margin of 60 ps (`syn/Makefile`), because its message RAM's write data
+pins are driven straight from flops and the flow repairs hold with the
+slow corner's delays. Up to three units were laid out at once, on a
+machine shared with the test runs.
 
 | Unit | Stage reached | Cells | Area (um2) | Setup WNS (ps) | Hold WNS (ps) | DRC |
 |---|---|---|---|---|---|---|
-| `coa_session_table` | finished | 16,285 | 1,794 | +993 WC, +1,454 BC | +104 WC, +24 BC | 0 |
-| `coa_rx_parser` | finished | 18,998 and 4 macros | 3,912 | +1,189 WC, +1,695 BC | +58 WC, +0.1 BC | 0 |
-| `coa_tx_arbiter` | finished | 6,731 | 876 | +1,668 WC, +1,777 BC | +77 WC, +20 BC | 0 |
-| `coa_launch` | finished | 19,365 | 2,753 | +667 WC, +894 BC | +60 WC, +20 BC | 0 |
-| `coa_timer_wheel` | finished | 18,540 | 2,553 | +1,175 WC, +1,870 BC | +50 WC, +13 BC | 0 |
+| `coa_session_table` | finished | 16,287 | 1,793 | +639 WC, +1,287 BC | +104 WC, +27 BC | 0 |
+| `coa_rx_parser` | finished | 19,047 and 4 macros | 3,916 | +645 WC, +1,290 BC | +58 WC, +5.5 BC | 0 |
+| `coa_tx_arbiter` | finished | 6,724 | 873 | +202 WC, +260 BC | +77 WC, +22 BC | 0 |
+| `coa_launch` | finished | 19,484 | 2,779 | +48 WC, +120 BC | +60 WC, +15 BC | 0 |
+| `coa_timer_wheel` | finished | 18,347 | 2,529 | +1,081 WC, +1,475 BC | +49 WC, +19 BC | 0 |
 | `coa_rtx` | finished | 24,995 and 5 macros | 10,613 | +1,283 WC, +1,696 BC | +66 WC, +13 BC | 0 |
 | `coa_ctrl` | finished | 27,003 | 3,658 | +1,221 WC, +1,735 BC | +62 WC, +22 BC | 0 |
-| `coa_template_store` | finished, hold missed at BC | 19,640 and 1 macro | 6,052 | +1,275 WC, +1,686 BC | +16.8 WC, -7.5 BC (TNS -57.7) | 0 |
+| `coa_template_store` | finished | 22,833 and 1 macro | 6,283 | +195 WC, +832 BC | +67 WC, +30 BC | 0 |
 
 ## Known issues
 
@@ -491,10 +502,10 @@ as the specification does.
     a CLOSED session without the RST reply of RFC 9293, as the
     specification states. This is checked only with a peer that sends
     nothing afterwards.
-21. `bash .ci/run` took about 112 minutes for this release (611 test
+21. `bash .ci/run` took about 112 minutes for this version (611 test
     items, 46 formal tasks in 12 jobs and 60 mutants), measured in two
     parts on a machine shared with two or three layout runs, against an
-    aim of 30 minutes. The release before took about 45 minutes with one
+    aim of 30 minutes. The version before took about 45 minutes with one
     other job on the machine. Its time on an idle machine was not
     measured, and no test was shortened or moved to `make test-long` for
     it yet. The slowest items are the large-build timer wheel timing run,
@@ -535,10 +546,11 @@ as the specification does.
     states. With a modulus just above the increment that is thousands of
     ticks in a row, so the token buckets refill faster than their rates for
     that time. The engine's tick counts such a phase as one wrap instead.
-29. The layout constraints give two cross-unit paths that finish in the
-    cycle they start a split of the period: the trigger through the launch to
-    the template store's descriptor address, and the MAC's tready through the
-    arbiter and the launch to the SND.NXT write and its readers. Every other
+29. The layout constraints give three cross-unit paths that finish in the
+    cycle they start a split of the period: the trigger through the launch
+    to the template store's descriptor address, a session reset through the
+    launch to the store's header read address, and the MAC's tready through
+    the arbiter and the launch to the SND.NXT write and its readers. Every other
     unit input is timed from 0.2 of the period in each unit's layout. No run
     checks that every other unit output comes from a flop through little
     logic, so a path that does not is timed whole only by the joined run of
