@@ -253,16 +253,10 @@ Outside CI:
 Each figure names the make target that measured it. Targets are those of
 the requirements.
 
-The figures were measured before the handshake ports were given their
-`s_` and `m_` prefixes. That rename changes no logic. Yosys proves the
-five units that contain renamed ports (control, launch, the template
-store, the retransmit unit and the arbiter) equivalent to their previous
-versions at the small build's sizes, and lint, elab, the 38 formal tasks,
-the unit tests of those units and 76 small-build top-level tests were run
-again on the renamed code and pass. The timer wheel's synthesis and layout
-figures also predate the fix that resends the SYN when the RTO expires in
-SYN_SENT, a change of one condition in `coa_timer_expiry.v`, and were not
-run again.
+The test figures come from the CI run of commit c25c5a2 and the runs of
+`make test-long`, `make model`, `make synth`, `make pnr` and `make gate`
+on this version's RTL. After that commit only tests, scripts and documents
+changed, and the changed tests were run again.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -281,7 +275,7 @@ run again.
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` on commit 0db886b) | `make mutants` |
-| Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`) and both `rto_one_second` runs passed in 22 min 30 s | `make test-long` |
+| Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`), the gate system test's large-build `loss_reorder_duplicate` and both `rto_one_second` runs passed, 6 items in 8 min 13 s on an otherwise idle machine | `make test-long` |
 | CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit c25c5a2 on a clean clone with an empty HOME, on 8 cores shared with two or three layout runs: lint and elab of both builds of both blocks, 611 test items passed in 73 min 16 s and coverage passed, 85 minutes to that point. One gate cover task then ran past its 300-second limit on 55 s of process time, so the gate's proofs now have the engine's 600-second limit, and `make formal mutants` on commit 0db886b (46 tasks, 60 mutants) passed in 27 min 14 s. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
