@@ -909,6 +909,28 @@ class TopEnv:
                               timeout, what, step=step)
         return found[0]
 
+    def first_beat_bound(self, cap):
+        """Return bound(frame, t0), the latest cycle in which an order's first beat may be valid and
+        whether a background frame is ahead of it: cycle 3 on an idle line, else the cycle after the
+        frame ahead, and behind a background frame no later than the remainder of one capped frame
+        plus 3 cycles."""
+        frames = sorted(self.mac.frames, key=lambda f: f.start_cycle)
+        position = {id(f): i for i, f in enumerate(frames)}
+        background = {id(f) for f in self.background}
+        remainder = (cap - 4 + 3) // 4
+
+        def bound(frame, t0):
+            allowed = t0 + 3
+            index = position[id(frame)]
+            before = frames[index - 1] if index > 0 else None
+            if before is None or before.end_cycle + 1 <= allowed:
+                return allowed, False
+            if id(before) in background:
+                return min(before.end_cycle + 1, t0 + 3 + remainder), True
+            return before.end_cycle + 1, False
+
+        return bound
+
     def check_stream(self, session, size, fin=False):
         """Check every data segment of a session against the committed bytes; returns faults.
 

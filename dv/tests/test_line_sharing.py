@@ -252,22 +252,13 @@ def start_faults(env, orders, cap):
     """Each accepted order starts in its cycle 3, right after the frame ahead of it, and behind a
     background frame within the remainder of one capped frame plus 3 cycles."""
     faults = []
-    frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
-    position = {id(f): i for i, f in enumerate(frames)}
-    background = {id(f) for f in env.background}
-    remainder = (cap - 4 + 3) // 4
+    bound = env.first_beat_bound(cap)
     for order in orders:
         frame = order.frame
         if frame is None or isinstance(frame, str):
             faults.append(f"order at t0 {order.t0}: no frame")
             continue
-        allowed = order.t0 + 3
-        index = position[id(frame)]
-        before = frames[index - 1] if index > 0 else None
-        if before is not None and before.end_cycle + 1 > allowed:
-            allowed = before.end_cycle + 1
-            if id(before) in background:
-                allowed = min(allowed, order.t0 + 3 + remainder)
+        allowed, _ = bound(frame, order.t0)
         if frame.first_valid[0] > allowed:
             faults.append(f"order at t0 {order.t0}: first beat in cycle {frame.first_valid[0] - order.t0},"
                           f" allowed {allowed - order.t0}")

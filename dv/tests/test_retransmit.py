@@ -343,9 +343,7 @@ async def latency_under_retransmission(dut, cap):
     faults = env.check_orders()
 
     # Bound each order by the frame before it
-    frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
-    position = {id(f): i for i, f in enumerate(frames)}
-    background_ids = {id(f) for f in env.background}
+    bound = env.first_beat_bound(cap)
     worst = 0
     worst_behind_background = 0
     measured = 0
@@ -353,14 +351,7 @@ async def latency_under_retransmission(dut, cap):
         frame = order.frame
         if order.refused or frame is None or isinstance(frame, str):
             continue
-        allowed = order.t0 + 3
-        behind_background = False
-        index = position[id(frame)]
-        if index > 0:
-            before = frames[index - 1]
-            if before.end_cycle + 1 > allowed:
-                allowed = before.end_cycle + 1
-                behind_background = id(before) in background_ids
+        allowed, behind_background = bound(frame, order.t0)
         latency = frame.first_valid[0] - order.t0
         measured += 1
         worst = max(worst, latency)
@@ -462,21 +453,14 @@ async def retries_during_go_back(dut, decision_cycle, name):
         faults.append("no resend left before the credit returned")
 
     # Bound each accepted order by the frame before it, and by one capped frame behind a background frame
-    frames = sorted(env.mac.frames, key=lambda f: f.start_cycle)
-    position = {id(f): i for i, f in enumerate(frames)}
-    background_ids = {id(f) for f in env.background}
+    bound = env.first_beat_bound(cap)
     remainder = (cap - 4 + 3) // 4
     worst_behind_background = 0
     for order in accepted():
         frame = order.frame
-        allowed = order.t0 + 3
-        index = position[id(frame)]
-        before = frames[index - 1] if index > 0 else None
-        if before is not None and before.end_cycle + 1 > allowed:
-            allowed = before.end_cycle + 1
-            if id(before) in background_ids:
-                allowed = min(allowed, order.t0 + 3 + remainder)
-                worst_behind_background = max(worst_behind_background, frame.first_valid[0] - order.t0)
+        allowed, behind_background = bound(frame, order.t0)
+        if behind_background:
+            worst_behind_background = max(worst_behind_background, frame.first_valid[0] - order.t0)
         if frame.first_valid[0] > allowed:
             faults.append(f"order at t0 {order.t0}: first beat in cycle {frame.first_valid[0] - order.t0},"
                           f" allowed {allowed - order.t0}")

@@ -55,6 +55,11 @@ async def setup(dut, seed, ready_percent=100):
     return env
 
 
+def close_window(session):
+    """Leave a session no credit, so that every trigger on it is refused."""
+    session.set_credit(0)
+
+
 # Fail a test that runs past 40,000 cycles
 WATCHDOG = {"timeout_time": 40_000 * 10, "timeout_unit": "ns"}
 
@@ -136,10 +141,7 @@ async def test_refused_retries(dut):
     """Triggers retried at the port rate into a closed window release the line once per refusal."""
     env = await setup(dut, 14)
 
-    def closed(session):
-        session.set_credit(0)
-
-    env.add(OrderScript(1, 0, gap=0, setup=closed))
+    env.add(OrderScript(1, 0, gap=0, setup=close_window))
     for _ in range(11):
         env.add(OrderScript(1, 0, gap=0))
 
@@ -176,11 +178,8 @@ async def test_decided_trigger_holds_ready(dut):
     """A trigger committed in its handshake cycle holds the ready low until its check is done."""
     env = await setup(dut, 15)
 
-    def closed(session):
-        session.set_credit(0)
-
     # Refuse a committed trigger, then a 31-byte order of another session at the first ready
-    env.add(OrderScript(1, 0, decision=(0, "commit"), gap=20, setup=closed))
+    env.add(OrderScript(1, 0, decision=(0, "commit"), gap=20, setup=close_window))
     env.add(OrderScript(0, 5, decision=(0, "commit"), gap=0))
 
     # Accept a committed trigger, then stage the next at the first ready
@@ -206,10 +205,7 @@ async def test_decided_retries(dut):
     """Committed triggers retried at the port rate into a closed window free every cycle 3."""
     env = await setup(dut, 16)
 
-    def closed(session):
-        session.set_credit(0)
-
-    env.add(OrderScript(1, 0, decision=(0, "commit"), gap=0, setup=closed))
+    env.add(OrderScript(1, 0, decision=(0, "commit"), gap=0, setup=close_window))
     for _ in range(11):
         env.add(OrderScript(1, 0, decision=(0, "commit"), gap=0))
     env.add(OrderScript(2, 5, decision=(0, "commit"), gap=0))
