@@ -58,6 +58,17 @@ module coa_launch_reader #(
     reg first_pending_slot_reg;
     integer w;
 
+    // Judge whether a slot still wants its words
+    function wanted;
+        input tag;
+        input [1:0] valid;
+        input [1:0] loaded;
+        input [1:0] flush;
+        begin
+            wanted = valid[tag] && !loaded[tag] && !flush[tag];
+        end
+    endfunction
+
     // Issue reads for the current slot
     // Reads run at most two words ahead of the loader, counting the one in flight, so the buffer
     // never overflows and the enable depends on registers only.
@@ -75,7 +86,9 @@ module coa_launch_reader #(
     // The next order's first word is read into a register of its own while the header memory is
     // free, so that the order can follow a cut frame in the next cycle. A frame whose next beat
     // is its last, because it is cut or its session is reset in this cycle, gives up its header
-    // read to that word. Only the address then depends on the session reset.
+    // read to that word. Only the address then depends on the session reset. The word counts as
+    // read only while its slot still wants it, because a slot refused or cut in this cycle drops
+    // the word and the order allocated to that slot next must start at its first word.
     wire next_slot = ~slot_reg;
     wire [SW-1:0] next_session = slot_reg ? slot_session[0+:SW] : slot_session[SW+:SW];
     wire first_free = !first_valid_reg && !first_pending_reg;
@@ -86,8 +99,9 @@ module coa_launch_reader #(
     wire ending = slot_ending[slot_reg] && held;
     wire first_go = first_wanted && (!read_header_go || ending);
     wire main_go = read_go && !(read_header_go && first_go);
-    wire first_taken = (first_valid_reg && first_slot_reg == next_slot) ||
+    wire first_read = (first_valid_reg && first_slot_reg == next_slot) ||
         (first_pending_reg && first_pending_slot_reg == next_slot) || first_go;
+    wire first_taken = first_read && wanted(next_slot, slot_valid, slot_loaded, slot_flush);
     wire [BEAT_W-1:0] next_beat = first_taken ? 8'd1 : 8'd0;
 
     assign hdr_rd_en   = read_header_go || first_wanted;
@@ -108,16 +122,6 @@ module coa_launch_reader #(
     assign word_slot = use_first ? load_slot : (count_reg != 2'd0) ? tag_reg[0] : pending_slot_reg;
 
     // Drop words of refused, cut or finished slots
-    function wanted;
-        input tag;
-        input [1:0] valid;
-        input [1:0] loaded;
-        input [1:0] flush;
-        begin
-            wanted = valid[tag] && !loaded[tag] && !flush[tag];
-        end
-    endfunction
-
     wire keep_first = count_reg != 2'd0 && !pop_word && wanted(
         tag_reg[0], slot_valid, slot_loaded, slot_flush
     );
