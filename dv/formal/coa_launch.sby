@@ -8,6 +8,7 @@ prove: depth 6
 cover: mode cover
 cover: depth 24
 timeout 600
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

@@ -46,6 +46,8 @@ module coa_launch_formal #(
     input wire watch_pick
 );
 
+    `include "coa_defs.vh"
+
     localparam SESSIONS = 1 << SESSION_WIDTH;
     localparam [10:0] HEADER = 11'd54;
 
@@ -61,6 +63,10 @@ module coa_launch_formal #(
     wire [SESSION_WIDTH-1:0] nxt_wr_session;
     wire [31:0] nxt_wr_value;
     wire nxt_wr_fin;
+    wire hdr_rd_en;
+    wire [SESSION_WIDTH+3:0] hdr_rd_addr;
+    wire msg_rd_en;
+    wire [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] msg_rd_addr;
 
     coa_launch #(
         .SESSION_WIDTH (SESSION_WIDTH),
@@ -95,11 +101,11 @@ module coa_launch_formal #(
         .desc_rd_addr     (),
         .desc_rd_data     (desc_rd_data),
         .desc_rd_valid    (desc_rd_valid),
-        .hdr_rd_en        (),
-        .hdr_rd_addr      (),
+        .hdr_rd_en        (hdr_rd_en),
+        .hdr_rd_addr      (hdr_rd_addr),
         .hdr_rd_data      (hdr_rd_data),
-        .msg_rd_en        (),
-        .msg_rd_addr      (),
+        .msg_rd_en        (msg_rd_en),
+        .msg_rd_addr      (msg_rd_addr),
         .msg_rd_data      (msg_rd_data),
         .use_valid        (),
         .use_addr         (),
@@ -456,6 +462,187 @@ module coa_launch_formal #(
     assert property (@(posedge clk) rst ||
         trigger_age_reg == {dut.stage2_valid_reg, dut.stage1_valid_reg});
 
+    // Tag every template word with its address
+    // The reader and the loader never branch on a word's value, so memories whose words carry
+    // their own address in the low bits show every word that is lost, repeated or out of place.
+    localparam TAG_WIDTH = SESSION_WIDTH + TEMPLATE_WIDTH + 7;
+
+    function [TAG_WIDTH-1:0] word_tag;
+        input [SESSION_WIDTH-1:0] session;
+        input [TEMPLATE_WIDTH-1:0] template;
+        input [7:0] beat;
+        begin
+            if (beat < BEAT_PAYLOAD) begin
+                word_tag = {1'b1, {(TEMPLATE_WIDTH + 2) {1'b0}}, session, beat[3:0]};
+            end else begin
+                word_tag = {1'b0, session, template, beat[5:0] - BEAT_PAYLOAD[5:0]};
+            end
+        end
+    endfunction
+
+    reg header_read_reg;
+    reg [SESSION_WIDTH+3:0] header_address_reg;
+    reg message_read_reg;
+    reg [SESSION_WIDTH+TEMPLATE_WIDTH+5:0] message_address_reg;
+    always @(posedge clk) begin
+        header_read_reg     <= hdr_rd_en;
+        header_address_reg  <= hdr_rd_addr;
+        message_read_reg    <= msg_rd_en;
+        message_address_reg <= msg_rd_addr;
+    end
+
+    wire [TAG_WIDTH-1:0] header_tag = {1'b1, {(TEMPLATE_WIDTH + 2) {1'b0}}, header_address_reg};
+    wire [TAG_WIDTH-1:0] message_tag = {1'b0, message_address_reg};
+    always @(*) begin
+        if (header_read_reg) assume (hdr_rd_data[TAG_WIDTH-1:0] == header_tag);
+        if (message_read_reg) assume (msg_rd_data[TAG_WIDTH-1:0] == message_tag);
+    end
+
+    // Keep tvalid high from a frame's first beat to its last
+    reg frame_open_reg;
+    always @(posedge clk) frame_open_reg <= !rst && m_order_tvalid && !m_order_tlast;
+    no_gap :
+    assert property (@(posedge clk) rst || !frame_open_reg || m_order_tvalid);
+
+    // Load every beat with the word of its own index, from the first header word on
+    // The expected tags are formed in wires, because the function called inside a clocked
+    // assertion gave a false basecase failure under read_slang.
+    wire [SESSION_WIDTH-1:0] load_session = dut.u_formal_slots.session[load_slot];
+    wire [TEMPLATE_WIDTH-1:0] load_template = dut.u_formal_slots.template[load_slot];
+    wire [TAG_WIDTH-1:0] load_tag = word_tag(load_session, load_template, load_beat);
+    wire [TAG_WIDTH-1:0] source_tag = dut.src_data[TAG_WIDTH-1:0];
+    wire load_now = dut.do_load;
+    word_in_order :
+    assert property (@(posedge clk) rst || !load_now || source_tag == load_tag);
+
+    // Name the reader's registers
+    wire read_slot = dut.u_reader.slot_reg;
+    wire [7:0] read_beat = dut.u_reader.beat_reg;
+    wire [1:0] read_done = dut.u_reader.done_reg;
+    wire [1:0] read_count = dut.u_reader.count_reg;
+    wire [1:0] read_tag = dut.u_reader.tag_reg;
+    wire read_pending = dut.u_reader.pending_reg;
+    wire read_pending_slot = dut.u_reader.pending_slot_reg;
+    wire read_pending_header = dut.u_reader.pending_header_reg;
+    wire first_valid = dut.u_reader.first_valid_reg;
+    wire first_slot = dut.u_reader.first_slot_reg;
+    wire first_pending = dut.u_reader.first_pending_reg;
+    wire first_pending_slot = dut.u_reader.first_pending_slot_reg;
+    wire [TAG_WIDTH-1:0] first_tag = dut.u_reader.first_data_reg[TAG_WIDTH-1:0];
+    wire [TAG_WIDTH-1:0] held_tag_0 = dut.u_reader.u_formal_words.data[0][TAG_WIDTH-1:0];
+    wire [TAG_WIDTH-1:0] held_tag_1 = dut.u_reader.u_formal_words.data[1][TAG_WIDTH-1:0];
+    wire [TAG_WIDTH-1:0] flight_tag = read_pending_header ? header_tag : message_tag;
+    wire flight_read = read_pending_header ? header_read_reg : message_read_reg;
+    wire [1:0] slot_live = slot_valid & ~slot_loaded;
+
+    // Tie the reader's slot to the head and its words to live slots
+    lemma_read_slot_open :
+    assert property (@(posedge clk) rst || !slot_valid[read_slot] || !read_done[read_slot] ||
+        slot_loaded[read_slot]);
+    lemma_loaded_read :
+    assert property (@(posedge clk) rst || (read_done | ~(slot_valid & slot_loaded)) == 2'b11);
+    lemma_read_back :
+    assert property (@(posedge clk) rst || read_slot != head || !slot_valid[head] ||
+        !read_done[head] || (slot_valid[~head] && read_done[~head]));
+    lemma_read_head :
+    assert property (@(posedge clk) rst || read_slot == head ||
+        (slot_valid[head] && read_done[head]));
+    lemma_held_live :
+    assert property (@(posedge clk) rst || ((read_count == 2'd0 || slot_live[read_tag[0]]) &&
+        (read_count != 2'd2 || slot_live[read_tag[1]]) && (!first_valid || slot_live[first_slot])));
+    lemma_held_order :
+    assert property (@(posedge clk) rst || read_count != 2'd2 || read_tag[0] == read_tag[1] ||
+        read_tag[0] == load_slot);
+
+    // Count each live slot's words from the loader's beat through the reader's beat
+    generate
+        for (k = 0; k < 2; k = k + 1) begin : g_reader_lemma
+            wire live = slot_live[k];
+            wire [SESSION_WIDTH-1:0] session = dut.u_formal_slots.session[k];
+            wire [TEMPLATE_WIDTH-1:0] template = dut.u_formal_slots.template[k];
+            wire sizing = dut.stage1_valid_reg && dut.stage1_slot_reg == k;
+            wire [7:0] read_end = dut.u_formal_slots.last_beat[k] + 8'd1;
+            wire first_held_valid = first_valid && first_slot == k;
+            wire first_held_flight = first_pending && first_pending_slot == k;
+            wire first_held = first_held_valid || first_held_flight;
+            wire held_0 = read_count != 2'd0 && read_tag[0] == k;
+            wire held_1 = read_count == 2'd2 && read_tag[1] == k;
+            wire flight = read_pending && read_pending_slot == k;
+            wire [7:0] loaded_beats = (load_slot == k) ? load_beat : 8'd0;
+            wire [7:0] after_first = loaded_beats + {7'd0, first_held};
+            wire [7:0] after_held = after_first + {7'd0, held_0} + {7'd0, held_1};
+            wire [7:0] after_flight = after_held + {7'd0, flight};
+            wire [TAG_WIDTH-1:0] first_expected = word_tag(session, template, 8'd0);
+            wire [TAG_WIDTH-1:0] held_expected_0 = word_tag(session, template, after_first);
+            wire [TAG_WIDTH-1:0] held_expected_1 =
+                word_tag(session, template, after_first + {7'd0, held_0});
+            wire [TAG_WIDTH-1:0] flight_expected = word_tag(session, template, after_held);
+            wire other_complete = !g_reader_lemma[1-k].flight &&
+                g_reader_lemma[1-k].after_held == g_reader_lemma[1-k].read_end;
+
+            lemma_first_word_first :
+            assert property (@(posedge clk) rst || !live || !first_held || loaded_beats == 8'd0);
+            lemma_first_word_tag :
+            assert property (@(posedge clk) rst || !live || !first_held_valid ||
+                first_tag == first_expected);
+            lemma_first_word_read :
+            assert property (@(posedge clk) rst || !live || !first_held_flight ||
+                (header_read_reg && header_tag == first_expected));
+            lemma_held_tag_0 :
+            assert property (@(posedge clk) rst || !live || !held_0 ||
+                held_tag_0 == held_expected_0);
+            lemma_held_tag_1 :
+            assert property (@(posedge clk) rst || !live || !held_1 ||
+                held_tag_1 == held_expected_1);
+            lemma_flight_tag :
+            assert property (@(posedge clk) rst || !live || !flight ||
+                (flight_read && flight_tag == flight_expected));
+            lemma_read_position :
+            assert property (@(posedge clk) rst || !live || read_slot != k || read_done[k] ||
+                read_beat == after_flight);
+            lemma_read_sizing :
+            assert property (@(posedge clk) rst || !live || !sizing ||
+                (after_flight == 8'd0 && !read_done[k]));
+            lemma_read_bound :
+            assert property (@(posedge clk) rst || !live || sizing || after_flight <= read_end);
+            lemma_read_all :
+            assert property (@(posedge clk) rst || !live || sizing ||
+                read_done[k] == (after_flight == read_end));
+            lemma_read_not_started :
+            assert property (@(posedge clk) rst || !live || read_slot == k || read_done[k] ||
+                (!held_0 && !held_1 && !flight && loaded_beats == 8'd0));
+            lemma_read_behind_load :
+            assert property (@(posedge clk) rst || !live || load_slot == k ||
+                !(held_0 || held_1 || flight) || !slot_live[1-k] || other_complete);
+        end
+    endgenerate
+
+    // Reach an order in a slot whose look-ahead word was dropped
+    // The reader moves on while its look-ahead word belongs to a slot refused, cut or freed in
+    // the same cycle, which is where a word counted as read but never kept shifts a frame.
+    wire next_read = ~read_slot;
+    wire lookahead_next = (first_valid && first_slot == next_read) ||
+        (first_pending && first_pending_slot == next_read) || dut.u_reader.first_go;
+    wire next_unwanted = !slot_live[next_read] || dut.flush_now[next_read];
+    wire read_moves = dut.cut_flush[read_slot] || (dut.refuse_now[read_slot] && read_slot == head) ||
+        (dut.u_reader.main_go && dut.u_reader.read_last);
+    wire lookahead_dropped = lookahead_next && next_unwanted && read_moves;
+    reg dropped_reg;
+    reg dropped_slot_reg;
+    always @(posedge clk) begin
+        if (rst) begin
+            dropped_reg <= 1'b0;
+        end else if (lookahead_dropped) begin
+            dropped_reg      <= 1'b1;
+            dropped_slot_reg <= next_read;
+        end
+    end
+    cover_lookahead_dropped :
+    cover property (@(posedge clk) !rst && lookahead_dropped);
+    cover_after_dropped :
+    cover property (@(posedge clk) !rst && dropped_reg && transfer && out_slot == dropped_slot_reg &&
+        out_beat == 8'd1);
+
     // Reach both ends of a watched order
     cover_committed :
     cover property (@(posedge clk) !rst && watch_last && !m_order_tuser);
@@ -466,7 +653,8 @@ endmodule
 
 // Expose the slot arrays, which a hierarchical name cannot read
 module coa_launch_formal_slots #(
-    parameter SESSION_WIDTH = 1
+    parameter SESSION_WIDTH  = 1,
+    parameter TEMPLATE_WIDTH = 1
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [             31:0] seq        [0:1],
@@ -474,18 +662,31 @@ module coa_launch_formal_slots #(
     input wire [              7:0] last_beat  [0:1],
     input wire [              3:0] last_keep  [0:1],
     input wire [              8:0] length     [0:1],
-    input wire [SESSION_WIDTH-1:0] session    [0:1]
+    input wire [SESSION_WIDTH-1:0] session    [0:1],
+    input wire [TEMPLATE_WIDTH-1:0] template  [0:1]
     /* verilator lint_on UNUSEDSIGNAL */
 );
 endmodule
 
 bind coa_launch coa_launch_formal_slots #(
-    .SESSION_WIDTH(SESSION_WIDTH)
+    .SESSION_WIDTH (SESSION_WIDTH),
+    .TEMPLATE_WIDTH(TEMPLATE_WIDTH)
 ) u_formal_slots (
     .seq      (slot_seq_reg),
     .seq_end  (slot_seq_end_reg),
     .last_beat(slot_last_beat_reg),
     .last_keep(slot_last_keep_reg),
     .length   (slot_length_reg),
-    .session  (slot_session_reg)
+    .session  (slot_session_reg),
+    .template (slot_template_reg)
 );
+
+// Expose the reader's held words
+module coa_launch_formal_words (
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [31:0] data[0:1]
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+endmodule
+
+bind coa_launch_reader coa_launch_formal_words u_formal_words (.data(data_reg));
