@@ -76,7 +76,7 @@ limit of 600 seconds.
      - smtbmc bitwuzla
      - induction, 6
      - proved
-     - 7 s (cover 55 s)
+     - 94 s (cover 74 s) on a loaded machine
    * - A watched order whose decision is an abort ends with tuser, and a
        frame without tuser belongs to an order decided commit
      - ``coa_launch``
@@ -94,6 +94,14 @@ limit of 600 seconds.
    * - The trigger ready is low in cycles 1 and 2 of every trigger, and in
        cycle 3 of an order undecided through cycle 2 it is high exactly
        when the order was refused
+     - ``coa_launch``
+     - smtbmc bitwuzla
+     - induction, 6
+     - proved
+     - (same run)
+   * - Every beat of an order frame is loaded with the template word of its
+       own index, from the first header word on, and tvalid stays high
+       from a frame's first beat to its last
      - ``coa_launch``
      - smtbmc bitwuzla
      - induction, 6
@@ -178,8 +186,11 @@ resets the unit in the first cycle.
   passed since.
 - ``coa_fifo``: none beyond reset.
 - ``coa_launch``: the session table's SND.NXT is modelled in the harness
-  from launch's own writes. Every other table field, the descriptor, the
-  template words and the hold are free. The checksum unit, the late-field
+  from launch's own writes. Every other table field, the descriptor and
+  the hold are free. Every template word carries its own read address in
+  its low bits and is free above them, which loses no behaviour because
+  neither the reader nor the loader branches on a word's value. The
+  checksum unit, the late-field
   unit and the result queue are cut (their outputs are free), which
   widens the behaviours proved.
 - ``coa_tx_arbiter``: the order and retransmit streams hold a stalled beat
@@ -203,17 +214,26 @@ Launch lemmas
 ~~~~~~~~~~~~~
 
 The launch proof closes at depth 6 because the harness also proves about
-fifty invariants of launch's slot state (prefixed ``lemma_``): at most one
-open order, slots checked and loaded in trigger order, the loader's
-position against the output register, the sequence number of each checked
-slot against SND.NXT plus an older committed order of the same session,
-and the tuser of every last beat against the slot's decision. They are
+eighty invariants of launch's slot state and its word reader (prefixed
+``lemma_``): at most one open order, slots checked and loaded in trigger
+order, the loader's position against the output register, the sequence
+number of each checked slot against SND.NXT plus an older committed order
+of the same session, the tuser of every last beat against the slot's
+decision, and, for each live slot, the count of its words from the
+loader's beat through the look-ahead word, the two held words and the read
+in flight to the reader's beat, with the address each of them carries. They are
 true of the RTL and are kept as assertions, so a change that breaks one
 fails ``make formal``. The harness reads launch's own registers, which
 stayed in ``coa_launch`` when the per-slot late fields, the checksum
 units and the beat merge moved to ``coa_launch_beat``. The job reads
 every ``coa_launch*.v`` file and cuts the late-field units and the
-checksum units wherever they are instantiated.
+checksum units wherever they are instantiated. The word order property
+and the reader lemmas are in the harness only, because they need the
+tagged template words. In simulation the frames are compared with the
+reference model's instead, and the launch checker asserts that tvalid
+stays high inside a frame. Two covers reach an order in a slot whose
+look-ahead word was dropped because the slot was refused or cut in the
+cycle the reader moved to it.
 
 Timer wheel
 -----------
