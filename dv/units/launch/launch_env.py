@@ -378,12 +378,49 @@ class OrderModel:
         self.advance_cycle = None
 
 
+def check_order_stream(records):
+    """Check that a beat holds until its transfer, tvalid stays high through a frame and tuser comes with tlast."""
+    shown = None
+    start = None
+    count = 0
+    for rec in records:
+        cycle = rec["cycle"]
+        if rec["rst"]:
+            shown = start = None
+            count = 0
+            continue
+        beat = (rec["m_order_tdata"], rec["m_order_tkeep"], rec["m_order_tlast"], rec["m_order_tuser"])
+        if shown is not None:
+            assert rec["m_order_tvalid"], f"cycle {cycle}: tvalid fell before the transfer of a beat"
+            assert beat == shown, f"cycle {cycle}: beat changed before its transfer"
+        elif start is not None:
+            assert rec["m_order_tvalid"], \
+                f"cycle {cycle}: tvalid fell inside the frame started in cycle {start}, after {count} beats"
+        if not rec["m_order_tvalid"]:
+            continue
+        if start is None:
+            start = cycle
+        if not rec["m_order_tready"]:
+            shown = beat
+            continue
+        shown = None
+        count += 1
+        if rec["m_order_tlast"]:
+            start = None
+            count = 0
+        else:
+            assert not rec["m_order_tuser"], f"cycle {cycle}: tuser on a beat without tlast"
+
+
 def evaluate(env):
     """Replay the recorded cycles through the specification rules and compare."""
     records = env.records
     log = env.log
     results = []
     drops = {"field": [], "decision": []}
+
+    # Check the stream handshake rules
+    check_order_stream(records)
 
     # Split the stream into beats and frames
     frames = []

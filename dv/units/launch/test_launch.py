@@ -12,11 +12,11 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[1]))
 
-from launch_env import Env, HeldWrite, OrderScript, evaluate  # noqa: E402
+from launch_env import Env, HeldWrite, OrderScript, check_order_stream, evaluate  # noqa: E402
 from launch_model import (  # noqa: E402
     ABORTED, COMMITTED, FORCED_COUNT, FORCED_DEADLINE, FORCED_OVERLAP, FORCED_PAD, FORCED_RANGE,
     FORCED_RESET, FORCED_UNDECIDED, REFUSED_CLOSING, REFUSED_CREDIT, REFUSED_MSS, REFUSED_STATE,
-    REFUSED_TEMPLATE, Template, frame_beats)
+    REFUSED_TEMPLATE, Template, build_frame, frame_beats, split_beats)
 from launch_model import CLOSE_WAIT, ESTABLISHED  # noqa: E402
 
 
@@ -279,6 +279,185 @@ async def test_staged_behind_cut(dut):
         assert (end + 1 > second.handshake + 3) == behind, f"{cut}: next order staged {not behind}"
         wanted = max(second.handshake + 3, end + 1)
         assert start == wanted, f"{cut}: first beat {start - end} cycles after the cut frame's last beat"
+
+
+# Message lengths by template for the look-ahead tests, frames of 24, 15, 14, 16 and 30 beats
+LOOKAHEAD_LENGTHS = {0: 40, 1: 6, 2: 1, 3: 7, 5: 64}
+
+
+def lookahead_templates(env, seed):
+    """Give sessions 0 and 2 random messages of the look-ahead lengths, and session 1 no credit."""
+    rng = random.Random(seed)
+    for session in (0, 2):
+        for template, length in LOOKAHEAD_LENGTHS.items():
+            env.templates[(session, template)] = make_template(rng, length, zero=())
+    close_window(env.sessions[1])
+
+
+def fill_window(session):
+    session.set_credit(8000)
+
+
+async def settle(env, limit):
+    """Run until idle, and name a broken order stream ahead of the hang it leaves."""
+    try:
+        await env.run_until_idle(limit=limit)
+    except AssertionError:
+        check_order_stream(env.records)
+        raise
+
+
+def unfinished_frame(records):
+    """Data of the beats transferred since the last tlast."""
+    beats = []
+    finished = True
+    for rec in records:
+        if rec["m_order_tvalid"] and rec["m_order_tready"]:
+            if finished:
+                beats = []
+            beats.append(rec["m_order_tdata"])
+            finished = rec["m_order_tlast"]
+    return [] if finished else beats
+
+
+async def lookahead_case(env, ahead, offset, label, session=0, decision=(0, "commit"), stalls=(),
+                         resets=()):
+    """An order on an idle line, a trigger refused for credit at offset, and an order in its cycle 3.
+
+    The case is checked against the model on its own, so a sweep costs time in proportion to its
+    length. Stalls and resets are timed from the first order's handshake.
+    """
+    # Trigger the three orders from an idle line
+    start = env.cycle + 2
+    first = env.add(OrderScript(session, ahead, earliest=start, decision=decision, stalls=stalls,
+                                resets=resets, setup=fill_window))
+    refused = env.add(OrderScript(1, 0, earliest=start + offset, decision=(0, "commit")))
+    staged = env.add(OrderScript(0, 0, earliest=start + offset + 3, decision=(0, "commit"),
+                                 setup=fill_window))
+
+    # Compare every beat and result with the model
+    try:
+        await settle(env, 400)
+        orders = evaluate(env)
+    except AssertionError as error:
+        # Show the first words of a frame left open beside the model's frame for the order in cycle 3
+        model = split_beats(build_frame(env.sessions[0], env.template(0, 0), 0, 0, 0, {}))
+        env.log.error("%s: open frame begins %s, the model's order in cycle 3 begins %s", label,
+                      [f"{data:08x}" for data in unfinished_frame(env.records)[:4]],
+                      [f"{data:08x}" for data, _ in model[:4]])
+        raise AssertionError(f"{label}: {error}") from error
+    by_script = {id(order.script): order for order in orders}
+    first, refused, staged = by_script[id(first)], by_script[id(refused)], by_script[id(staged)]
+
+    # Check the planned timing and outcomes
+    handshakes = (first.handshake - start, refused.handshake - start, staged.handshake - start)
+    assert handshakes == (0, offset, offset + 3), f"{label}: handshakes at {handshakes}"
+    assert first.accepted and first.frame[0]["first"] == start + 3, f"{label}: first order not sent at once"
+    assert refused.refused == REFUSED_CREDIT, f"{label}: trigger without credit ended {refused.refused}"
+    assert staged.accepted and staged.forced is None, f"{label}: order in cycle 3 not accepted whole"
+    assert len(staged.frame) == frame_beats(LOOKAHEAD_LENGTHS[0]) and staged.frame[-1]["user"] == 0, \
+        f"{label}: order in cycle 3 sent {len(staged.frame)} beats"
+
+    # Start the next case from an empty record
+    env.records = []
+    env.scripts = []
+    return first, refused, staged
+
+
+def oldest_at_check(first, refused):
+    """The frame ahead was sent whole by the refused trigger's handshake."""
+    return first.frame[-1]["transfer"] <= refused.handshake
+
+
+@cocotb.test(**WATCHDOG)
+async def test_lookahead_meets_refusal(dut):
+    """A refusal whose cycle 2 reads its look-ahead and cycle 3 the last word of the frame ahead."""
+    env = await setup(dut, 26)
+    lookahead_templates(env, 27)
+
+    # Refuse at +12 behind a 6-byte order, and trigger a 40-byte order in the refusal's cycle 3
+    first, refused, staged = await lookahead_case(env, 1, 12, "trigger at +12 behind a 15-beat frame")
+    start = first.handshake
+    assert len(first.frame) == 15 and first.frame[-1]["transfer"] == start + 17, \
+        f"frame ahead ended in cycle {first.frame[-1]['transfer'] - start} with {len(first.frame)} beats"
+    assert staged.handshake == start + 15 and staged.frame[0]["first"] == start + 18, \
+        f"order in cycle 3 started in cycle {staged.frame[0]['first'] - start}"
+    assert staged.frame[-1]["transfer"] == start + 41, \
+        f"order in cycle 3 ended in cycle {staged.frame[-1]['transfer'] - start}"
+    dut._log.info("trigger at +12 refused at +14, order at +15 sent 24 beats from +18 to +41 behind the "
+                  "15-beat frame")
+
+
+@cocotb.test(**WATCHDOG)
+async def test_lookahead_refusal_sweep(dut):
+    """Refusals swept across the last reads of frames of 14, 15, 16 and 30 beats, with and without MAC stalls."""
+    env = await setup(dut, 27)
+    lookahead_templates(env, 28)
+    patterns = [
+        ("no stall", lambda beats, offset: []),
+        ("stall before the last reads", lambda beats, offset: [beats - 4, beats - 3]),
+        ("stall in the refusal's cycle 1", lambda beats, offset: [offset + 1]),
+    ]
+
+    # Sweep frames of every length with each stall pattern
+    oldest = 0
+    cases = 0
+    for template in (2, 1, 3, 5):
+        beats = frame_beats(LOOKAHEAD_LENGTHS[template])
+        for name, stalls in patterns:
+            # Put the refusal's cycle 3 from 2 cycles before the last read to after the last transfer
+            for offset in range(beats - 5, beats + 4):
+                label = f"{beats}-beat frame, {name}, refusal at +{offset + 2}"
+                first, refused, staged = await lookahead_case(env, template, offset, label,
+                                                              stalls=stalls(beats, offset))
+                assert len(first.frame) == beats, f"{label}: frame ahead sent {len(first.frame)} beats"
+                oldest += oldest_at_check(first, refused)
+                cases += 1
+        dut._log.info("%d-beat frames ahead checked, %d cases so far, %d with the refused order the oldest",
+                      beats, cases, oldest)
+    assert oldest and oldest < cases, f"{oldest} of {cases} refused orders were the oldest at their check"
+
+
+@cocotb.test(**WATCHDOG)
+async def test_lookahead_refusal_cut(dut):
+    """Refusals swept across the cut beat of a frame ahead aborted or reset, with MAC stalls."""
+    env = await setup(dut, 28)
+    lookahead_templates(env, 29)
+    oldest = 0
+    cases = 0
+
+    # Abort a 30-beat order ahead, trigger at the first ready, and hold its cut beat up to 6 cycles
+    # An open order holds the trigger port, so only a stall can put the cut in the refusal's cycles.
+    for decided in (6, 12, 22):
+        for hold in (0, 2, 3, 4, 5, 6):
+            label = f"abort at +{decided}, cut beat held {hold}"
+            first, refused, staged = await lookahead_case(
+                env, 5, decided + 1, label, decision=(decided, "abort"), stalls=range(decided, decided + hold))
+            assert first.frame[-1]["user"] == 1, f"{label}: frame ahead not cut"
+            oldest += oldest_at_check(first, refused)
+            cases += 1
+    dut._log.info("aborts of 30-beat frames checked, %d cases so far", cases)
+
+    # Reset the session of a committed order ahead in the refusal's cycle 2 or 3
+    # A reset cuts the frame in its own cycle and gives its header read to the look-ahead.
+    variants = [
+        ("reset in cycle 2", lambda offset: [offset + 2], lambda offset: []),
+        ("reset in cycle 2, stall", lambda offset: [offset + 2], lambda offset: [offset + 2]),
+        ("reset in cycle 3", lambda offset: [offset + 3], lambda offset: []),
+    ]
+    for template in (1, 5):
+        beats = frame_beats(LOOKAHEAD_LENGTHS[template])
+        for name, resets, stalls in variants:
+            for offset in range(8, 15):
+                label = f"{beats}-beat frame, {name}, refusal at +{offset + 2}"
+                first, refused, staged = await lookahead_case(
+                    env, template, offset, label, session=2,
+                    resets=[(rel, 2) for rel in resets(offset)], stalls=stalls(offset))
+                assert first.forced is None or first.forced[0] == FORCED_RESET, f"{label}: {first.forced}"
+                oldest += oldest_at_check(first, refused)
+                cases += 1
+        dut._log.info("resets of %d-beat frames checked, %d cases so far", beats, cases)
+    dut._log.info("%d cut cases, %d with the refused order the oldest at its check", cases, oldest)
 
 
 @cocotb.test(**WATCHDOG)
