@@ -98,7 +98,18 @@ Top level
        ``go_back_under_decided_retries`` (retries committed in their
        handshake cycle and refused for credit, while the resend leaves in
        its RTO window, a peer segment is acknowledged within 400 cycles and
-       the credit returns)
+       the credit returns), ``staged_abort_then_order``,
+       ``staged_reset_then_order`` and ``staged_credit_refusal_then_order``
+       (an order staged behind a 15- or 44-beat frame of another session is
+       aborted in its cycle 1, 2 or 3, reset by a peer RST whose reset's
+       cycle falls in its cycle 1, 2, 3 or later, or refused for credit,
+       and the next order is triggered in the first cycle in which
+       ``s_trig_ready`` is high. The event is swept from 8 cycles, or 7 for
+       the refusal, before the frame ahead's last-beat transfer to 1 cycle
+       after it, with ``tready`` always high and with a 3-cycle MAC pause
+       around that last beat. Every frame is compared beat by beat with the
+       model, and so are its first-beat cycle, the cycle of every result
+       and the order counters)
    * - Connection states and commands
      - ``test_active_close`` (TIME_WAIT timed against
        ``TIME_WAIT_TIME``), ``test_passive_close``,

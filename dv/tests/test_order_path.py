@@ -3,6 +3,7 @@
 import os
 import random
 import sys
+from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
@@ -10,8 +11,9 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb import model as m
-from tb.env import (ABORT, COMMIT, LOCAL_PORT_BASE, PEER_PORT_BASE, RESULT_NAMES, Field, OrderRequest,
-                    TopEnv, beats_of)
+from tb.env import (ABORT, COMMIT, FORCED, LOCAL_PORT_BASE, PEER_PORT_BASE, REFUSALS, RESULT_NAMES, Field,
+                    OrderRequest, TopEnv, beats_of)
+from tb.pcap import WINDOW_WARNINGS
 from tb.peer import PeerOptions
 from tb.stimulus import Schedule, connection, inject, peer_frame
 
@@ -768,3 +770,376 @@ async def abort_rst_at_order_end(dut):
                       " not reached")
     env.log(f"RSTs of spared orders started at the frame boundary for holds {at_boundary}")
     env.finish("abort_rst_at_order_end", extra=faults, peer=False)
+
+
+# Staged orders that leave before their first beat
+
+# Frame ahead by beats: its template on session 0 and message bytes
+AHEAD_MESSAGES = {15: (1, 6), 44: (2, 122)}
+PAUSE_CYCLES = 3
+STAGED_LEAD = 60
+
+
+class LinePause:
+    """MAC ready that is low for a number of cycles from an absolute cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ready = env.mac.ready
+        self.start = None
+        self.length = 0
+        env.mac.ready = self
+
+    def hold(self, start, length):
+        self.start, self.length = start, length
+
+    def __call__(self, cycle):
+        ready = self.ready(cycle)
+        if self.start is not None and self.start <= cycle < self.start + self.length:
+            ready = False
+        self.env.mac.tready = ready
+        return ready
+
+
+class ReadyLog:
+    """s_trig_ready by cycle, as the strategy driver sampled it."""
+
+    def __init__(self, env):
+        self.seen = {}
+        drive = env.strategy.drive
+
+        def logged(cycle, trig_ready, tx_valid, tx_ready):
+            self.seen[cycle] = trig_ready
+            return drive(cycle, trig_ready, tx_valid, tx_ready)
+
+        env.strategy.drive = logged
+
+
+@dataclass
+class StagedPlan:
+    """One point of a sweep: the frame ahead, the MAC pause and the event of the staged order.
+
+    kind is "abort" (strategy abort in the staged order's cycle lag), "reset" (peer RST whose reset
+    cycle is the event, staged order triggered lag cycles before it, or at the earliest with lag None)
+    or "credit" (refusal for credit in the staged order's cycle 2). offset places the event relative to
+    the cycle in which the frame ahead's last beat is transferred.
+    """
+
+    kind: str
+    ahead: int
+    pause: bool
+    offset: int
+    lag: int = None
+
+    @property
+    def name(self):
+        lag = "staged order at the earliest" if self.lag is None else f"staged order's cycle {self.lag}"
+        return (f"{self.kind}, {self.ahead}-beat frame ahead{' paused' if self.pause else ''},"
+                f" event at X{self.offset:+d} in the {lag}")
+
+
+def release_cycle(order):
+    """Last cycle in which an order holds a launch slot."""
+    if order.refused:
+        return order.t0 + 2
+    return max(order.frame.end_cycle + 1, order.decided)
+
+
+def first_ready(orders, handshake):
+    """First cycle after a handshake in which the acceptance rules raise s_trig_ready."""
+    cycle = handshake + 3
+    while True:
+        opened = any(o.t0 <= cycle <= (o.t0 + 2 if o.refused else o.decided) for o in orders)
+        held = sum(o.t0 <= cycle <= release_cycle(o) for o in orders)
+        if not opened and held < 2:
+            return cycle
+        cycle += 1
+
+
+def frame_faults(name, frame, first):
+    """A frame starts in cycle first and keeps tvalid high up to its last beat."""
+    if frame is None or isinstance(frame, str):
+        return [f"{name}: no frame on the line"]
+    faults = []
+    if frame.first_valid[0] != first:
+        faults.append(f"{name}: first beat valid in cycle {frame.first_valid[0]}, expected {first}")
+    gaps = [k for k in range(1, frame.beats) if frame.first_valid[k] != frame.beat_cycles[k - 1] + 1]
+    if gaps:
+        faults.append(f"{name}: tvalid low before beats {gaps[:4]}")
+    if frame.status == "underrun":
+        faults.append(f"{name}: tvalid fell after {frame.beats} beats without tlast")
+    return faults
+
+
+def cut_faults(env, name, order, expected, cause):
+    """An order ended by an abort or reset in cycle cause: beats, tuser and every byte against the model."""
+    frame = order.frame
+    if frame is None or isinstance(frame, str):
+        return [f"{name}: no frame on the line"]
+    cut = min(env.h_at(order, cause) + 2, beats_of(expected.length))
+    want = expected.frame()[:4 * cut]
+    faults = []
+    if frame.status != "aborted" or frame.beats != cut:
+        faults.append(f"{name}: {frame.beats} beats ending {frame.status}, expected {cut} with tuser")
+    bad = [i for i in range(min(len(frame.data), len(want))) if frame.data[i] != want[i]]
+    if bad or len(frame.data) != len(want):
+        shown = ", ".join(f"{i}: {frame.data[i]:02x} vs {want[i]:02x}" for i in bad[:8])
+        faults.append(f"{name}: cut frame of {len(frame.data)} bytes differs from the model's {len(want)} at"
+                      f" bytes {shown or 'beyond the common part'}")
+    return faults
+
+
+def order_counts(totals, session, results):
+    """Add one order's results to the expected ORDERS_* and BYTES_COMMITTED counts."""
+    counts = totals.setdefault(session, [0] * 6)
+    codes = [code for code, _, _, _ in results]
+    for code, _, _, length in results:
+        if code in (m.COMMITTED, m.ABORTED):
+            counts[m.ORDERS_LAUNCHED] += 1
+        if code == m.COMMITTED:
+            counts[m.ORDERS_COMMITTED] += 1
+            counts[m.BYTES_COMMITTED] += length
+        if code == m.ABORTED and not any(c in FORCED for c in codes):
+            counts[m.ORDERS_ABORTED] += 1
+        if code in FORCED:
+            counts[m.ORDERS_FORCED] += 1
+        if code in REFUSALS:
+            counts[m.ORDERS_REFUSED] += 1
+
+
+async def counter_faults(env, totals, label):
+    """Read the order counters of every session in totals and compare them."""
+    faults = []
+    for session, counts in sorted(totals.items()):
+        read = [await env.counter(session, 4 * index) for index in range(6)]
+        env.log(f"{label}: session {session} order counters {read}, expected {counts}")
+        if read != counts:
+            names = [m.COUNTER_NAMES[i] for i in range(6) if read[i] != counts[i]]
+            faults.append(f"{label}: session {session} counters {names} read {read}, expected {counts}")
+    return faults
+
+
+def hung_faults(env, name, error, following, ahead):
+    """Describe a next order that never finished: its frame beat by beat against the model."""
+    faults = [f"{name}: {error}"]
+    frame = following.frame
+    if ahead.frame is not None and not isinstance(ahead.frame, str):
+        ahead.checked = True
+        faults += env.check_order(ahead)
+    if following.t0 is None or frame is None or isinstance(frame, str):
+        return faults + [f"{name}: next order handshake in {following.t0}, no frame on the line"]
+    following.seq = env.sessions[following.session].next_seq
+    expected = env.expected_order(following)
+    expected.decide(True)
+    full = expected.frame()
+    words = [full[i:i + 4] for i in range(0, len(full), 4)]
+    seen = [frame.data[i:i + 4] for i in range(0, len(frame.data), 4)]
+    shifted = [k for k, word in enumerate(seen) if k < len(words) and word != words[k]]
+    first = shifted[0] if shifted else None
+    faults.append(f"{name}: next order handshake in {following.t0}, frame of {frame.beats} beats ending"
+                  f" {frame.status or 'open'}, expected {len(words)} beats; first wrong beat {first}"
+                  + (f" carries {seen[first].hex()} (model beat"
+                     f" {words.index(seen[first]) if seen[first] in words else None}), expected {words[first].hex()}"
+                     if first is not None else ""))
+    return faults + frame_faults(f"{name}: next order", frame, frame.first_valid[0])
+
+
+async def staged_point(env, plan, pause, readies, totals):
+    """Run one point: frame ahead, staged order and its event, next order.
+
+    Returns the faults and whether the next order hung, which ends the sweep.
+    """
+    name = plan.name
+    template, _ = AHEAD_MESSAGES[plan.ahead]
+    schedule = Schedule(env)
+    t0 = env.cycle + STAGED_LEAD
+    last_valid = t0 + 3 + plan.ahead - 1
+    end = last_valid + (PAUSE_CYCLES if plan.pause else 0)
+    event = end + plan.offset
+    pause.hold(last_valid - 1 if plan.pause else None, PAUSE_CYCLES)
+
+    # Queue the frame ahead, the staged order and the next order
+    if plan.kind == "abort":
+        staged_t0 = event - plan.lag
+        staged = OrderRequest(session=1, template=0, decision=ABORT, decision_cycle=plan.lag)
+    else:
+        staged_t0 = t0 + 3 if plan.lag is None else event - plan.lag
+        staged = OrderRequest(session=1, template=0, decision=COMMIT, decision_cycle=0)
+    if plan.kind == "credit":
+        staged_t0 = event - 2
+    ahead = OrderRequest(session=0, template=template, decision=COMMIT, decision_cycle=0)
+    following = OrderRequest(session=0, template=0, decision=COMMIT, decision_cycle=0)
+    schedule.at(t0 - 1, lambda c: env.strategy.queue(ahead))
+    schedule.at(staged_t0 - 1, lambda c: (env.strategy.queue(staged), env.strategy.queue(following)))
+
+    # Send the peer RST so that the reset's cycle is the event
+    sent = []
+    if plan.kind == "reset":
+        conn = connection(env, 1)
+        rst = peer_frame(env, conn, m.RST | m.ACK)
+        rst_beats = (max(len(rst), 60) + 3) // 4
+        schedule.at(event - 13 - rst_beats, lambda c: sent.append(inject(env, rst, "peer RST")))
+    try:
+        await env.wait_for(lambda: following.final is not None, 2000, f"{name}: the next order")
+        await env.drain(timeout=2000)
+    except AssertionError as error:
+        pause.hold(None, 0)
+        return hung_faults(env, name, error, following, ahead), True
+    pause.hold(None, 0)
+
+    # Check the plan
+    faults = []
+    missed = []
+    if ahead.t0 != t0 or staged.t0 != staged_t0:
+        missed.append(f"handshakes in {ahead.t0} and {staged.t0}, planned {t0} and {staged_t0}")
+    if getattr(ahead.frame, "end_cycle", None) != end:
+        missed.append(f"frame ahead ended in {getattr(ahead.frame, 'end_cycle', None)}, planned {end}")
+    if sent and sent[0].end_cycle + 13 != event:
+        missed.append(f"RST ended in {sent[0].end_cycle}, planned {event - 13}")
+    if missed:
+        return [f"{name}: plan missed: {'; '.join(missed)}"], False
+
+    # Check the frame ahead and the next order against the model
+    faults += env.check_order(ahead)
+    faults += frame_faults(f"{name}: frame ahead", ahead.frame, t0 + 3)
+    info = env.sessions[1]
+    staged.checked = True
+    ahead.checked = True
+    if plan.kind == "reset" and not staged.refused:
+        staged.seq = info.next_seq
+        staged.expected = env.expected_order(staged)
+        staged.expected.decide(True)
+        staged.expected.reset()
+    else:
+        faults += env.check_order(staged)
+    if staged.refused:
+        code = m.REFUSED_CREDIT if plan.kind == "credit" else m.REFUSED_STATE
+        staged_results = [(code, 1, info.next_seq, staged.length)]
+        staged_causes = [staged.t0 + 2]
+        behind = ahead.frame
+    else:
+        cause = staged.decided if plan.kind == "abort" else event
+        faults += cut_faults(env, f"{name}: staged order", staged, staged.expected, cause)
+        faults += frame_faults(f"{name}: staged order", staged.frame, max(staged.t0 + 3, end + 1))
+        staged_results = staged.expected.results()
+        final = max(staged.frame.end_cycle + 1, staged.decided)
+        staged_causes = [event, final] if plan.kind == "reset" else [final]
+        behind = staged.frame
+    following.checked = True
+    faults += env.check_order(following)
+    faults += frame_faults(f"{name}: next order", following.frame,
+                           max(following.t0 + 3, behind.end_cycle + 1))
+
+    # Check s_trig_ready from the staged handshake to the next one
+    due = first_ready([ahead, staged], staged.t0)
+    high = [c for c in range(staged.t0 + 1, due) if readies.seen.get(c) and c != staged.decided]
+    if high or following.t0 != due:
+        faults.append(f"{name}: s_trig_ready high in {high[:4]}, next handshake in {following.t0}, expected"
+                      f" ready first in {due}")
+
+    # Check every result and its cycle against the result queue
+    queue = m.ResultQueue()
+    items = [(ahead, ahead.expected.results(), [max(end + 1, ahead.decided)]),
+             (staged, staged_results, staged_causes),
+             (following, following.expected.results(),
+              [max(following.frame.end_cycle + 1, following.decided)])]
+    for age, (order, results, causes) in enumerate(items):
+        for position, (result, cause) in enumerate(zip(results, causes)):
+            queue.push(cause, age, result, forced=position < len(results) - 1)
+        order_counts(totals, order.session, results)
+    want = [(cycle, *result) for cycle, result in queue.issue()]
+    got = [(r.cycle, r.code, r.session, r.seq, r.length) for r in env.results if r.cycle >= t0]
+    if got != want:
+        faults.append(f"{name}: results (cycle, code, session, seq, length) {got}, expected {want}")
+
+    # Log the point
+    staged_frame = staged.frame.beats if staged.frame is not None else 0
+    env.log(f"{name}: X = {end}, staged handshake X{staged.t0 - end:+d}"
+            f" {[RESULT_NAMES[r[0]] for r in staged_results]} with {staged_frame} beats,"
+            f" next handshake X{following.t0 - end:+d}, first beat X{following.frame.first_valid[0] - end:+d}")
+    return faults, False
+
+
+async def staged_setup(dut, seed):
+    """Open sessions 0 and 1, write the templates and clear the order counters."""
+    env = await setup(dut, seed=seed, sessions=(0, 1), pacing=False)
+    rng = random.Random(seed)
+    await env.write_template(0, 0, message(rng, 40))
+    for template, length in AHEAD_MESSAGES.values():
+        await env.write_template(0, template, message(rng, length))
+    await env.write_template(1, 0, message(rng, 40))
+    for session in (0, 1):
+        await env.clear_counters(session, [4 * index for index in range(6)])
+    return env, LinePause(env), ReadyLog(env)
+
+
+async def staged_sweep(env, pause, readies, kind, offsets, lags, rng=None):
+    """Sweep the event over offsets and lags, for both frames ahead, with and without a MAC pause."""
+    faults = []
+    totals = {0: [0] * 6, 1: [0] * 6}
+    drops = [await env.read(m.REG_FIELD_DROPS), await env.read(m.REG_DECISION_DROPS)]
+    index = 0
+    for ahead in AHEAD_MESSAGES:
+        for paused in (False, True):
+            for offset in offsets:
+                for lag in lags:
+                    plan = StagedPlan(kind, ahead, paused, offset, lag)
+                    found, hung = await staged_point(env, plan, pause, readies, totals)
+                    faults += found
+                    index += 1
+                    if hung:
+                        env.log(f"{plan.name}: the next order did not finish, so the sweep ends here")
+                        return faults
+                    if kind != "reset":
+                        continue
+
+                    # Reopen session 1 on new ports after its reset
+                    state = await env.session_state(1)
+                    if state != m.CLOSED:
+                        faults.append(f"{plan.name}: session 1 in state {state} after the RST, expected CLOSED")
+                    await env.open_session(1, peer_options=PeerOptions(isn=rng.getrandbits(32)),
+                                           local_port=LOCAL_PORT_BASE + 100 + index,
+                                           remote_port=PEER_PORT_BASE + 100 + index)
+            label = f"{kind}, {ahead}-beat frame ahead{' paused' if paused else ''}"
+            faults += await counter_faults(env, totals, label)
+
+    # Check the strobe drop counts and SND.NXT
+    after = [await env.read(m.REG_FIELD_DROPS), await env.read(m.REG_DECISION_DROPS)]
+    if after != drops:
+        faults.append(f"FIELD_DROPS and DECISION_DROPS went from {drops} to {after}")
+    for session in (0, 1):
+        snd_nxt = (await env.session_registers(session))["snd_nxt"]
+        if snd_nxt != env.sessions[session].next_seq:
+            faults.append(f"session {session}: SND.NXT {snd_nxt:08x}, expected {env.sessions[session].next_seq:08x}")
+    env.log(f"{kind}: {index} points, {len(faults)} faults")
+    return faults
+
+
+@cocotb.test()
+async def staged_abort_then_order(dut):
+    """A staged order aborted in its cycle 1, 2 or 3 across the frame ahead's end, and an order at once behind it."""
+    env, pause, readies = await staged_setup(dut, SEED + 14)
+    faults = await staged_sweep(env, pause, readies, "abort", range(-8, 2), (1, 2, 3))
+    settle(env, faults, "staged_abort_then_order")
+
+
+@cocotb.test()
+async def staged_reset_then_order(dut):
+    """A peer RST resets a staged order's session across the frame ahead's end, and another session's order follows."""
+    env, pause, readies = await staged_setup(dut, SEED + 15)
+    rng = random.Random(SEED + 15)
+    faults = await staged_sweep(env, pause, readies, "reset", range(-8, 2), (1, 2, 3, None), rng)
+    settle(env, faults, "staged_reset_then_order")
+
+
+@cocotb.test()
+async def staged_credit_refusal_then_order(dut):
+    """A staged order refused for credit in each of the frame ahead's last cycles, and an order at once behind it."""
+    env, pause, readies = await staged_setup(dut, SEED + 16)
+    env.peer.set_window(connection(env, 1), 0, cycle=env.cycle)
+    await env.drain()
+    credit = (await env.session_registers(1))["credit"]
+    env.log(f"session 1 credit {credit} after the zero window")
+    faults = [] if credit == 0 else [f"session 1 credit {credit} after a zero window, expected 0"]
+    faults += await staged_sweep(env, pause, readies, "credit", range(-7, 2), (2,))
+    env.finish("staged_credit_refusal_then_order", extra=faults, allowed=WINDOW_WARNINGS)
