@@ -109,7 +109,18 @@ Top level
        after it, with ``tready`` always high and with a 3-cycle MAC pause
        around that last beat. Every frame is compared beat by beat with the
        model, and so are its first-beat cycle, the cycle of every result
-       and the order counters)
+       and the order counters),
+       ``staged_order_in_refused_cycle_three`` (a 15-beat order, a trigger
+       refused for credit in its cycle 12 and a 24-beat order in cycle 3 of
+       the refusal, whose beats follow the first frame at once and match
+       the model from the destination MAC on),
+       ``staged_order_behind_refusal_sweep`` (the same with the refused
+       trigger in every cycle of a 15, 24 or 44-beat frame ahead),
+       ``staged_order_behind_refusal_with_pauses`` (the same with the MAC
+       not ready for 1 or 3 cycles around the end of a 15-beat frame),
+       ``staged_order_behind_refusal_after_abort`` (the frame ahead cut
+       late by a strategy abort, with and without backpressure, or by a
+       session reset from a peer RST)
    * - Connection states and commands
      - ``test_active_close`` (TIME_WAIT timed against
        ``TIME_WAIT_TIME``), ``test_passive_close``,

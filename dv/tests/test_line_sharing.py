@@ -9,12 +9,13 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from tb import mac  # noqa: E402
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
-from tb.env import ABORT, COMMIT, RESULT_NAMES, Field, TopEnv  # noqa: E402
+from tb.env import ABORT, COMMIT, RESULT_NAMES, RX_GAP_MIN, Field, TopEnv, beats_of  # noqa: E402
 from tb.pcap import LOSS_WARNINGS, WINDOW_WARNINGS  # noqa: E402
 from tb.peer import DROP, PeerOptions  # noqa: E402
-from tb.stimulus import connection  # noqa: E402
+from tb.stimulus import Schedule, connection  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "53"))
 WATCHDOG_MS = 40
@@ -77,6 +78,17 @@ class Stall:
         return ready
 
 
+async def close_window(env, session):
+    """Make the peer advertise a zero window, so the session's triggers are refused for credit."""
+    env.peer.set_window(connection(env, session), 0, cycle=env.cycle)
+    await env.drain()
+    registers = await env.session_registers(session)
+    env.log(f"session {session} credit {registers['credit']} after the zero window")
+    if registers["credit"] != 0:
+        return [f"session {session} credit {registers['credit']} after a zero window, expected 0"]
+    return []
+
+
 def beat_faults(name, frame, first):
     """Beat k of an unstalled frame is valid in cycle first + k."""
     if frame is None or isinstance(frame, str):
@@ -105,13 +117,7 @@ async def first_beat_after_refused_trigger(dut):
     await env.write_template(0, 0, message(rng, 40))
     await env.write_template(1, 0, message(rng, 40))
 
-    # Close session 1's window
-    env.peer.set_window(connection(env, 1), 0, cycle=env.cycle)
-    await env.drain()
-    registers = await env.session_registers(1)
-    env.log(f"session 1 credit {registers['credit']} after the zero window")
-    if registers["credit"] != 0:
-        faults.append(f"session 1 credit {registers['credit']} after a zero window, expected 0")
+    faults += await close_window(env, 1)
 
     for decided in (0, 1, 2):
         for offset in range(decided + 1, 4):
@@ -380,3 +386,336 @@ async def go_back_under_decided_retries(dut):
     faults += start_faults(env, accepted(), m.BG_CAP_RESET)
     faults += env.check_stream(0, sm.max_payload(1460, m.BG_CAP_RESET))
     env.finish("go_back_under_decided_retries", extra=faults, allowed=ALLOWED)
+
+
+# Frames ahead of a staged order behind a refusal, by template of session 0
+AHEAD_MESSAGES = {1: 6, 0: 40, 2: 120}
+BEHIND_TEMPLATE = 0
+
+# Cycles from the last beat of an accepted RST to the session reset, and from the peer sending it
+RESET_DELAY = 13
+RST_TO_RESET = RX_GAP_MIN + mac.MIN_FRAME_BYTES // 4 + RESET_DELAY
+
+
+def pause_ready(t0, pause):
+    """MAC ready of an order's cycles with tready low for pause = (start, length) cycles from its cycle start."""
+    if pause is None:
+        return lambda cycle: True
+    start, length = pause
+    return lambda cycle: not t0 + start <= cycle < t0 + start + length
+
+
+def line_schedule(first, beats, ready):
+    """Valid and transfer cycles of a frame whose first beat is valid in cycle first, each later beat
+    valid in the cycle after the beat before it is transferred."""
+    valid, taken = [], []
+    cycle = first
+    for _ in range(beats):
+        valid.append(cycle)
+        while not ready(cycle):
+            cycle += 1
+        taken.append(cycle)
+        cycle += 1
+    return valid, taken
+
+
+def cut_beats(valid, abort):
+    """Beats of a frame aborted in cycle abort: the next beat loaded, valid after that cycle, is its last."""
+    return next((j + 1 for j, cycle in enumerate(valid) if cycle > abort), len(valid))
+
+
+def words(data):
+    return [bytes(data[i:i + 4]) for i in range(0, len(data), 4)]
+
+
+def frame_faults(name, frame, model, beats, cut=False):
+    """Compare a frame with the model's bytes beat by beat, the kept lanes of a cut beat included, and
+    check that tvalid stays high from its first beat to its last."""
+    if frame is None or isinstance(frame, str):
+        return [f"{name}: no frame on the line"]
+    faults = []
+    status = mac.ABORTED if cut else mac.OK
+    if frame.status != status or frame.beats != beats:
+        faults.append(f"{name}: frame ended {frame.status} after {frame.beats} beats, expected {beats} beats"
+                      f" ending {status}")
+    head = min(6, len(frame.data))
+    if head < 4 or frame.data[:head] != model[:head]:
+        faults.append(f"{name}: frame starts with {frame.data[:6].hex()}, not the destination MAC {model[:6].hex()}")
+    got, want = words(frame.data), words(model)
+    wrong = [k for k in range(min(len(got), len(want))) if got[k] != want[k][:len(got[k])]]
+    if wrong:
+        k = wrong[0]
+        same = [j for j, word in enumerate(want) if word[:len(got[k])] == got[k]]
+        faults.append(f"{name}: beat {k} carries {got[k].hex()}, model {want[k].hex()}"
+                      f"{f' (model beat {same[0]})' if same else ''}, {len(wrong)} of {len(got)} beats differ")
+    gaps = [k for k in range(1, min(len(frame.first_valid), frame.beats + 1))
+            if frame.first_valid[k] != frame.beat_cycles[k - 1] + 1]
+    if gaps:
+        faults.append(f"{name}: tvalid low before beats {gaps[:4]}")
+    return faults
+
+
+def timing_faults(name, frame, valid, taken, t0):
+    """Check the cycles in which each beat was valid and transferred, counted from t0 in the messages."""
+    if frame is None or isinstance(frame, str):
+        return []
+    faults = []
+    seen = frame.first_valid[:len(valid)]
+    late = [k for k, cycle in enumerate(seen) if cycle != valid[k]]
+    if late:
+        k = late[0]
+        faults.append(f"{name}: beat {k} valid in cycle {seen[k] - t0}, expected {valid[k] - t0}")
+    moved = [k for k, cycle in enumerate(frame.beat_cycles[:len(taken)]) if cycle != taken[k]]
+    if moved and not late:
+        k = moved[0]
+        faults.append(f"{name}: beat {k} transferred in cycle {frame.beat_cycles[k] - t0}, expected {taken[k] - t0}")
+    return faults
+
+
+def reset_faults(env, name, order, reset):
+    """Check an order committed in cycle 0 and force-aborted by a session reset in cycle reset against
+    the model; returns the faults and the model's frame."""
+    order.checked = True
+    info = env.sessions[order.session]
+    order.seq = info.next_seq
+    expected = env.expected_order(order)
+    expected.decide(True)
+    expected.reset()
+    faults = []
+    got = [(r.code, r.session, r.seq, r.length) for r in order.results]
+    if got != expected.results():
+        faults.append(f"{name}: A gave {codes(order)} {got}, expected {expected.results()}")
+    forced = order.forced
+    if forced is not None and forced.cycle != reset + 1:
+        faults.append(f"{name}: FORCED_RESET in cycle {forced.cycle - order.t0}, reset in {reset - order.t0}")
+    return faults, expected.frame()
+
+
+async def behind_refusal(env, stall, name, ahead, refused_at, abort=None, pause=None, reset=None):
+    """Run an order A of session 0 on template ahead, a trigger R of session 1 in cycle refused_at of A,
+    which is refused for credit, and an order B in cycle 3 of R, staged behind A.
+
+    A, R and B are committed in their handshake cycles, except that an A with abort is aborted in that
+    cycle. With reset, the peer resets session 0 so that the reset falls in that cycle of A, B is an
+    order of session 2, and session 0 is opened again afterwards. pause holds tready low for (start,
+    length) cycles from a cycle of A. Returns the faults and False when the engine stopped answering,
+    after which no further case can run.
+    """
+    await env.cycles(20)
+    decided = 0 if abort is None else abort
+    lead = 0 if reset is None else max(0, RST_TO_RESET - reset)
+    orders = []
+
+    def queue(cycle):
+        orders.append(env.order(0, ahead, decision=COMMIT if abort is None else ABORT, decision_cycle=decided,
+                                delay=lead))
+        orders.append(env.order(1, 0, decision=COMMIT, decision_cycle=0, delay=refused_at - decided - 1))
+        orders.append(env.order(0 if reset is None else 2, BEHIND_TEMPLATE, decision=COMMIT, decision_cycle=0,
+                                delay=2))
+        if pause is not None:
+            stall.hold(orders[0], *pause)
+        if reset is not None:
+            env.peer.send_rst(connection(env, 0), cycle=cycle + 1 + lead + reset - RST_TO_RESET)
+
+    # Queue the orders and the RST in one cycle of the loop. An early reset needs the RST to leave
+    # before the handshake of A, so its cycle cannot wait for that handshake.
+    launch = env.cycle + 2
+    Schedule(env).at(launch, queue)
+    await env.wait_for(lambda: orders, 100, "the orders to be queued")
+    front, refused, behind = orders
+    faults = []
+    alive = True
+    try:
+        for order in (front, refused, behind):
+            await env.wait_order(order, timeout=4000)
+        await env.drain(timeout=10000)
+    except AssertionError as error:
+        faults.append(f"{name}: {error}")
+        alive = False
+    finally:
+        stall.hold(None, 0, 0)
+    if None in (front.t0, refused.t0, behind.t0):
+        return faults + [f"{name}: handshakes in cycles {[front.t0, refused.t0, behind.t0]}"], False
+    t0 = front.t0
+
+    # Check every order against the model
+    if reset is None:
+        faults += env.check_orders([front, refused, behind])
+        model = front.expected.frame() if front.expected is not None else None
+    else:
+        found, model = reset_faults(env, name, front, t0 + reset)
+        faults += found + env.check_orders([refused, behind])
+        rst = [f for f in env.rx.sent if f.start_cycle > launch and m.parse_frame(f.data).flags & m.RST]
+        if not rst or rst[0].end_cycle + RESET_DELAY != t0 + reset:
+            faults.append(f"{name}: RST ended in cycle {rst[0].end_cycle - t0 if rst else None}, planned"
+                          f" {reset - RESET_DELAY}")
+
+    # Check the handshakes came in the planned cycles
+    if t0 != launch + 1 + lead:
+        faults.append(f"{name}: A taken {t0 - launch - 1} cycles after it was queued, planned {lead}")
+    if refused.t0 - t0 != refused_at:
+        faults.append(f"{name}: R taken in cycle {refused.t0 - t0} of A, presented in cycle {refused_at}")
+    if behind.t0 - refused.t0 != 3:
+        faults.append(f"{name}: s_trig_ready low in cycle 3 of R, B retried and taken in its cycle"
+                      f" {behind.t0 - refused.t0}")
+
+    # Check the refusal
+    if [r.code for r in refused.results] != [m.REFUSED_CREDIT]:
+        faults.append(f"{name}: R gave {codes(refused)}, expected REFUSED_CREDIT")
+
+    # Check A against its line schedule
+    ready = pause_ready(t0, pause)
+    valid, taken = line_schedule(t0 + 3, front.frame_beats, ready)
+    cut = abort if reset is None else reset
+    count = front.frame_beats if cut is None else cut_beats(valid, t0 + cut)
+    if reset is None:
+        want = m.COMMITTED if abort is None else m.ABORTED
+        if [r.code for r in front.results] != [want]:
+            faults.append(f"{name}: A gave {codes(front)}, expected {RESULT_NAMES[want]}")
+    if model is not None:
+        faults += frame_faults(f"{name}: A", front.frame, model, count, cut=cut is not None)
+    faults += timing_faults(f"{name}: A", front.frame, valid[:count], taken[:count], t0)
+
+    # Check B follows A's last beat at once, or starts in its cycle 3
+    start = max(behind.t0 + 3, taken[count - 1] + 1)
+    ahead_of_behind = [f for f in env.background if taken[count - 1] < f.start_cycle < start + 1]
+    if ahead_of_behind and behind.frame in env.mac.frames:
+        allowed, _ = env.first_beat_bound(m.BG_CAP_RESET)(behind.frame, behind.t0)
+        env.log(f"{name}: background frame of {ahead_of_behind[0].beats} beats from cycle"
+                f" {ahead_of_behind[0].start_cycle - t0} ahead of B, B allowed from cycle {allowed - t0}")
+        start = ahead_of_behind[-1].end_cycle + 1
+        if start > allowed:
+            faults.append(f"{name}: B waits behind a background frame until cycle {start - t0}, allowed"
+                          f" {allowed - t0}")
+    if behind.expected is None:
+        faults.append(f"{name}: B gave {codes(behind)}, expected COMMITTED")
+    else:
+        faults += frame_faults(f"{name}: B", behind.frame, behind.expected.frame(), behind.frame_beats)
+        b_valid, b_taken = line_schedule(start, behind.frame_beats, ready)
+        faults += timing_faults(f"{name}: B", behind.frame, b_valid, b_taken, t0)
+    seen = first_valid(behind)
+    env.log(f"{name}: A {count} of {front.frame_beats} beats {codes(front)} to cycle {taken[count - 1] - t0},"
+            f" R in cycle {refused.t0 - t0} {codes(refused)}, B in cycle {behind.t0 - t0} {codes(behind)}"
+            f" first beat in cycle {None if seen is None else seen - t0} (expected {start - t0}),"
+            f" {getattr(behind.frame, 'beats', None)} beats {getattr(behind.frame, 'status', None)}"
+            f"{'' if not faults else f', {len(faults)} faults'}")
+
+    # Check the peer got every committed byte, then open session 0 again after its reset
+    if reset is not None and alive:
+        faults += env.check_peer([0])
+        await env.open_session(0)
+    return faults, alive
+
+
+async def refusal_setup(dut, seed, sessions=(0, 1)):
+    """Open the sessions, write the templates and close session 1's window."""
+    env = await setup(dut, seed, sessions=sessions)
+    rng = random.Random(seed)
+    for template, length in AHEAD_MESSAGES.items():
+        await env.write_template(0, template, message(rng, length))
+    for session in sessions[1:]:
+        await env.write_template(session, BEHIND_TEMPLATE, message(rng, 40))
+    faults = await close_window(env, 1)
+    env.log("each case checks: R refused for credit, A and B byte for byte against the model with tvalid"
+            " high from first to last beat, and B's first beat in the cycle after A's last or in its own"
+            " cycle 3, whichever is later")
+    return env, Stall(env), faults
+
+
+async def run_cases(env, stall, cases):
+    """Run (name, ahead, refused_at, options) cases in turn until one finds the engine not answering."""
+    faults = []
+    run = 0
+    for name, ahead, refused_at, options in cases:
+        found, alive = await behind_refusal(env, stall, name, ahead, refused_at, **options)
+        faults += found
+        run += 1
+        if not alive:
+            break
+    env.log(f"{run} of {len(cases)} cases run, {len(faults)} faults")
+    return faults
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def staged_order_in_refused_cycle_three(dut):
+    """An order triggered in cycle 3 of a trigger refused for credit while a frame streams follows it whole.
+
+    Session 1 has a zero peer window. A (session 0, 6 bytes, 15 beats) is triggered in cycle 0 and R
+    (session 1, 40 bytes) in cycle 12, both committed at once, and R is refused in its cycle 2. B
+    (session 0, 40 bytes, 24 beats) is triggered and committed in cycle 15, cycle 3 of R. A's beats are
+    valid in cycles 3 to 17, and B's 24 beats follow in cycles 18 to 41, starting with the destination
+    MAC.
+    """
+    env, stall, faults = await refusal_setup(dut, SEED + 4)
+    faults += await run_cases(env, stall, [("A in cycle 0, R in cycle 12, B in cycle 15", 1, 12, {})])
+    env.finish("staged_order_in_refused_cycle_three", extra=faults, allowed=ALLOWED)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def staged_order_behind_refusal_sweep(dut):
+    """A refusal in any cycle of the frame ahead leaves the staged order whole.
+
+    The frame ahead is 15, 24 or 44 beats. R is triggered in every cycle from cycle 3 of that frame,
+    the first in which the ready allows it, to 3 cycles after its last beat, so its cycles 2 and 3 meet
+    every read of the frame ahead. B is triggered in cycle 3 of R.
+    """
+    env, stall, faults = await refusal_setup(dut, SEED + 5)
+    cases = []
+    for ahead, length in AHEAD_MESSAGES.items():
+        beats = beats_of(length)
+        for refused_at in range(3, beats + 6):
+            cases.append((f"{beats}-beat A, R in cycle {refused_at}", ahead, refused_at, {}))
+    faults += await run_cases(env, stall, cases)
+    env.finish("staged_order_behind_refusal_sweep", extra=faults, allowed=ALLOWED)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def staged_order_behind_refusal_with_pauses(dut):
+    """A refusal in any cycle of a frame paused by the MAC leaves the staged order whole.
+
+    The MAC holds tready low for 1 or 3 cycles from cycle 12 to 19 of a 15-beat A, which covers the
+    last reads of its header, its last beats and B's first. R is triggered in every cycle from cycle 3
+    to 2 cycles after A's last transfer, and B in cycle 3 of R.
+    """
+    env, stall, faults = await refusal_setup(dut, SEED + 6)
+    beats = beats_of(AHEAD_MESSAGES[1])
+    cases = []
+    for start in range(12, 20):
+        for length in (1, 3):
+            pause = (start, length)
+            _, taken = line_schedule(3, beats, pause_ready(0, pause))
+            for refused_at in range(3, taken[-1] + 3):
+                cases.append((f"tready low in cycles {start} to {start + length - 1}, R in cycle {refused_at}", 1,
+                              refused_at, {"pause": pause}))
+    faults += await run_cases(env, stall, cases)
+    env.finish("staged_order_behind_refusal_with_pauses", extra=faults, allowed=ALLOWED)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def staged_order_behind_refusal_after_abort(dut):
+    """A refusal next to a frame cut late by an abort leaves the staged order whole.
+
+    First A (24 beats) is aborted by the strategy in cycle 20 to 25, its last-beat load cycle. The MAC
+    is ready throughout, or holds tready low for 3 or 6 cycles from 2 cycles before the abort, which
+    keeps the cut frame on the line. R can only follow the decision, so it is triggered 1 to 5 cycles
+    after the abort. Then A is committed in cycle 0 and cut by a session reset from a peer RST, in cycle
+    12 to 16 of a 15-beat A (its last-beat load cycle) or in cycle 44 of a 44-beat A. R can then
+    be triggered in every cycle from 3 to 4 cycles after the reset, and B is an order of session 2.
+    Either way B is triggered in cycle 3 of R and follows the cut beat.
+    """
+    env, stall, faults = await refusal_setup(dut, SEED + 7, sessions=(0, 1, 2))
+    cases = []
+    for abort in range(20, 26):
+        for length in (0, 3, 6):
+            pause = (abort - 2, length) if length else None
+            for delay in range(5):
+                cases.append((f"abort in cycle {abort}, tready low for {length} cycles from {abort - 2},"
+                              f" R in cycle {abort + 1 + delay}", 0, abort + 1 + delay,
+                              {"abort": abort, "pause": pause}))
+    for ahead, resets in ((1, range(12, 17)), (2, (44,))):
+        for reset in resets:
+            for refused_at in range(3, reset + 5):
+                cases.append((f"{beats_of(AHEAD_MESSAGES[ahead])}-beat A reset in cycle {reset}, R in cycle"
+                              f" {refused_at}", ahead, refused_at, {"reset": reset}))
+    faults += await run_cases(env, stall, cases)
+    env.finish("staged_order_behind_refusal_after_abort", extra=faults, allowed=ALLOWED)
