@@ -120,7 +120,14 @@ Top level
        not ready for 1 or 3 cycles around the end of a 15-beat frame),
        ``staged_order_behind_refusal_after_abort`` (the frame ahead cut
        late by a strategy abort, with and without backpressure, or by a
-       session reset from a peer RST)
+       session reset from a peer RST),
+       ``refused_retries_among_orders`` (two seeds of
+       3,000 triggers with tready always high, in which bursts of retries at
+       the port rate on sessions with a zero peer window are each refused
+       for credit among random orders of 6 to 120 bytes, and at least one
+       trigger in 30 is an order staged in cycle 3 of a refused trigger),
+       ``refused_retries_among_orders_paused`` (the same with random MAC
+       pauses)
    * - Connection states and commands
      - ``test_active_close`` (TIME_WAIT timed against
        ``TIME_WAIT_TIME``), ``test_passive_close``,
