@@ -136,7 +136,19 @@ Top level
        ``test_rst_in_every_state``,
        ``test_abort_in_every_state``, ``test_command_results`` (results 0
        to 5), ``test_keepalive_give_up``, ``test_retransmission_give_up``,
-       ``test_reopen_meets_old_connection``
+       ``test_reopen_meets_old_connection``,
+       ``test_reopen_during_received_segment`` (an in-order segment of
+       the old connection with 1,400 payload bytes starts 20 cycles before
+       a host abort, and session 0 is opened to another remote port before
+       its last beat. It must be dropped as ``DROP_NO_SESSION`` with no
+       frame but the SYN. This test is a known issue on both builds,
+       because the segment is counted as ``DROP_STATE`` and draws an RST to
+       the new port), ``test_reopen_around_received_segment`` (the same
+       segment sent after the open, and one with 200 payload bytes that
+       ends between the abort and the open, are dropped as
+       ``DROP_NO_SESSION`` with no frame, and each new connection carries
+       an order. The session's ``SEGMENTS_DROPPED`` after the short
+       segment is logged and not checked)
    * - Close into a closed window
      - ``test_close_into_zero_window`` (the FIN waits for a credit of 1
        past the retry limit and only probes leave)

@@ -8,7 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ctrl_bench import CYCLES_PER_US, STATE_NAMES, CtrlBench, message  # noqa: E402
-from rx_bench import BenchError, m  # noqa: E402
+from rx_bench import BenchError, Peer, m  # noqa: E402
 
 ISN = 0x00010000
 PEER_ISN = 0x00700000
@@ -532,3 +532,138 @@ async def test_reopen_meets_old_connection(dut):
     await bench.check_status((0,), "after the reopen")
     await bench.check_counters(0, "after the reopen")
     bench.finish("reopen_old_connection")
+
+
+# Cycles from the old segment's first beat to the abort write
+REOPEN_LEAD = 20
+NEW_ISN = 0x40000000
+NEW_PEER_ISN = 0x00900000
+
+
+def describe_frame(frame):
+    seg = m.parse_frame(frame.data)
+    return (f"cycle {frame.end_cycle}: to port {seg.dport} flags 0x{seg.flags:02x} seq 0x{seg.seq:08x}"
+            f" ack 0x{seg.ack:08x} len {len(seg.payload)}")
+
+
+async def reopen_around_segment(bench, payload_length, race, isn):
+    """Abort session 0 and open it to the old remote port + 100, with an in-order segment of the old
+    connection started REOPEN_LEAD cycles before the abort (race) or sent once the open is done.
+
+    Returns the new peer and the faults in what the segment caused, checked against the model.
+    """
+    old = bench.peers[0]
+    new = Peer(0, old.remote_mac, old.remote_ip, old.remote_port + 100, old.local_port, window=8000)
+    frame = bench.peer_frame(0, m.ACK | m.PSH, payload=message(payload_length, 9))
+
+    # Write the new connection's open registers ahead
+    for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, new.remote_mac & m.MASK32),
+                        (m.REG_OPEN_REMOTE_MAC_HI, new.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, new.remote_ip),
+                        (m.REG_OPEN_PORTS, (new.remote_port << 16) | new.local_port), (m.REG_OPEN_MSS, 1460),
+                        (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0), (m.REG_OPEN_ISN, isn)):
+        await bench.write_checked(addr, value)
+
+    # Abort and reopen, with the old segment already on the line in the race
+    sent = None
+    if race:
+        sent = bench.rx.send(frame, gap=0)
+        await bench.cycles(REOPEN_LEAD)
+    _, rst = await bench.command_checked(m.CMD_ABORT, 0, expect=m.CMD_DONE)
+    aborted = bench.cycle
+    bench.peers[0] = new
+    await bench.command_checked(m.CMD_OPEN, 0, expect=m.CMD_DONE)
+    opened = bench.cycle
+    await bench.wait_until(lambda: len(bench.tx.passed()) >= bench.frame_cursor + 2, 2000, "the RST and the SYN")
+    frames = bench.new_frames()
+    bench.compare_frames(frames, [rst, bench.model.syn_frame(0)])
+    if not race:
+        sent = bench.rx.send(frame, gap=0)
+    await bench.settle()
+    bench.log.info("%d-byte segment of port %d: beats in cycles %d to %d, abort done in cycle %d, open done in"
+                   " cycle %d, RST and SYN ended in cycles %d and %d", len(frame), old.remote_port,
+                   sent.start_cycle, sent.end_cycle, aborted, opened, frames[0].end_cycle, frames[1].end_cycle)
+
+    # Take the segment in the model at its last beat
+    outcome = bench.model.receive(frame)
+    if outcome.drop != m.DROP_NO_SESSION:
+        raise BenchError(f"the model drops the old connection's segment with reason {outcome.drop}, not"
+                         f" DROP_NO_SESSION")
+    faults = []
+    for reason in m.DROP_REASONS:
+        value = (await bench.read(m.REG_DROP_COUNT + 4 * (reason - 1)))[1]
+        if value != bench.model.drop_counts[reason]:
+            faults.append(f"DROP_COUNT reason {reason} reads {value}, expected {bench.model.drop_counts[reason]}")
+    extra = bench.new_frames()
+    if extra:
+        faults.append(f"frames after the SYN {[describe_frame(f) for f in extra]}, expected none")
+    packets = bench.new_host_packets()
+    if packets:
+        faults.append(f"host packets {[(p.dest, len(p.data)) for p in packets]}, expected none")
+    bench.log.info("cycle %d: old segment checked, %d faults", bench.cycle, len(faults))
+    return new, sent, opened, faults
+
+
+async def establish_reopened(bench, new, isn, peer_isn):
+    """Answer the new connection's SYN, run an order on it and check its registers and counters."""
+    await bench.peer_send(0, m.SYN | m.ACK, seq=peer_isn, ack=m.seq_add(isn, 1), window=8000,
+                          options=m.options_syn(1460, None), note="SYN-ACK of the new connection")
+    new.seq = m.seq_add(peer_isn, 1)
+    await bench.expect_state(0, m.ESTABLISHED, "new connection")
+    await bench.run_order(0, 0)
+    await bench.peer_send(0, m.ACK, note="ACK of the order")
+    await bench.check_session(0)
+    await bench.check_counters(0, "new connection")
+    await bench.check_drop_counts("new connection")
+
+
+@cocotb.test()
+async def test_reopen_during_received_segment(dut):
+    """An old connection's segment of 1,400 payload bytes, started before an abort and a reopen on a new
+    remote port, ends after the open is done and is dropped for no session with no frame to the new port."""
+    bench = await started(dut, 78)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 8))
+    new, sent, opened, faults = await reopen_around_segment(bench, 1400, True, NEW_ISN)
+    if sent.end_cycle <= opened:
+        raise BenchError(f"the old segment ended in cycle {sent.end_cycle}, before the open was done in cycle"
+                         f" {opened}, so the race was not reached")
+    if faults:
+        raise BenchError("old segment looked up before the abort and decided after the reopen: "
+                         + "; ".join(faults))
+    await establish_reopened(bench, new, NEW_ISN, NEW_PEER_ISN)
+    await bench.check_status((0,), "after the reopen")
+    bench.finish("reopen_during_received_segment")
+
+
+@cocotb.test()
+async def test_reopen_around_received_segment(dut):
+    """An old connection's segment sent after the reopen, or one of 200 payload bytes ending between the
+    abort and the open, is dropped for no session with no frame to the new port."""
+    bench = await started(dut, 79)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 8))
+    faults = []
+
+    # Send the old segment after the open
+    new, _, _, found = await reopen_around_segment(bench, 1400, False, NEW_ISN)
+    faults += [f"segment after the open: {text}" for text in found]
+    await establish_reopened(bench, new, NEW_ISN, NEW_PEER_ISN)
+
+    # Race a short segment of the connection just opened
+    isn = m.seq_add(NEW_ISN, 0x10000000)
+    new, sent, opened, found = await reopen_around_segment(bench, 200, True, isn)
+    if sent.end_cycle >= opened:
+        faults.append(f"the 254-byte frame ended in cycle {sent.end_cycle}, not before the open in cycle {opened}")
+    faults += [f"254-byte frame in the race: {text}" for text in found]
+
+    # Log and clear SEGMENTS_DROPPED unchecked. The short segment was looked up before the abort and
+    # dropped in CLOSED, and the receive checks leave open whether it counts for the session.
+    dropped = m.COUNTER_BASE + 4 * m.SEGMENTS_DROPPED
+    bench.log.info("cycle %d: SEGMENTS_DROPPED of session 0 reads %d after the short race", bench.cycle,
+                   (await bench.read(dropped))[1])
+    await bench.write_checked(dropped, 0)
+    await establish_reopened(bench, new, isn, m.seq_add(NEW_PEER_ISN, 0x10000))
+    if faults:
+        raise BenchError(f"{len(faults)} faults: {faults}")
+    await bench.check_status((0,), "after the reopens")
+    bench.finish("reopen_around_received_segment")
