@@ -148,7 +148,10 @@ Top level
        ends between the abort and the open, are dropped as
        ``DROP_NO_SESSION`` with no frame, and each new connection carries
        an order. The session's ``SEGMENTS_DROPPED`` after the short
-       segment is logged and not checked)
+       segment is logged and not checked, because the interface
+       specification does not say whether a segment whose session is
+       aborted between its lookup and its last beat counts against that
+       session)
    * - Close into a closed window
      - ``test_close_into_zero_window`` (the FIN waits for a credit of 1
        past the retry limit and only probes leave)
