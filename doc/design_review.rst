@@ -1,7 +1,7 @@
 Design review
 =============
 
-The engine's architecture was reviewed six times against the
+The engine's architecture was reviewed seven times against the
 requirements, first before design work started. The risk gate's plan was
 reviewed before its design started, and its specification once more
 before integration (see Risk gate). Each row is a concrete case that breaks the
@@ -822,6 +822,68 @@ and S8 while S2 was fixed.
        readers.
      - ``make synth`` joined, ``make pnr`` of the launch, session table,
        receive parser, arbiter and timer wheel
+
+Seventh review
+--------------
+
+The seventh review ran the engine at its ports with triggers retried
+into a closed window while other sessions' orders streamed, and then read
+the launch and the other units for values read ahead and counted as used
+for a slot, session or entry that is freed in the same cycle. E1 was found
+by the run, E2 and E3 by the reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - E1
+     - An order of session 0 with a 15-beat frame is triggered in cycle
+       0, a trigger of a session without credit in cycle 12 is refused in
+       its cycle 2, and an order triggered in its cycle 3 is staged in the
+       refused order's slot. The launch reader read that slot's first
+       header word ahead in cycle 14 and moved to the slot in cycle 15
+       with the word counted as read, although the refusal dropped it. The
+       staged order's frame left shifted by one word and one word short,
+       with tvalid falling inside it.
+     - serious
+     - A word read ahead counts as read only while its slot is valid, not
+       loaded, and not refused or cut in the same cycle, which is the test
+       that decides whether the word is kept.
+     - ``staged_order_in_refused_cycle_three``,
+       ``staged_order_behind_refusal_sweep``,
+       ``staged_order_behind_refusal_with_pauses``,
+       ``staged_order_behind_refusal_after_abort``,
+       ``staged_credit_refusal_then_order``,
+       ``staged_reset_then_order``, ``refused_retries_among_orders``,
+       ``refused_retries_among_orders_paused``;
+       ``test_lookahead_meets_refusal``,
+       ``test_lookahead_refusal_sweep``, ``test_lookahead_refusal_cut``
+       (launch unit); ``word_in_order`` and ``no_gap`` in the launch proof
+   * - E2
+     - The launch proof checked the slot state and SND.NXT but neither the
+       order of the words in a frame nor tvalid inside it, so E1 passed
+       it.
+     - minor
+     - The proof's template memories return words tagged with their
+       address, and it proves that every beat carries the word of its own
+       index and that tvalid stays high inside a frame.
+     - ``make formal`` (``coa_launch``), which fails by induction without
+       the fix of E1
+   * - E3
+     - A received segment of 1,400 payload bytes is looked up on session 0
+       at its beat 11, the host aborts session 0 and opens it to another
+       remote port before its last beat, and the segment is then decided
+       as the old connection's. It is counted as ``DROP_STATE`` instead
+       of ``DROP_NO_SESSION`` and draws an RST to the new remote port.
+     - minor
+     - Not fixed in this version (README, known issues).
+     - ``test_reopen_during_received_segment`` (known issue),
+       ``test_reopen_around_received_segment``
 
 Risk gate
 ---------
