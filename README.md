@@ -268,11 +268,11 @@ changed, and the changed tests were run again.
 | Counter read under the heaviest load | answered, no increment lost (interface specification, 63 cycles) | every RTO due in one microsecond, refusals at the trigger rate, a peer segment every 16 cycles and go-backs: worst read 11 cycles over 1,857 reads (large) and 1,617 (small), every read equal to its events (`test_counter_read_under_load`) | `make test` |
 | Background frames under refused retries | retransmissions, ACKs and probes fill idle time | triggers retried at the port rate into a full ring: the go-back leaves and the session recovers, and an accepted order waits at most 8 cycles behind a background frame against a bound of 34 (`refused_retries_during_go_back`, both builds) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
-| Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +78.9 ps in the launch alone, at its share of the trigger's cycle, and +532.5 ps with the units joined (table below) | `make synth` |
-| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC; worst setup +48 ps in the launch at WC, worst hold +5.5 ps in the receive parser at BC (table below) | `make pnr`, `make pnr-signoff` |
-| Netlist started from X | every control output known after reset, one top-level test passes | small build, 116,326 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 76 s and 131 s of simulation after synthesis | `make gate` |
+| Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +46.7 ps in the launch alone, at its header read address, which has 0.4 of the period, and +532.5 ps with the units joined (table below) | `make synth` |
+| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC; worst setup +38.6 ps in the launch at WC, worst hold +5.5 ps in the receive parser at BC (table below) | `make pnr`, `make pnr-signoff` |
+| Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,945 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 91 s and 182 s of simulation after synthesis on a loaded machine | `make gate` |
 | Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 817/820 (99.6%), branches 1,384/1,390 (99.6%); small: lines 818/820 (99.8%), branches 1,384/1,390 (99.6%); 75 of 75 cover points in each build; no exclusion (CI run of commit c25c5a2) | `make test`, `make coverage` |
-| Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
+| Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules and the word order of its frames, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` on commit 0db886b) | `make mutants` |
 | Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`), the gate system test's large-build `loss_reorder_duplicate` and both `rto_one_second` runs passed, 6 items in 8 min 13 s on an otherwise idle machine | `make test-long` |
@@ -307,7 +307,7 @@ of the engine.
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 3 jobs proved in full at one session bit and one instrument bit: the tracker (one forwarded decision per accepted order and none for a refused one, none before cycle 4 or in a handshake cycle, a commit only after a current passing verdict and never with a touching field, at most four records, an undo exactly for a forwarded commit that did not commit; k-induction, depth 8), the exposure store (every stored value the saturating sum of the updates taken, the view two cycles behind, each update taken once and within its bound; k-induction, depth 3, and abc pdr) and the rate buckets (k-induction, depth 4); see `doc/formal.rst` | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows G01 to G30: 28 killed by the small-build run of their unit testbench, G04 and G23 proved equivalent by eqy from the reset state, none waived (`make mutants` on commit 0db886b) | `make mutants` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run (known issue 25) | `make pnr` |
-| Netlist started from X | every control output known after reset, one top-level test passes | small build, 72,871 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 51 s and 175 s of simulation after synthesis | `make gate-risk` |
+| Netlist started from X | every control output known after reset, one top-level test passes | small build, 72,871 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 47 s and 140 s of simulation after synthesis | `make gate-risk` |
 
 
 ### Clock per unit
@@ -322,24 +322,21 @@ budget through the buffer tree that repair builds.
 | `coa_session_table` | 216,889 | 259,317 | 21,824 | 0 | +278.8 | +2,237.3 | right edge of a session (`re_reg`) |
 | `coa_rtx` | 63,679 | 74,738 | 11,112 | 67 | +1,300.3 | +1,681.6 | resend pointer (`u_sched.resend_reg`) |
 | `coa_ctrl` | 41,017 | 49,947 | 5,810 | 4 | +678.5 | +1,512.3 | pending-count visit (`u_counters.visit_session_reg`) |
-| `coa_launch` | 16,865 | 19,501 | 3,098 | 0 | +78.9 | +716.5 | trigger to descriptor address (`desc_rd_addr`) |
+| `coa_launch` | 16,603 | 19,214 | 3,098 | 0 | +46.7 | +741.5 | header read address (`hdr_rd_addr`) |
 | `coa_template_store` | 22,286 | 27,441 | 2,369 | 69 | +464.6 | +1,514.2 | descriptor address to template valid bits (`valid_reg`) |
 | `coa_timer_wheel` | 144,150 | 163,721 | 23,124 | 0 | +458.3 | +830.3 | slot bitmap (`u_slots.bits_reg`) |
 | `coa_rx_parser` | 36,550 | 42,578 | 7,836 | 4 | +786.3 | +1,742.1 | segment RCV.NXT (`seg_rcv_nxt`) |
 | `coa_tx_arbiter` | 18,954 | 21,956 | 3,343 | 0 | +180.0 | +2,217.1 | order tready (`s_order_tready`) |
-| `coa_toe`, units joined | 659,199 (buffered) | | 78,516 | 144 | +532.5 | +809.0 | the arbiter's control frame kind (`u_ctrl_frame.build_kind_reg`) |
+| `coa_toe`, units joined | 659,199 (buffered) | | 78,516 | 144 | +532.5 | +787.7 | the arbiter's control frame kind (`u_ctrl_frame.build_kind_reg`) |
 
 A unit alone is timed with the port budgets of the SDC. The launch and
 the template store share the trigger's cycle (0.45 and 0.55 of the
-period), and the arbiter, the launch and the readers of the SND.NXT
+period) and the cycle of the header read address (0.4 and 0.6), and the arbiter, the launch and the readers of the SND.NXT
 write share the cycle of an order's last transfer (order tready out of
 the arbiter at 0.3, the write out of the launch at 0.4), so these units
 show less slack alone than in the joined run, which times those paths
-whole. The template store, retransmit unit, control and timer wheel were
-synthesized from the commit before the launch changes of this version,
-whose RTL for them is unchanged, and the other units and the joined top
-from this version's RTL. The runs shared 8 cores with layout runs and
-tests.
+whole. Every unit and the joined top were synthesized from this version's
+RTL, two at a time, on 8 cores shared with a layout run and tests.
 
 ### Risk gate clock per unit
 
@@ -365,15 +362,16 @@ layout runs.
 
 `make pnr` on the small build, each unit from `syn/pnr/config.mk` and
 `syn/pnr/constraint.sdc`, and `make pnr-signoff` for the timing of a
-finished layout with the current SDC. The launch, the session table, the
-receive parser, the arbiter, the timer wheel and the template store were
-laid out from this version's RTL (the template store's RTL is unchanged
-since the commit it was laid out from). The retransmit unit and control
-were laid out from an earlier version's RTL, which is the same for
-them, with an SDC that gives their ports the same budgets. The launch and
-the session table were laid out before the header read address got its
-budget, and the template store before that and the SND.NXT write's, so
-their figures are from `make pnr-signoff` with the current SDC. Cells and
+finished layout with the current SDC. The launch was laid out from this
+version's RTL with the current SDC. The other units were laid out from
+earlier versions whose RTL for them is the same as this version's: the
+session table, the receive parser, the arbiter, the timer wheel and the
+template store from the version before, and the retransmit unit and
+control from an earlier one, with an SDC that gives their ports the same
+budgets. The session table was laid out before the header read address
+got its budget, and the template store before that and the SND.NXT
+write's, so their figures are from `make pnr-signoff` with the current
+SDC. Cells and
 area are after routing, and WNS comes from `syn/pnr/corners.tcl` on the
 routed layout with its extracted parasitics. Every unit has 0 unrouted
 nets and a TNS of 0 at both corners. The template store repairs hold with
@@ -387,7 +385,7 @@ machine shared with the test runs.
 | `coa_session_table` | finished | 16,287 | 1,793 | +639 WC, +1,287 BC | +104 WC, +27 BC | 0 |
 | `coa_rx_parser` | finished | 19,047 and 4 macros | 3,916 | +645 WC, +1,290 BC | +58 WC, +5.5 BC | 0 |
 | `coa_tx_arbiter` | finished | 6,724 | 873 | +202 WC, +260 BC | +77 WC, +22 BC | 0 |
-| `coa_launch` | finished | 19,484 | 2,779 | +48 WC, +120 BC | +60 WC, +15 BC | 0 |
+| `coa_launch` | finished | 19,290 | 2,747 | +38.6 WC, +119.7 BC | +58.4 WC, +17.5 BC | 0 |
 | `coa_timer_wheel` | finished | 18,347 | 2,529 | +1,081 WC, +1,475 BC | +49 WC, +19 BC | 0 |
 | `coa_rtx` | finished | 24,995 and 5 macros | 10,613 | +1,283 WC, +1,696 BC | +66 WC, +13 BC | 0 |
 | `coa_ctrl` | finished | 27,003 | 3,658 | +1,221 WC, +1,735 BC | +62 WC, +22 BC | 0 |
@@ -549,3 +547,20 @@ as the specification does.
     checks that every other unit output comes from a flop through little
     logic, so a path that does not is timed whole only by the joined run of
     `make synth`, before placement.
+30. A received segment whose session lookup, at its beat 11, comes before a
+    host abort of its session, and whose last beat comes after a host open
+    of the same session number to another remote port, is decided as the
+    old connection's. It is counted as `DROP_STATE` instead of
+    `DROP_NO_SESSION`, and the engine answers it with an RST without ACK,
+    carrying the old connection's SND.NXT, to the new connection's remote
+    port. It needs the abort and the open within one long frame (about 370
+    cycles for 1,400 payload bytes), because the open waits for the
+    launch, the retransmit unit and the control frames to go quiet but not
+    for a segment in the receive pipeline.
+    `test_reopen_during_received_segment` fails on it on both builds and is
+    listed as a known issue in `dv/tests/test_top.py`.
+31. The interface specification does not say whether a segment whose
+    session is aborted between its lookup and its last beat counts in that
+    session's `SEGMENTS_DROPPED`. The design counts it and the reference
+    model does not, so `test_reopen_around_received_segment` logs that
+    counter after such a segment and leaves it unchecked.
