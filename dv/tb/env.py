@@ -338,6 +338,42 @@ class Strategy:
         return trig, chosen, decision
 
 
+def valid_gaps(frame):
+    """Beats of a frame before which tvalid was low for a cycle after the previous beat's transfer."""
+    count = min(len(frame.first_valid), frame.beats + 1)
+    return [k for k in range(1, count) if frame.first_valid[k] != frame.beat_cycles[k - 1] + 1]
+
+
+class ReadyHold:
+    """MAC ready held low for a number of cycles, from an absolute cycle or from a cycle counted from one
+    order's handshake."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ready = env.mac.ready
+        self.order = None
+        self.start = None
+        self.length = 0
+        env.mac.ready = self
+
+    def hold(self, start, length, order=None):
+        """Hold tready low in cycles start to start + length - 1, counted from order's handshake if given."""
+        self.start, self.length, self.order = start, length, order
+
+    def release(self):
+        self.hold(None, 0)
+
+    def __call__(self, cycle):
+        ready = self.ready(cycle)
+        first = self.start
+        if first is not None and self.order is not None:
+            first = None if self.order.t0 is None else self.order.t0 + first
+        if first is not None and first <= cycle < first + self.length:
+            ready = False
+        self.env.mac.tready = ready
+        return ready
+
+
 class TopEnv:
     """Environment around coa_toe.
 

@@ -12,7 +12,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from tb import mac  # noqa: E402
 from tb import model as m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
-from tb.env import ABORT, COMMIT, RESULT_NAMES, RX_GAP_MIN, Field, TopEnv, beats_of  # noqa: E402
+from tb.env import (ABORT, COMMIT, RESULT_NAMES, RX_GAP_MIN, Field, ReadyHold, TopEnv, beats_of,  # noqa: E402
+                    valid_gaps)
 from tb.pcap import LOSS_WARNINGS, WINDOW_WARNINGS  # noqa: E402
 from tb.peer import DROP, PeerOptions  # noqa: E402
 from tb.stimulus import Schedule, connection  # noqa: E402
@@ -51,31 +52,6 @@ async def setup(dut, seed, sessions=(0,), timers=None, peer=None):
         await env.open_session(session, peer_options=peer(session) if peer else None)
     env.log(f"setup done at cycle {env.cycle}, sessions {list(sessions)}")
     return env
-
-
-class Stall:
-    """MAC ready that is low for a number of cycles from a cycle counted from one order's handshake."""
-
-    def __init__(self, env):
-        self.env = env
-        self.ready = env.mac.ready
-        self.order = None
-        self.start = 0
-        self.length = 0
-        env.mac.ready = self
-
-    def hold(self, order, start, length):
-        self.order, self.start, self.length = order, start, length
-
-    def __call__(self, cycle):
-        ready = self.ready(cycle)
-        order = self.order
-        if order is not None and order.t0 is not None:
-            first = order.t0 + self.start
-            if first <= cycle < first + self.length:
-                ready = False
-        self.env.mac.tready = ready
-        return ready
 
 
 async def close_window(env, session):
@@ -203,7 +179,7 @@ async def staged_order_behind_cut_frame(dut):
     """
     env = await setup(dut, SEED + 2)
     rng = random.Random(SEED + 2)
-    stall = Stall(env)
+    stall = ReadyHold(env)
     faults = []
     await env.write_template(0, 0, message(rng, 200))
     await env.write_template(0, 1, message(rng, 64))
@@ -219,13 +195,13 @@ async def staged_order_behind_cut_frame(dut):
                 else:
                     cut = env.order(0, 0, fields=[Field(20, rng.getrandbits(32), cycle=at)], decision=COMMIT,
                                     decision_cycle=at)
-                stall.hold(cut, 9, length)
+                stall.hold(9, length, cut)
                 staged = env.order(0, 1, decision=COMMIT, decision_cycle=4)
                 await env.wait_order(cut)
                 await env.wait_order(staged)
                 await env.drain()
                 env.measure_gaps = False
-                stall.hold(None, 0, 0)
+                stall.release()
                 cases += 1
                 faults += env.check_orders([cut, staged])
                 name = f"{kind} in cycle {at} of a {length}-cycle stall"
@@ -448,8 +424,7 @@ def frame_faults(name, frame, model, beats, cut=False):
         same = [j for j, word in enumerate(want) if word[:len(got[k])] == got[k]]
         faults.append(f"{name}: beat {k} carries {got[k].hex()}, model {want[k].hex()}"
                       f"{f' (model beat {same[0]})' if same else ''}, {len(wrong)} of {len(got)} beats differ")
-    gaps = [k for k in range(1, min(len(frame.first_valid), frame.beats + 1))
-            if frame.first_valid[k] != frame.beat_cycles[k - 1] + 1]
+    gaps = valid_gaps(frame)
     if gaps:
         faults.append(f"{name}: tvalid low before beats {gaps[:4]}")
     return faults
@@ -513,7 +488,7 @@ async def behind_refusal(env, stall, name, ahead, refused_at, abort=None, pause=
         orders.append(env.order(0 if reset is None else 2, BEHIND_TEMPLATE, decision=COMMIT, decision_cycle=0,
                                 delay=2))
         if pause is not None:
-            stall.hold(orders[0], *pause)
+            stall.hold(*pause, orders[0])
         if reset is not None:
             env.peer.send_rst(connection(env, 0), cycle=cycle + 1 + lead + reset - RST_TO_RESET)
 
@@ -533,7 +508,7 @@ async def behind_refusal(env, stall, name, ahead, refused_at, abort=None, pause=
         faults.append(f"{name}: {error}")
         alive = False
     finally:
-        stall.hold(None, 0, 0)
+        stall.release()
     if None in (front.t0, refused.t0, behind.t0):
         return faults + [f"{name}: handshakes in cycles {[front.t0, refused.t0, behind.t0]}"], False
     t0 = front.t0
@@ -619,7 +594,7 @@ async def refusal_setup(dut, seed, sessions=(0, 1)):
     env.log("each case checks: R refused for credit, A and B byte for byte against the model with tvalid"
             " high from first to last beat, and B's first beat in the cycle after A's last or in its own"
             " cycle 3, whichever is later")
-    return env, Stall(env), faults
+    return env, ReadyHold(env), faults
 
 
 async def run_cases(env, stall, cases):

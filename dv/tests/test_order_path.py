@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from tb import model as m
 from tb.env import (ABORT, COMMIT, FORCED, LOCAL_PORT_BASE, PEER_PORT_BASE, REFUSALS, RESULT_NAMES, Field,
-                    OrderRequest, TopEnv, beats_of)
+                    OrderRequest, ReadyHold, TopEnv, beats_of, valid_gaps)
 from tb.pcap import WINDOW_WARNINGS
 from tb.peer import PeerOptions
 from tb.stimulus import Schedule, connection, inject, peer_frame
@@ -109,32 +109,6 @@ async def late_field_deadline(dut):
     settle(env, faults, "late_field_deadline")
 
 
-class HeldBeat:
-    """MAC ready that holds one beat of the next order on the bus for a number of extra cycles."""
-
-    def __init__(self, env):
-        self.env = env
-        self.ready = env.mac.ready
-        self.order = None
-        self.beat = None
-        self.extra = 0
-        env.mac.ready = self
-
-    def hold(self, order, beat, extra):
-        self.order, self.beat, self.extra = order, beat, extra
-
-    def __call__(self, cycle):
-        ready = self.ready(cycle)
-        order = self.order
-        if order is not None and order.t0 is not None:
-            # On an idle line beat k is first valid in cycle 3 + k
-            first = order.t0 + 3 + self.beat
-            if first <= cycle < first + self.extra:
-                ready = False
-        self.env.mac.tready = ready
-        return ready
-
-
 async def moved_deadline_case(env, held, template, offset, pad_mode, late, busy, faults):
     """One field at the last beat before its deadline beat, or at the deadline beat itself.
 
@@ -154,10 +128,11 @@ async def moved_deadline_case(env, held, template, offset, pad_mode, late, busy,
         cycle = 3 + deadline - 1 + 5 + (1 if late else 0)
         field = Field(offset, data, cycle=cycle)
         order = env.order(0, template, fields=[field], decision=COMMIT, decision_cycle=cycle + 20)
-        held.hold(order, deadline - 1, 5)
+        # Hold beat k, valid from cycle 3 + k on an idle line
+        held.hold(3 + deadline - 1, 5, order)
     await env.wait_order(order)
     await env.drain()
-    held.hold(None, None, 0)
+    held.release()
     faults += env.check_orders()
     h = env.h_at(order, field.presented)
     codes = [m.FORCED_DEADLINE, m.ABORTED] if late else [m.COMMITTED]
@@ -175,7 +150,7 @@ async def moved_deadline_case(env, held, template, offset, pad_mode, late, busy,
 async def late_field_deadline_moved(dut):
     """A busy line or a held beat moves the deadline: the beat rule decides, not the cycle, in both modes."""
     env = await setup(dut, pacing=False)
-    held = HeldBeat(env)
+    held = ReadyHold(env)
     rng = random.Random(SEED + 7)
     faults = []
     body = bytearray(message(rng, 256))
@@ -698,7 +673,7 @@ async def ack_at_order_end(dut):
 async def abort_rst_at_order_end(dut):
     """The RST of a host abort that spares an order carries the new SND.NXT, also from the last-beat cycle."""
     env = await setup(dut, pacing=False, sessions=())
-    held = HeldBeat(env)
+    held = ReadyHold(env)
     axil = env.record_axil()
     rng = random.Random(SEED + 13)
     await env.write_template(0, 0, message(rng, 64))
@@ -718,7 +693,7 @@ async def abort_rst_at_order_end(dut):
         loaded = t0 + 3 + beats - 1
         order = OrderRequest(session=0, template=0, decision=COMMIT, decision_cycle=1)
         schedule.at(t0 - 1, lambda c: env.strategy.queue(order))
-        held.hold(order, beats - 1, hold)
+        held.hold(3 + beats - 1, hold, order)
         writes = []
 
         def abort(cycle):
@@ -728,7 +703,7 @@ async def abort_rst_at_order_end(dut):
         await env.wait_order(order, 2000)
         await env.drain()
         await writes[0]
-        held.hold(None, None, 0)
+        held.release()
         status = await env.read(m.REG_COMMAND_STATUS)
         handshake = axil.last_write(m.REG_COMMAND).start
         faults += env.check_order(order)
@@ -778,27 +753,6 @@ async def abort_rst_at_order_end(dut):
 AHEAD_MESSAGES = {15: (1, 6), 44: (2, 122)}
 PAUSE_CYCLES = 3
 STAGED_LEAD = 60
-
-
-class LinePause:
-    """MAC ready that is low for a number of cycles from an absolute cycle."""
-
-    def __init__(self, env):
-        self.env = env
-        self.ready = env.mac.ready
-        self.start = None
-        self.length = 0
-        env.mac.ready = self
-
-    def hold(self, start, length):
-        self.start, self.length = start, length
-
-    def __call__(self, cycle):
-        ready = self.ready(cycle)
-        if self.start is not None and self.start <= cycle < self.start + self.length:
-            ready = False
-        self.env.mac.tready = ready
-        return ready
 
 
 class ReadyLog:
@@ -863,7 +817,7 @@ def frame_faults(name, frame, first):
     faults = []
     if frame.first_valid[0] != first:
         faults.append(f"{name}: first beat valid in cycle {frame.first_valid[0]}, expected {first}")
-    gaps = [k for k in range(1, frame.beats) if frame.first_valid[k] != frame.beat_cycles[k - 1] + 1]
+    gaps = valid_gaps(frame)
     if gaps:
         faults.append(f"{name}: tvalid low before beats {gaps[:4]}")
     if frame.status == "underrun":
@@ -983,9 +937,9 @@ async def staged_point(env, plan, pause, readies, totals):
         await env.wait_for(lambda: following.final is not None, 2000, f"{name}: the next order")
         await env.drain(timeout=2000)
     except AssertionError as error:
-        pause.hold(None, 0)
+        pause.release()
         return hung_faults(env, name, error, following, ahead), True
-    pause.hold(None, 0)
+    pause.release()
 
     # Check the plan
     faults = []
@@ -1070,7 +1024,7 @@ async def staged_setup(dut, seed):
     await env.write_template(1, 0, message(rng, 40))
     for session in (0, 1):
         await env.clear_counters(session, [4 * index for index in range(6)])
-    return env, LinePause(env), ReadyLog(env)
+    return env, ReadyHold(env), ReadyLog(env)
 
 
 async def staged_sweep(env, pause, readies, kind, offsets, lags, rng=None):

@@ -85,6 +85,17 @@ def make_order(rng, env, session, template, shape):
     return env.order(session, template, fields=fields, delay=delay, **kwargs)
 
 
+async def snd_nxt_faults(env, sessions):
+    """Compare each session's SND.NXT register with the model's next sequence number."""
+    faults = []
+    for session in sessions:
+        expected = env.sessions[session].next_seq
+        registers = await env.session_registers(session)
+        if registers["snd_nxt"] != expected:
+            faults.append(f"session {session}: SND.NXT {registers['snd_nxt']:08x}, expected {expected:08x}")
+    return faults
+
+
 @cocotb.test()
 @cocotb.parametrize(seed=SEEDS)
 async def random_orders(dut, seed):
@@ -135,11 +146,9 @@ async def random_orders(dut, seed):
     env.log(f"seed {seed}: result counts {dict(sorted(counts.items()))}")
 
     # Session registers and rings
+    faults += await snd_nxt_faults(env, sessions)
     for session in sessions:
         info = env.sessions[session]
-        registers = await env.session_registers(session)
-        if registers["snd_nxt"] != info.next_seq:
-            faults.append(f"session {session}: SND.NXT {registers['snd_nxt']:08x}, expected {info.next_seq:08x}")
         ring_bytes = 1 << env.ring_width
         tail = bytes(info.committed[-ring_bytes // 2:])
         seq = m.seq_add(info.next_seq, -len(tail))
@@ -337,11 +346,7 @@ async def refused_retries(dut, seed, paused, name):
         faults.append(f"only {len(staged)} staged orders started in cycle 3 of a refused trigger, floor {floor}")
 
     # Check SND.NXT of every session
-    for session in sessions:
-        info = env.sessions[session]
-        registers = await env.session_registers(session)
-        if registers["snd_nxt"] != info.next_seq:
-            faults.append(f"session {session}: SND.NXT {registers['snd_nxt']:08x}, expected {info.next_seq:08x}")
+    faults += await snd_nxt_faults(env, sessions)
     env.finish(name, extra=faults, allowed=WINDOW_WARNINGS)
 
 
