@@ -253,10 +253,11 @@ Outside CI:
 Each figure names the make target that measured it. Targets are those of
 the requirements.
 
-The test figures come from the CI run of commit c25c5a2 and the runs of
-`make test-long`, `make model`, `make synth`, `make pnr` and `make gate`
-on this version's RTL. After that commit only tests, scripts and documents
-changed, and the changed tests were run again.
+The test figures come from the CI run of commit 5c81840 and the runs of
+`make test-long`, `make synth`, `make pnr` and `make gate` on this
+version's RTL, and `make model` on the version before, whose models are
+the same. After that commit only tests and documents changed, and the
+changed test modules were run again on both builds.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -271,12 +272,12 @@ changed, and the changed tests were run again.
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +46.7 ps in the launch alone, at its header read address, which has 0.4 of the period, and +532.5 ps with the units joined (table below) | `make synth` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC; worst setup +38.6 ps in the launch at WC, worst hold +5.5 ps in the receive parser at BC (table below) | `make pnr`, `make pnr-signoff` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,945 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 91 s and 182 s of simulation after synthesis on a loaded machine | `make gate` |
-| Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 817/820 (99.6%), branches 1,384/1,390 (99.6%); small: lines 818/820 (99.8%), branches 1,384/1,390 (99.6%); 75 of 75 cover points in each build; no exclusion (CI run of commit c25c5a2) | `make test`, `make coverage` |
+| Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 817/820 (99.6%), branches 1,384/1,390 (99.6%); small: lines 818/820 (99.8%), branches 1,384/1,390 (99.6%); 75 of 75 cover points in each build; no exclusion (CI run of commit 5c81840) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules and the word order of its frames, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` on commit 0db886b) | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` in the CI run of commit 5c81840) | `make mutants` |
 | Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`), the gate system test's large-build `loss_reorder_duplicate` and both `rto_one_second` runs passed, 6 items in 8 min 13 s on an otherwise idle machine | `make test-long` |
-| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit c25c5a2 on a clean clone with an empty HOME, on 8 cores shared with two or three layout runs: lint and elab of both builds of both blocks, 611 test items passed in 73 min 16 s and coverage passed, 85 minutes to that point. One gate cover task then ran past its 300-second limit on 55 s of process time, so the gate's proofs now have the engine's 600-second limit, and `make formal mutants` on commit 0db886b (46 tasks, 60 mutants) passed in 27 min 14 s. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
+| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit 5c81840 on a clean clone with an empty HOME, on 8 cores shared with up to three other test jobs for its first 16 minutes: lint and elab of both builds of both blocks, 629 test items passed and 2 failed as known issues (known issue 30) in 22 min 48 s, coverage passed, 46 formal tasks passed and 60 mutants passed (57 killed, 3 proved equivalent), 34 min 46 s in all. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
 back to back behind the MAC model's pause between frames: no MAC-ready
@@ -303,9 +304,9 @@ of the engine.
 | Records | a record for every order whose final result is outstanding | three in use at line rate (`three_orders_awaiting_results`, `line_rate`), four reached (`four_records`), and the bound of four asserted in every simulation | `make test` |
 | Committed orders under 1% loss, reordering and duplication | byte-exact at the peer, tshark clean | every committed order received byte-exact and every frame clean (`loss_reorder_duplicate`, system; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +487.5 ps in the exposure store alone and with the units joined (table below) | `make synth-gate` |
-| Coverage of the gate's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 215/215 (100%), branches 338/340 (99.4%); small: lines 215/215 (100%), branches 338/340 (99.4%); 31 of 31 cover points in each build; no exclusion (CI run of commit c25c5a2) | `make test`, `make coverage` |
+| Coverage of the gate's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 215/215 (100%), branches 338/340 (99.4%); small: lines 215/215 (100%), branches 338/340 (99.4%); 31 of 31 cover points in each build; no exclusion (CI run of commit 5c81840) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 3 jobs proved in full at one session bit and one instrument bit: the tracker (one forwarded decision per accepted order and none for a refused one, none before cycle 4 or in a handshake cycle, a commit only after a current passing verdict and never with a touching field, at most four records, an undo exactly for a forwarded commit that did not commit; k-induction, depth 8), the exposure store (every stored value the saturating sum of the updates taken, the view two cycles behind, each update taken once and within its bound; k-induction, depth 3, and abc pdr) and the rate buckets (k-induction, depth 4); see `doc/formal.rst` | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows G01 to G30: 28 killed by the small-build run of their unit testbench, G04 and G23 proved equivalent by eqy from the reset state, none waived (`make mutants` on commit 0db886b) | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows G01 to G30: 28 killed by the small-build run of their unit testbench, G04 and G23 proved equivalent by eqy from the reset state, none waived (`make mutants` in the CI run of commit 5c81840) | `make mutants` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run (known issue 25) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 72,871 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 47 s and 140 s of simulation after synthesis | `make gate-risk` |
 
@@ -494,14 +495,14 @@ as the specification does.
     a CLOSED session without the RST reply of RFC 9293, as the
     specification states. This is checked only with a peer that sends
     nothing afterwards.
-21. `bash .ci/run` took about 112 minutes for this version (611 test
-    items, 46 formal tasks in 12 jobs and 60 mutants), measured in two
-    parts on a machine shared with two or three layout runs, against an
-    aim of 30 minutes. The version before took about 45 minutes with one
-    other job on the machine. Its time on an idle machine was not
-    measured, and no test was shortened or moved to `make test-long` for
-    it yet. The slowest items are the large-build timer wheel timing run,
-    the large retransmit builder and the large system line-rate run.
+21. `bash .ci/run` took 34 min 46 s for this version (631 test items,
+    46 formal tasks in 12 jobs and 60 mutants) on a machine shared with up
+    to three other test jobs for its first 16 minutes, against an aim of
+    30 minutes. Its time on an idle machine was not measured, and no test
+    was shortened or moved to `make test-long` for it. The slowest items
+    are the large-build go-back run (`go_back_back_to_back`), the timer
+    wheel timing run, the retransmit builder and the system line-rate
+    run.
 22. The risk gate's `SETTLED` rule is a timing assumption. It holds when
     every order has its result within `SETTLE_TIME` cycles, so a MAC that
     pauses longer than that after a reset of the gate alone can bring an
