@@ -186,7 +186,10 @@ nets on both builds of each block, `make test` runs the unit, top-level
 and system cocotb tests of both blocks with pytest, `make coverage` checks the coverage that `make test`
 collected, `make formal` runs the SymbiYosys proofs and `make mutants` runs
 every row of the mutant table against its test. `bash .ci/run` installs
-what these need and runs them.
+what these need and runs them. A top-level test listed in `KNOWN_ISSUES`
+of `dv/tests/test_top.py` runs as an expected failure. It must fail with
+the text of its known issue, and `make test` fails if it passes or fails
+in another way.
 
 Every simulation of `make test` is built with Verilator line and cover-point
 coverage, so the suite runs once for both targets. `make coverage` merges
@@ -277,7 +280,7 @@ changed test modules were run again on both builds.
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` in the CI run of commit 5c81840) | `make mutants` |
 | Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`), the gate system test's large-build `loss_reorder_duplicate` and both `rto_one_second` runs passed, 6 items in 8 min 13 s on an otherwise idle machine | `make test-long` |
-| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit 5c81840 on a clean clone with an empty HOME, on 8 cores shared with up to three other test jobs for its first 16 minutes: lint and elab of both builds of both blocks, 629 test items passed and 2 failed as known issues (known issue 30) in 22 min 48 s, coverage passed, 46 formal tasks passed and 60 mutants passed (57 killed, 3 proved equivalent), 34 min 46 s in all. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
+| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit 5c81840 on a clean clone with an empty HOME, on 8 cores shared with up to three other test jobs for its first 16 minutes: lint and elab of both builds of both blocks, 629 test items passed and 2 failed as expected (known issue 30) in 22 min 48 s, coverage passed, 46 formal tasks passed and 60 mutants passed (57 killed, 3 proved equivalent), 34 min 46 s in all. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
 back to back behind the MAC model's pause between frames: no MAC-ready
