@@ -843,6 +843,25 @@ class TopEnv:
         values["state"] &= 0xF
         return values
 
+    async def close_window(self, session):
+        """Make the peer advertise a zero window, so the session's triggers are refused for credit, and
+        return a fault if its credit does not fall to 0."""
+        self.peer.set_window(self.peer.connection(self.sessions[session].remote_port), 0, cycle=self.cycle)
+        await self.drain()
+        credit = (await self.session_registers(session))["credit"]
+        self.log(f"session {session} credit {credit} after the zero window")
+        return [] if credit == 0 else [f"session {session} credit {credit} after a zero window, expected 0"]
+
+    async def snd_nxt_faults(self, sessions):
+        """Compare each session's SND.NXT register with the model's next sequence number."""
+        faults = []
+        for session in sessions:
+            expected = self.sessions[session].next_seq
+            snd_nxt = (await self.session_registers(session))["snd_nxt"]
+            if snd_nxt != expected:
+                faults.append(f"session {session}: SND.NXT {snd_nxt:08x}, expected {expected:08x}")
+        return faults
+
     async def command(self, code, session, timeout=20000):
         """Issue a COMMAND, wait until not busy and return the result field."""
         await self.write(m.REG_COMMAND, (code << 28) | session)

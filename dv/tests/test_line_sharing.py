@@ -54,17 +54,6 @@ async def setup(dut, seed, sessions=(0,), timers=None, peer=None):
     return env
 
 
-async def close_window(env, session):
-    """Make the peer advertise a zero window, so the session's triggers are refused for credit."""
-    env.peer.set_window(connection(env, session), 0, cycle=env.cycle)
-    await env.drain()
-    registers = await env.session_registers(session)
-    env.log(f"session {session} credit {registers['credit']} after the zero window")
-    if registers["credit"] != 0:
-        return [f"session {session} credit {registers['credit']} after a zero window, expected 0"]
-    return []
-
-
 def beat_faults(name, frame, first):
     """Beat k of an unstalled frame is valid in cycle first + k."""
     if frame is None or isinstance(frame, str):
@@ -93,7 +82,7 @@ async def first_beat_after_refused_trigger(dut):
     await env.write_template(0, 0, message(rng, 40))
     await env.write_template(1, 0, message(rng, 40))
 
-    faults += await close_window(env, 1)
+    faults += await env.close_window(1)
 
     for decided in (0, 1, 2):
         for offset in range(decided + 1, 4):
@@ -590,7 +579,7 @@ async def refusal_setup(dut, seed, sessions=(0, 1)):
         await env.write_template(0, template, message(rng, length))
     for session in sessions[1:]:
         await env.write_template(session, BEHIND_TEMPLATE, message(rng, 40))
-    faults = await close_window(env, 1)
+    faults = await env.close_window(1)
     env.log("each case checks: R refused for credit, A and B byte for byte against the model with tvalid"
             " high from first to last beat, and B's first beat in the cycle after A's last or in its own"
             " cycle 3, whichever is later")

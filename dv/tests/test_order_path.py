@@ -1061,10 +1061,7 @@ async def staged_sweep(env, pause, readies, kind, offsets, lags, rng=None):
     after = [await env.read(m.REG_FIELD_DROPS), await env.read(m.REG_DECISION_DROPS)]
     if after != drops:
         faults.append(f"FIELD_DROPS and DECISION_DROPS went from {drops} to {after}")
-    for session in (0, 1):
-        snd_nxt = (await env.session_registers(session))["snd_nxt"]
-        if snd_nxt != env.sessions[session].next_seq:
-            faults.append(f"session {session}: SND.NXT {snd_nxt:08x}, expected {env.sessions[session].next_seq:08x}")
+    faults += await env.snd_nxt_faults((0, 1))
     env.log(f"{kind}: {index} points, {len(faults)} faults")
     return faults
 
@@ -1090,10 +1087,6 @@ async def staged_reset_then_order(dut):
 async def staged_credit_refusal_then_order(dut):
     """A staged order refused for credit in each of the frame ahead's last cycles, and an order at once behind it."""
     env, pause, readies = await staged_setup(dut, SEED + 16)
-    env.peer.set_window(connection(env, 1), 0, cycle=env.cycle)
-    await env.drain()
-    credit = (await env.session_registers(1))["credit"]
-    env.log(f"session 1 credit {credit} after the zero window")
-    faults = [] if credit == 0 else [f"session 1 credit {credit} after a zero window, expected 0"]
+    faults = await env.close_window(1)
     faults += await staged_sweep(env, pause, readies, "credit", range(-7, 2), (2,))
     env.finish("staged_credit_refusal_then_order", extra=faults, allowed=WINDOW_WARNINGS)

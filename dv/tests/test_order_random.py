@@ -14,7 +14,6 @@ from tb import sender_model as sm
 from tb.env import ABORT, BOTH, COMMIT, RESULT_NAMES, Field, TopEnv, beats_of
 from tb.pcap import WINDOW_WARNINGS
 from tb.peer import PeerOptions
-from tb.stimulus import connection
 
 SEEDS = [int(s) for s in os.environ.get("COA_RANDOM_SEEDS", "1,2,3").split(",")]
 ORDERS = int(os.environ.get("COA_RANDOM_ORDERS", "150"))
@@ -85,17 +84,6 @@ def make_order(rng, env, session, template, shape):
     return env.order(session, template, fields=fields, delay=delay, **kwargs)
 
 
-async def snd_nxt_faults(env, sessions):
-    """Compare each session's SND.NXT register with the model's next sequence number."""
-    faults = []
-    for session in sessions:
-        expected = env.sessions[session].next_seq
-        registers = await env.session_registers(session)
-        if registers["snd_nxt"] != expected:
-            faults.append(f"session {session}: SND.NXT {registers['snd_nxt']:08x}, expected {expected:08x}")
-    return faults
-
-
 @cocotb.test()
 @cocotb.parametrize(seed=SEEDS)
 async def random_orders(dut, seed):
@@ -146,7 +134,7 @@ async def random_orders(dut, seed):
     env.log(f"seed {seed}: result counts {dict(sorted(counts.items()))}")
 
     # Session registers and rings
-    faults += await snd_nxt_faults(env, sessions)
+    faults += await env.snd_nxt_faults(sessions)
     for session in sessions:
         info = env.sessions[session]
         ring_bytes = 1 << env.ring_width
@@ -263,12 +251,8 @@ async def refused_retries(dut, seed, paused, name):
 
     # Close the peer window of the sessions without credit
     for session in zero_window:
-        env.peer.set_window(connection(env, session), 0, cycle=env.cycle)
-    await env.drain()
-    for session in zero_window:
-        credit = (await env.session_registers(session))["credit"]
-        env.log(f"{name}: session {session} credit {credit} after a zero window")
-        assert credit == 0, f"session {session} credit {credit} after a zero window, expected 0"
+        closed = await env.close_window(session)
+        assert not closed, closed[0]
 
     # Run the traffic until every trigger has its final result, or until none comes for a while
     env.strategy.retry_at_once = True
@@ -346,7 +330,7 @@ async def refused_retries(dut, seed, paused, name):
         faults.append(f"only {len(staged)} staged orders started in cycle 3 of a refused trigger, floor {floor}")
 
     # Check SND.NXT of every session
-    faults += await snd_nxt_faults(env, sessions)
+    faults += await env.snd_nxt_faults(sessions)
     env.finish(name, extra=faults, allowed=WINDOW_WARNINGS)
 
 
