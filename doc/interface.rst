@@ -592,8 +592,15 @@ The receive path
 ----------------
 
 A frame is processed at its last beat, and nothing in it takes effect
-before then. It is dropped, and counted by reason, unless all of these
-hold:
+before then. The session is looked up with the lookup keys as they stand
+in the cycle in which the frame's beat 11 is transferred, so a key
+written in that cycle or later is not seen. The segment then takes the
+session's state as written up to 4 cycles after its last beat. A segment
+whose session enters CLOSED between these two points, from the cycle of
+beat 11 up to 4 cycles after the last beat, is dropped as
+``DROP_NO_SESSION``, also when the session has been opened again by then.
+
+A frame is dropped, and counted by reason, unless all of these hold:
 
 - ``tuser`` is clear.
 - The destination MAC is ``LOCAL_MAC``.
@@ -1172,7 +1179,9 @@ have taken effect. The global counters are cleared by reset.
    * - ``0x30``
      - ``SEGMENTS_DROPPED``
      - segments of the session dropped for any reason from
-       ``DROP_TCP_CHECKSUM`` on
+       ``DROP_TCP_CHECKSUM`` on. A segment dropped as ``DROP_NO_SESSION``
+       because its session entered CLOSED after the lookup counts here,
+       and not in ``SEGMENTS_RECEIVED``.
 
 A read returns the counter as it stands in one cycle between 1 cycle
 after its AR handshake and its R response, so an event taken up to the
@@ -1624,6 +1633,12 @@ counter or port.
        that is planned but not yet built
      - The segment is dropped and never sent, and the session's go-back
        and fast-retransmit work is cleared.
+   * - a received segment and a CLOSED write or an open of its session
+     - A CLOSED write from the cycle of the segment's beat 11 up to 4
+       cycles after its last beat drops the segment as
+       ``DROP_NO_SESSION``, with no reply and no write to the session,
+       whatever the session has become by then. A later CLOSED write comes
+       after the segment (see Closing a session for a FIN in TIME_WAIT).
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
      - Control applies one state change per cycle, in that order, and a

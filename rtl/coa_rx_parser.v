@@ -250,6 +250,42 @@ module coa_rx_parser #(
         end
     end
 
+    // Mark a session whose key is written from the compare on
+    // A close or open in or after the lookup's cycle ends the connection that matched, so the
+    // segment must find no session. The two writes ahead of the result are held to compare with it.
+    reg key_write_valid_reg;
+    reg [SW-1:0] key_write_session_reg;
+    reg key_write_early_valid_reg;
+    reg [SW-1:0] key_write_early_session_reg;
+    reg session_lost_reg;
+
+    wire          result_key_written =
+        (key_write_early_valid_reg && key_write_early_session_reg == cam_session) ||
+        (key_write_valid_reg && key_write_session_reg == cam_session) ||
+        (cam_wr_valid && cam_wr_session == cam_session);
+    wire held_key_written = cam_wr_valid && cam_wr_session == session_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            key_write_valid_reg       <= 1'b0;
+            key_write_early_valid_reg <= 1'b0;
+            session_lost_reg          <= 1'b0;
+        end else begin
+            key_write_valid_reg       <= cam_wr_valid;
+            key_write_early_valid_reg <= key_write_valid_reg;
+            if (cam_valid) begin
+                session_lost_reg <= result_key_written;
+            end else if (held_key_written) begin
+                session_lost_reg <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        key_write_session_reg       <= cam_wr_session;
+        key_write_early_session_reg <= key_write_session_reg;
+    end
+
     always @(posedge clk) begin
         if (cam_valid) begin
             payload_start_reg <= TCP_OFFSET + {5'd0, data_offset, 2'b00};
@@ -293,6 +329,7 @@ module coa_rx_parser #(
         .start             (frame_start),
         .frame_reason      (frame_reason),
         .lookup_hit        (session_hit_reg),
+        .lookup_lost       (session_lost_reg),
         .lookup_session    (session_reg),
         .st_state          (st_state),
         .st_snd_una        (st_snd_una),

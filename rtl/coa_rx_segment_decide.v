@@ -10,6 +10,7 @@ module coa_rx_segment_decide #(
     input wire                     start,
     input wire [              3:0] frame_reason,
     input wire                     lookup_hit,
+    input wire                     lookup_lost,
     input wire [SESSION_WIDTH-1:0] lookup_session,
     input wire [              3:0] st_state,
     input wire [             31:0] st_snd_una,
@@ -137,7 +138,7 @@ module coa_rx_segment_decide #(
     reg  [  10:0] snap_delivered_reg;
     reg           snap_fit_reg;
 
-    wire          session_closed = !lookup_hit || st_state == STATE_CLOSED;
+    wire          session_closed = !lookup_hit || lookup_lost || st_state == STATE_CLOSED;
 
     always @(posedge clk) begin
         if (rst) begin
