@@ -1062,9 +1062,17 @@ Receive parser
 session lookup (``coa_rx_cam``, whose ``cam_wr_*`` port loads or
 disables a session's key of remote IP, remote port and local port), the
 segment rules (``coa_rx_segment``) and the receive FIFO (``coa_rx_fifo``). The
-segment rules read the session entry 5 cycles after the segment's last
-beat, and every effect of the segment comes 11 cycles after that beat, in
-one cycle.
+lookup compares the keys in the cycle of the segment's beat 11, and its
+result is ready two cycles later. The segment rules read the session entry
+5 cycles after the segment's last beat, and every effect of the segment
+comes 11 cycles after that beat, in one cycle.
+
+A key write for the matched session from the compare's cycle until the
+cycle before the entry is read means that the connection which matched
+has been closed, and perhaps opened again under new or equal ports. The
+parser keeps the two key writes before the lookup result to compare with
+it and watches the writes after it, and the segment rules drop a marked
+segment as ``DROP_NO_SESSION``, with the session named in the drop report.
 
 The parser needs the last beats of two frames at least 15 cycles apart.
 The rule of the MAC receive port gives exactly that, because a frame of
@@ -1127,9 +1135,10 @@ writes every effect.
    * - ``seg_*``
      - the segment report below, in the cycle of the ``rx_wr_*`` write
 
-You get ``seg_valid`` for every segment that passed the checks up to the
-session lookup, also for one that is then dropped for its sequence
-number, FIFO space or state. The other fields are valid with it.
+You get ``seg_valid`` for every segment that passed the checks up to and
+including the session lookup, also for one that is then dropped for its
+sequence number, FIFO space or state, but not for one dropped as
+``DROP_NO_SESSION``. The other fields are valid with it.
 
 .. list-table::
    :header-rows: 1
