@@ -130,6 +130,7 @@ module coa_ctrl_cmd #(
     localparam [3:0] CMD_FINISH = 4'd11;
 
     localparam [3:0] SUM_LAST_FOLD = 4'd8;
+    localparam [2:0] QUIET_LAST_WAIT = 3'd7;
     localparam [3:0] HEADER_LAST_WORD = HEADER_WORDS - 1;
 
     // Command sequence
@@ -142,6 +143,8 @@ module coa_ctrl_cmd #(
     reg [3:0] command_reg;
     reg [5:0] command_session_reg;
     reg open_quiet_reg;
+    reg [2:0] quiet_wait_reg;
+    reg [2:0] quiet_wait_next;
     reg [3:0] step_reg;
     reg [3:0] step_next;
     reg init_valid_reg;
@@ -260,6 +263,7 @@ module coa_ctrl_cmd #(
         busy_next = busy_reg;
         command_result_next = command_result_reg;
         step_next = step_reg;
+        quiet_wait_next = quiet_wait_reg;
         init_valid_next = 1'b0;
         hdr_wr_valid_next = hdr_wr_valid_reg;
         hdr_wr_data_next = hdr_wr_data_reg;
@@ -302,6 +306,7 @@ module coa_ctrl_cmd #(
                     end else begin
                         busy_next = 1'b1;
                         command_result_next = command_result_reg;
+                        quiet_wait_next = 3'd0;
                         cmd_state_next = CMD_QUIET;
                     end
                 end else if (state_now == STATE_CLOSED) begin
@@ -315,8 +320,13 @@ module coa_ctrl_cmd #(
                 end
             end
             CMD_QUIET: begin
+                // Test for quiet from 7 cycles after the check on
+                // A segment taken by the old connection makes its request pending up to 7 cycles after
+                // the CLOSED write, and a give-up's RST or a timer's request sooner.
                 step_next = 4'd0;
-                if (open_quiet_reg) begin
+                if (quiet_wait_reg != QUIET_LAST_WAIT) begin
+                    quiet_wait_next = quiet_wait_reg + 3'd1;
+                end else if (open_quiet_reg && request_idle) begin
                     cmd_state_next = CMD_SUM;
                 end
             end
@@ -375,6 +385,7 @@ module coa_ctrl_cmd #(
     always @(posedge clk) begin
         cmd_state_reg <= cmd_state_next;
         busy_reg <= busy_next;
+        quiet_wait_reg <= quiet_wait_next;
         command_result_reg <= command_result_next;
         init_valid_reg <= init_valid_next;
         hdr_wr_valid_reg <= hdr_wr_valid_next;
@@ -382,6 +393,7 @@ module coa_ctrl_cmd #(
         if (rst) begin
             cmd_state_reg <= CMD_IDLE;
             busy_reg <= 1'b0;
+            quiet_wait_reg <= 3'd0;
             command_result_reg <= COMMAND_DONE;
             init_valid_reg <= 1'b0;
             hdr_wr_valid_reg <= 1'b0;
