@@ -193,7 +193,11 @@ Open is refused if the session is not CLOSED. Otherwise it waits until
 the session has no order in flight, no pending control frame and no
 offered retransmitted frame (one cut with ``tuser`` by the old
 connection's reset still counts until its last beat is transferred). It
-then initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
+tests for these from 7 cycles after the cycle in which it finds the
+session CLOSED, because a control frame that the old connection requested
+just before its CLOSED write (a give-up's RST, or the ACK of a segment
+taken before the write) is pending only by then, and it is sent with the
+old connection's fields before the open goes on. It then initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
 credit, RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive
 lookup key and the header template, enters SYN_SENT and requests the SYN.
 ``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is
@@ -1639,6 +1643,12 @@ counter or port.
        ``DROP_NO_SESSION``, with no reply and no write to the session,
        whatever the session has become by then. A later CLOSED write comes
        after the segment (see Closing a session for a FIN in TIME_WAIT).
+   * - session reset (host abort or give-up) and a received segment taken
+       before it
+     - The segment's effects come 11 cycles after its last beat, after the
+       reset has dropped the session's pending control frames. A reply it
+       draws at once (an ACK, a challenge ACK or an RST) is still sent,
+       after the reset's RST, and a delayed ACK is not.
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
      - Control applies one state change per cycle, in that order, and a
