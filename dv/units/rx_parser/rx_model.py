@@ -234,6 +234,51 @@ class RxModel:
             i += length
         return mss, scale
 
+    def write_key(self, session, key, entry):
+        """Apply one close (key None) or open of a session: its lookup key and its entry fields."""
+        if key is None:
+            self.keys.pop(session, None)
+        else:
+            self.keys[session] = key
+        for name, value in entry.items():
+            setattr(self.table[session], name, value)
+
+    def receive_with_key_writes(self, frame, key_writes, beat_11, last_beat):
+        """Process a frame whose sessions are closed or opened around it and return its effects.
+
+        key_writes holds (cycle, session, key, entry) for each close (key None) or open, counted in the
+        cycles of beat_11 and last_beat.
+        """
+        seen_until = last_beat + 4
+        writes = sorted(key_writes, key=lambda write: write[0])
+
+        # Take the keys of beat 11 and the entries written up to 4 cycles after the last beat
+        for cycle, session, key, entry in writes:
+            if cycle < beat_11:
+                self.write_key(session, key, entry)
+            elif cycle <= seen_until:
+                self.write_key(session, self.keys.get(session), entry)
+
+        # A key write of the looked-up session means that it was closed after the lookup, and an open
+        # of a session found by the lookup was closed first
+        reason, key = self.validate(frame, False)
+        session = self.lookup(key) if key is not None else None
+        lost = session is not None and any(
+            beat_11 <= cycle <= seen_until and written == session for cycle, written, _, _ in writes)
+        if lost and not reason:
+            out = Effects()
+            out.drops.append((DROP_NO_SESSION, session))
+        else:
+            out = self.receive(frame)
+
+        # Apply the rest after the segment
+        for cycle, session, key, entry in writes:
+            if beat_11 <= cycle <= seen_until:
+                self.write_key(session, key, {})
+            elif cycle > seen_until:
+                self.write_key(session, key, entry)
+        return out
+
     def receive(self, frame, tuser=False, fifo_free_words=None, fifo_free_packets=None):
         """Process one frame at its last beat, update the model and return its effects."""
         out = Effects()

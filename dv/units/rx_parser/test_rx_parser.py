@@ -101,6 +101,11 @@ class Harness:
         self.frame_beats = 0
         self.after_beat_11 = []
         self.host_ready_cycles = set()
+        self.key_writes_at_beat_11 = []
+        self.key_writes = []
+        self.key_driving = False
+        self.first_beat_cycle = None
+        self.beat_11_cycle = None
 
     async def start(self):
         dut = self.dut
@@ -144,6 +149,8 @@ class Harness:
         self.after_last.clear()
         self.nxt_writes.clear()
         self.frame_beats = 0
+        self.key_writes_at_beat_11.clear()
+        self.key_writes.clear()
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             assert to_int(dut.s_axis_rx_tready) == 0, "rx tready high in reset"
@@ -181,15 +188,17 @@ class Harness:
             for name, value in fields.items():
                 setattr(target, name, value)
 
-    def send(self, frame, tuser=False, gap=1, fifo_free_words=m.FIFO_WORDS, fifo_free_packets=m.FIFO_PACKETS):
-        """Queue a frame followed by idle cycles and predict what it causes."""
+    def send(self, frame, tuser=False, gap=1, fifo_free_words=m.FIFO_WORDS, fifo_free_packets=m.FIFO_PACKETS,
+             predict=True):
+        """Queue a frame followed by idle cycles and predict what it causes, unless the caller does."""
         for i in range(0, len(frame), 4):
             chunk = frame[i:i + 4]
             last = i + 4 >= len(frame)
             self.pending.append((int.from_bytes(chunk.ljust(4, b"\x00"), "little"), (1 << len(chunk)) - 1,
                                  last, tuser and last))
         self.pending.extend([None] * gap)
-        self.want.extend(self.model.receive(frame, tuser, fifo_free_words, fifo_free_packets))
+        if predict:
+            self.want.extend(self.model.receive(frame, tuser, fifo_free_words, fifo_free_packets))
 
     def idle(self, cycles):
         """Queue idle cycles on the MAC side."""
@@ -251,9 +260,10 @@ class Harness:
             if ready and to_int(dut.m_axis_host_tvalid):
                 self.take_host_beat()
 
-            # Drive the MAC side and launch writes
+            # Drive the MAC side, launch writes and timed key writes
             self.drive()
             self.drive_nxt()
+            self.drive_keys()
 
     def seg_report(self):
         dut = self.dut
@@ -283,6 +293,37 @@ class Harness:
         self.table[session].nxt = value
         if fin:
             self.table[session].fin_sent = 1
+
+    def write_key_around_beat_11(self, offset, session, key, entry):
+        """Close (key None) or open a session a number of cycles from the next frame's beat 11.
+
+        The key write and the entry change take the same cycle, as control writes them.
+        """
+        # Drive a close with the key it disables
+        shown = key if key is not None else self.model.keys.get(session, m.Key(0, 0, 0))
+        self.key_writes_at_beat_11.append((offset, session, key, shown, entry))
+
+    def drive_keys(self):
+        """Drive the key write of this cycle and change the entry that the table serves from the next."""
+        dut = self.dut
+        due = [w for w in self.key_writes if w[0] == self.cycle]
+        self.key_writes = [w for w in self.key_writes if w[0] > self.cycle]
+        assert len(due) <= 1, "two key writes in one cycle"
+        if not due:
+            if self.key_driving:
+                dut.cam_wr_valid.value = 0
+                self.key_driving = False
+            return
+        _, session, key, shown, entry = due[0]
+        dut.cam_wr_valid.value = 1
+        dut.cam_wr_session.value = session
+        dut.cam_wr_enable.value = int(key is not None)
+        dut.cam_wr_remote_ip.value = shown.remote_ip
+        dut.cam_wr_remote_port.value = shown.remote_port
+        dut.cam_wr_local_port.value = shown.local_port
+        self.key_driving = True
+        for name, value in entry.items():
+            setattr(self.table[session], name, value)
 
     def take_host_beat(self):
         dut = self.dut
@@ -317,9 +358,15 @@ class Harness:
         dut.s_axis_rx_tuser.value = int(user)
         self.beat_ready = bool(to_int(dut.s_axis_rx_tready))
 
-        # Place host transfers at beat 11
+        # Place host transfers and key writes from beat 11
         if self.beat_ready:
+            if self.frame_beats == 0:
+                self.first_beat_cycle = self.cycle
+                beat_11 = self.cycle + 11
+                self.key_writes += [(beat_11 + offset, *write) for offset, *write in self.key_writes_at_beat_11]
+                self.key_writes_at_beat_11.clear()
             if self.frame_beats == 11:
+                self.beat_11_cycle = self.cycle
                 self.host_ready_cycles.update(self.cycle + cycles for cycles in self.after_beat_11)
                 self.after_beat_11.clear()
             self.frame_beats = 0 if last else self.frame_beats + 1
@@ -1113,6 +1160,91 @@ async def test_shared_key(dut):
         await h.drain()
         assert h.got.drops == [(m.DROP_NO_SESSION, None)], f"both disabled: drops {h.got.drops}"
         h.check(f"key of sessions {high} and {low} disabled")
+
+
+# Sweep the key writes from 3 cycles before beat 11 to 3 cycles after the segment's start
+KEY_WRITE_FIRST = -3
+KEY_WRITE_PAST_START = 3
+START_AFTER_LAST = 5
+RESULT_AFTER_LAST = 11
+
+
+def opened_entry(rng):
+    """Return the entry fields of a session just opened again, in SYN_SENT."""
+    iss = rng.getrandbits(32)
+    return {"state": m.SYN_SENT, "una": iss, "nxt": m.seq_add(iss, 1), "re": m.seq_add(iss, 1), "wnd": 0,
+            "wl1": 0, "wl2": 0, "rcv_nxt": 0, "dup": 0, "fin_sent": 0, "ws_ok": 0, "peer_scale": 0}
+
+
+def key_write_kinds(peers):
+    """Return each kind of key write by name, as a function of the offset from beat 11."""
+    low, own, other = peers[0], peers[1], peers[2]
+    new_key = m.Key(PEER_IP_BASE + 0x80, PEER_PORT_BASE + 0x80, own.local_port)
+    closed = {"state": m.CLOSED}
+    return {
+        "close": lambda offset, rng: [(offset, own.session, None, closed)],
+        "open with its own key": lambda offset, rng: [(offset, own.session, own.key(), opened_entry(rng))],
+        "open with another key": lambda offset, rng: [(offset, own.session, new_key, opened_entry(rng))],
+        "close and open again": lambda offset, rng: [(offset, own.session, None, closed),
+                                                     (offset + 1, own.session, new_key, opened_entry(rng))],
+        "close of another session": lambda offset, rng: [(offset, other.session, None, closed)],
+        "open of a lower session with this key":
+            lambda offset, rng: [(offset, low.session, own.key(), opened_entry(rng))],
+    }
+
+
+@cocotb.test(**WATCHDOG)
+async def test_key_write_race(dut):
+    """A close or open of the looked-up session from beat 11 on drops the segment for no session."""
+    h = Harness(dut, 11)
+    await h.start()
+    failures = []
+    frames = {
+        "54-byte ACK": lambda peer, st: peer.frame(st.rcv_nxt, m.seq_add(st.una, 10), m.ACK, pad=False),
+        "data segment": lambda peer, st: peer.frame(st.rcv_nxt, m.seq_add(st.una, 10), m.ACK | m.PSH,
+                                                    payload=payload_bytes(h.rng, 120)),
+    }
+    for frame_name, make_frame in frames.items():
+        peers = await open_sessions(h)
+        kinds = key_write_kinds(peers)
+        for kind, writes_at in kinds.items():
+            dropped = 0
+            for offset in range(KEY_WRITE_FIRST, 200):
+                # Open every test session again, with fresh entries
+                peers = await open_sessions(h)
+                own = peers[1]
+                frame = make_frame(own, h.model.table[own.session])
+                beats = (len(frame) + 3) // 4
+                last = beats - 1 - 11
+                start = last + START_AFTER_LAST
+                if offset > start + KEY_WRITE_PAST_START:
+                    break
+                label = f"{frame_name}, {kind} {offset:+d} cycles from beat 11 (last beat {last:+d}, start {start:+d})"
+
+                # Predict from the model, then queue the frame and its writes
+                writes = writes_at(offset, h.rng)
+                h.want.extend(h.model.receive_with_key_writes(frame, writes, 0, last))
+                for write in writes:
+                    h.write_key_around_beat_11(*write)
+                h.result_cycles.clear()
+                h.send(frame, gap=1, predict=False)
+                await h.drain(20)
+
+                # Check the timing that the offsets assume
+                assert h.beat_11_cycle == h.first_beat_cycle + 11, f"{label}: beat 11 not in cycle 11"
+                assert h.last_beat_cycle == h.first_beat_cycle + beats - 1, f"{label}: gap inside the frame"
+                assert h.result_cycles == [h.last_beat_cycle + RESULT_AFTER_LAST], \
+                    f"{label}: results in cycles {h.result_cycles}, last beat {h.last_beat_cycle}"
+                assert not h.key_writes and not h.key_writes_at_beat_11, f"{label}: key writes left over"
+                dropped += (m.DROP_NO_SESSION, own.session) in h.want.drops
+                try:
+                    h.check(label)
+                except AssertionError as error:
+                    failures.append(str(error))
+                    h.got = m.Effects()
+                    h.want = m.Effects()
+            dut._log.info("%s, %s: %d segments dropped for a lost session", frame_name, kind, dropped)
+    assert not failures, f"{len(failures)} key write offsets differ from the model:\n" + "\n".join(failures)
 
 
 @pytest.mark.parametrize("build", ["small", "large"])
