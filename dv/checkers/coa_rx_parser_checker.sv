@@ -19,9 +19,14 @@ module coa_rx_parser_checker #(
     input wire                     m_axis_host_tlast,
     input wire [SESSION_WIDTH-1:0] m_axis_host_tdest,
 
-    // Session lookup
-    input wire lookup_valid,
-    input wire cam_valid,
+    // Session lookup and key writes
+    input wire                     lookup_valid,
+    input wire                     cam_valid,
+    input wire                     cam_hit,
+    input wire [SESSION_WIDTH-1:0] cam_session,
+    input wire                     cam_wr_valid,
+    input wire [SESSION_WIDTH-1:0] cam_wr_session,
+    input wire [              3:0] frame_reason,
 
     // Segment results
     input wire rx_wr_valid,
@@ -33,6 +38,9 @@ module coa_rx_parser_checker #(
     input wire rx_wr_opt_en,
     input wire req_valid,
     input wire drop_valid,
+    input wire [3:0] drop_reason,
+    input wire drop_session_valid,
+    input wire [SESSION_WIDTH-1:0] drop_session,
     input wire ev_valid,
     input wire segment_start,
     input wire [SESSION_WIDTH-1:0] rx_wr_session,
@@ -68,6 +76,8 @@ module coa_rx_parser_checker #(
     input wire [10:0] commit_bytes,
     input wire [ 5:0] fifo_held_count
 );
+
+    `include "coa_defs.vh"
 
     // Ready low in reset and in the cycle after it
     reg rst_past_reg;
@@ -234,6 +244,58 @@ module coa_rx_parser_checker #(
     assert property (@(posedge clk) disable iff (rst) rx_wr_valid |=> !rx_wr_valid [* 13]);
     assert property (@(posedge clk) disable iff (rst) req_valid |=> !req_valid [* 13]);
 
+    // Collect the sessions whose keys are written from the lookup to the start
+    localparam SESSIONS = 1 << SESSION_WIDTH;
+
+    reg  [     SESSIONS-1:0] keys_written_reg;
+    reg                      lookup_open_reg;
+    reg                      found_hit_reg;
+    reg  [SESSION_WIDTH-1:0] found_session_reg;
+    reg  [              6:0] lost_after_start_reg;
+    reg  [SESSION_WIDTH-1:0] lost_session_reg;
+
+    wire [     SESSIONS-1:0] key_write = cam_wr_valid ? {{(SESSIONS - 1) {1'b0}}, 1'b1} << cam_wr_session :
+        {SESSIONS{1'b0}};
+    wire                     session_lost = segment_start && lookup_open_reg && found_hit_reg &&
+        keys_written_reg[found_session_reg] && frame_reason == 4'd0;
+
+    always @(posedge clk) begin
+        if (lookup_valid) begin
+            keys_written_reg <= key_write;
+        end else begin
+            keys_written_reg <= keys_written_reg | key_write;
+        end
+        if (cam_valid) begin
+            found_hit_reg     <= cam_hit;
+            found_session_reg <= cam_session;
+        end
+        if (segment_start) begin
+            lost_session_reg <= found_session_reg;
+        end
+        if (rst) begin
+            lookup_open_reg      <= 1'b0;
+            lost_after_start_reg <= 7'd0;
+        end else begin
+            lookup_open_reg      <= lookup_valid || (lookup_open_reg && !segment_start);
+            lost_after_start_reg <= {lost_after_start_reg[5:0], session_lost};
+        end
+    end
+
+    // Drop a segment whose session was closed or opened after its lookup, with no other result
+    wire lost_result = lost_after_start_reg[5];
+
+    assert property (@(posedge clk) disable iff (rst)
+        lost_result |-> drop_valid && drop_reason == DROP_NO_SESSION && drop_session_valid &&
+            drop_session == lost_session_reg)
+    else $error("coa_rx_parser: segment of a session written after its lookup not dropped as DROP_NO_SESSION");
+
+    assert property (@(posedge clk) disable iff (rst)
+        lost_result |-> !rx_wr_valid && !req_valid && !seg_valid && !commit_valid && !ev_valid)
+    else $error("coa_rx_parser: segment of a session written after its lookup has a result");
+
+    assert property (@(posedge clk) disable iff (rst) lost_after_start_reg[6] |-> !ev_valid)
+    else $error("coa_rx_parser: segment of a session written after its lookup has an event");
+
 endmodule
 
 bind coa_rx_parser coa_rx_parser_checker #(
@@ -252,6 +314,11 @@ bind coa_rx_parser coa_rx_parser_checker #(
     .m_axis_host_tdest (m_axis_host_tdest),
     .lookup_valid      (lookup_valid),
     .cam_valid         (cam_valid),
+    .cam_hit           (cam_hit),
+    .cam_session       (cam_session),
+    .cam_wr_valid      (cam_wr_valid),
+    .cam_wr_session    (cam_wr_session),
+    .frame_reason      (frame_reason),
     .rx_wr_valid       (rx_wr_valid),
     .rx_wr_una_en      (rx_wr_una_en),
     .rx_wr_wnd_en      (rx_wr_wnd_en),
@@ -261,6 +328,9 @@ bind coa_rx_parser coa_rx_parser_checker #(
     .rx_wr_opt_en      (rx_wr_opt_en),
     .req_valid         (req_valid),
     .drop_valid        (drop_valid),
+    .drop_reason       (drop_reason),
+    .drop_session_valid(drop_session_valid),
+    .drop_session      (drop_session),
     .ev_valid          (ev_valid),
     .segment_start     (frame_start),
     .rx_wr_session     (rx_wr_session),
