@@ -293,6 +293,23 @@ module coa_rx_fifo_cover #(
 
 endmodule
 
+module coa_rx_parser_cover (
+    input wire clk,
+    input wire rst,
+
+    input wire       lost_result,
+    input wire       drop_valid,
+    input wire [3:0] drop_reason
+);
+
+    `include "coa_defs.vh"
+
+    // A segment dropped because its session was closed or opened after the lookup
+    cover_drop_session_lost: cover property (@(posedge clk) disable iff (rst)
+        lost_result && drop_valid && drop_reason == DROP_NO_SESSION);
+
+endmodule
+
 bind coa_toe coa_toe_cover #(
     .SESSION_WIDTH(SESSION_WIDTH)
 ) u_cover (
@@ -380,4 +397,13 @@ bind coa_rx_fifo coa_rx_fifo_cover #(
     .clk       (clk),
     .rst       (rst),
     .held_count(held_count_reg)
+);
+
+// The parser checker follows the key writes from the lookup to the start
+bind coa_rx_parser coa_rx_parser_cover u_cover (
+    .clk        (clk),
+    .rst        (rst),
+    .lost_result(u_checker.lost_result),
+    .drop_valid (drop_valid),
+    .drop_reason(drop_reason)
 );
