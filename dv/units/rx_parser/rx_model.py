@@ -243,11 +243,12 @@ class RxModel:
         for name, value in entry.items():
             setattr(self.table[session], name, value)
 
-    def receive_with_key_writes(self, frame, key_writes, beat_11, last_beat):
+    def receive_with_key_writes(self, frame, key_writes, beat_11, last_beat, later=None):
         """Process a frame whose sessions are closed or opened around it and return its effects.
 
         key_writes holds (cycle, session, key, entry) for each close (key None) or open, counted in the
-        cycles of beat_11 and last_beat.
+        cycles of beat_11 and last_beat. The writes after the frame are appended to later when it is
+        given, for the next frame, and applied otherwise.
         """
         seen_until = last_beat + 4
         writes = sorted(key_writes, key=lambda write: write[0])
@@ -275,6 +276,8 @@ class RxModel:
         for cycle, session, key, entry in writes:
             if beat_11 <= cycle <= seen_until:
                 self.write_key(session, key, {})
+            elif cycle > seen_until and later is not None:
+                later.append((cycle, session, key, entry))
             elif cycle > seen_until:
                 self.write_key(session, key, entry)
         return out

@@ -1247,6 +1247,71 @@ async def test_key_write_race(dut):
     assert not failures, f"{len(failures)} key write offsets differ from the model:\n" + "\n".join(failures)
 
 
+@cocotb.test(**WATCHDOG)
+async def test_key_write_race_back_to_back(dut):
+    """A segment lost to a key write leaves nothing to a runt and a segment right behind it."""
+    h = Harness(dut, 12)
+    await h.start()
+    failures = []
+    peers = await open_sessions(h)
+    own = peers[1]
+    new_key = m.Key(PEER_IP_BASE + 0x80, PEER_PORT_BASE + 0x80, own.local_port)
+    closed = {"state": m.CLOSED}
+    kinds = {
+        "close and open again with its own key": lambda offset: [
+            (offset, own.session, None, closed), (offset + 1, own.session, own.key(), opened_entry(h.rng))],
+        "open with another key": lambda offset: [(offset, own.session, new_key, opened_entry(h.rng))],
+    }
+
+    # Place three frames at the closest spacing: a 54-byte ACK, a runt without beat 11 and an ACK
+    runt_beats = 11
+    last_beats = [2, 2 + LAST_BEAT_SPACING, 2 + 2 * LAST_BEAT_SPACING]
+    beat_11s = [0, last_beats[1], last_beats[2] - 2]
+    gaps = [LAST_BEAT_SPACING - runt_beats, LAST_BEAT_SPACING - 14, 1]
+    final = last_beats[2] + START_AFTER_LAST + KEY_WRITE_PAST_START
+    for kind, writes_at in kinds.items():
+        lost = [0, 0]
+        for offset in range(KEY_WRITE_FIRST, final + 1):
+            peers = await open_sessions(h)
+            st = h.model.table[own.session]
+            frames = [own.frame(st.rcv_nxt, st.una, m.ACK, pad=False),
+                      own.frame(st.rcv_nxt, st.una, m.ACK, pad=False)[:4 * runt_beats],
+                      own.frame(st.rcv_nxt, st.una, m.ACK, pad=False)]
+            label = f"{kind} {offset:+d} cycles from the first beat 11"
+
+            # Predict each frame with the writes not yet taken by the one before
+            writes = writes_at(offset)
+            for write in writes:
+                h.write_key_around_beat_11(*write)
+            for index, frame in enumerate(frames):
+                later = [] if index < 2 else None
+                want = h.model.receive_with_key_writes(frame, writes, beat_11s[index], last_beats[index], later)
+                if index != 1:
+                    lost[index // 2] += (m.DROP_NO_SESSION, own.session) in want.drops
+                h.want.extend(want)
+                writes = later
+            h.result_cycles.clear()
+            h.last_beat_cycles.clear()
+            for frame, gap in zip(frames, gaps):
+                h.send(frame, gap=gap, predict=False)
+            await h.drain(20)
+
+            # Check the spacing, then the results
+            third_last = h.first_beat_cycle + (len(frames[2]) + 3) // 4 - 1
+            assert h.last_beat_cycles == [third_last + cycles - last_beats[2] for cycles in last_beats], \
+                f"{label}: last beats in cycles {h.last_beat_cycles}, third frame from {h.first_beat_cycle}"
+            assert h.result_cycles == [cycle + RESULT_AFTER_LAST for cycle in h.last_beat_cycles], \
+                f"{label}: results in cycles {h.result_cycles}, last beats {h.last_beat_cycles}"
+            try:
+                h.check(label)
+            except AssertionError as error:
+                failures.append(str(error))
+                h.got = m.Effects()
+                h.want = m.Effects()
+        dut._log.info("%s: %d first and %d third segments dropped for a lost session", kind, *lost)
+    assert not failures, f"{len(failures)} key write offsets differ from the model:\n" + "\n".join(failures)
+
+
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_rx_parser_runner(build):
     from sim import DV, LARGE, RTL, SMALL, run
