@@ -1200,25 +1200,23 @@ async def test_key_write_race(dut):
     await h.start()
     failures = []
     frames = {
-        "54-byte ACK": lambda peer, st: peer.frame(st.rcv_nxt, m.seq_add(st.una, 10), m.ACK, pad=False),
-        "data segment": lambda peer, st: peer.frame(st.rcv_nxt, m.seq_add(st.una, 10), m.ACK | m.PSH,
-                                                    payload=payload_bytes(h.rng, 120)),
+        "54-byte ACK": (14, lambda peer, st: peer.frame(st.rcv_nxt, m.seq_add(st.una, 10), m.ACK, pad=False)),
+        "data segment": (44, lambda peer, st: peer.frame(st.rcv_nxt, m.seq_add(st.una, 10), m.ACK | m.PSH,
+                                                         payload=payload_bytes(h.rng, 120))),
     }
-    for frame_name, make_frame in frames.items():
+    for frame_name, (beats, make_frame) in frames.items():
         peers = await open_sessions(h)
         kinds = key_write_kinds(peers)
+        last = beats - 1 - 11
+        start = last + START_AFTER_LAST
         for kind, writes_at in kinds.items():
             dropped = 0
-            for offset in range(KEY_WRITE_FIRST, 200):
+            for offset in range(KEY_WRITE_FIRST, start + KEY_WRITE_PAST_START + 1):
                 # Open every test session again, with fresh entries
                 peers = await open_sessions(h)
                 own = peers[1]
                 frame = make_frame(own, h.model.table[own.session])
-                beats = (len(frame) + 3) // 4
-                last = beats - 1 - 11
-                start = last + START_AFTER_LAST
-                if offset > start + KEY_WRITE_PAST_START:
-                    break
+                assert (len(frame) + 3) // 4 == beats, f"{frame_name}: {len(frame)} bytes"
                 label = f"{frame_name}, {kind} {offset:+d} cycles from beat 11 (last beat {last:+d}, start {start:+d})"
 
                 # Predict from the model, then queue the frame and its writes
