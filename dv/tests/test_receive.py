@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import ctrl_bench  # noqa: E402
 from ctrl_bench import CtrlBench  # noqa: E402
-from rx_bench import DAMAGES, Bench, BenchError, damage_frame, m  # noqa: E402
+from rx_bench import DAMAGES, Bench, BenchError, Peer, damage_frame, m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 
 ISN = 1000
@@ -770,3 +770,281 @@ async def test_receive_fifo_packet_limit(dut):
     await bench.check_session(0)
     await bench.check_counters(0, "after the retransmission")
     bench.finish("fifo_packet_limit")
+
+
+# Segment meeting a host abort, swept across its lookup and decision cycles
+
+LOOKUP_BEAT = 11
+DECISION_LAG = 4
+ABORT_LATENCY = 5
+SWEEP_ISN = 0x20000000
+SWEEP_PEER_ISN = 0x03000000
+# Payloads with beat 11 three beats before the last, of about 200 bytes, and long enough for the open
+# that follows an abort to land before the decision
+SWEEP_PAYLOADS = (6, 200, 1400)
+
+
+class BeatBench(CtrlBench):
+    """Control bench that stamps every receive beat transferred, as (cycle, tlast)."""
+
+    def __init__(self, dut, seed=1, **kwargs):
+        super().__init__(dut, seed=seed, **kwargs)
+        self.rx_beats = []
+        self.rounds = 0
+        self.reopened_early = []
+
+    def _sample(self):
+        super()._sample()
+        dut = self.dut
+        if not self.in_reset and int(dut.s_axis_rx_tvalid.value) and int(dut.s_axis_rx_tready.value):
+            self.rx_beats.append((self.cycle, int(dut.s_axis_rx_tlast.value)))
+
+
+def sweep_offsets(payload_length):
+    """CLOSED write cycles counted from beat 11, from 2 before it to 2 after the decision bound."""
+    beats = (max(m.HEADER_BYTES + payload_length, 60) + 3) // 4
+    last = beats - 1 - LOOKUP_BEAT
+    end = last + DECISION_LAG + 2
+    if end < 20:
+        return list(range(-2, end + 1))
+    inside = {2, 10, 20, last // 4, last // 2, 3 * last // 4, last - 10}
+    return sorted(set(range(-2, 2)) | inside | set(range(last - 1, end + 1)))
+
+
+async def handshake_lag(bench):
+    """Cycles from presenting an idle write to its AW and W handshake."""
+    start = bench.cycle + 4
+    op = bench.raw_request("write", m.REG_DELACK_TIME, 0, start=start)
+    await op["event"].wait()
+    bench.model.write(m.REG_DELACK_TIME, 0)
+    if op["aw_cycle"] != op["w_cycle"]:
+        raise BenchError(f"AW in cycle {op['aw_cycle']} and W in cycle {op['w_cycle']}, not together")
+    bench.log.info("cycle %d: an idle write is taken %d cycle(s) after it is presented", bench.cycle,
+                   op["aw_cycle"] - start)
+    return op["aw_cycle"] - start
+
+
+async def clear_round_counts(bench):
+    """Clear the drop counts and session 0's counters so that every round is checked alone."""
+    for reason in m.DROP_REASONS:
+        await bench.write_checked(m.REG_DROP_COUNT + 4 * (reason - 1), 0)
+    for counter in range(m.COUNTERS):
+        await bench.write_checked(m.COUNTER_BASE + 4 * counter, 0)
+
+
+async def exchange_data(bench, salt):
+    """Send an order and have the peer acknowledge it and send a few bytes, so both sides moved."""
+    await bench.run_order(0, 0)
+    await bench.peer_send(0, m.ACK, note="ACK of the order")
+    peer = bench.peers[0]
+    await bench.peer_send(0, m.ACK | m.PSH, payload=message(12, salt), note="peer data")
+    peer.seq = m.seq_add(peer.seq, 12)
+
+
+async def abort_around_segment(bench, payload_length, offset, lag, reopen):
+    """Send an in-order segment of session 0 and abort the session with its CLOSED write at beat 11 plus
+    offset, then with reopen open it to another remote port at once. Returns the new peer (or None) and
+    the faults of the round."""
+    old = bench.peers[0]
+    new = None
+    if reopen:
+        port = old.remote_port + 100 if old.remote_port < 9100 else old.remote_port - 100
+        new = Peer(0, old.remote_mac, old.remote_ip, port, old.local_port, window=8000)
+        isn = m.seq_add(SWEEP_ISN, 0x01000000 * (bench.rounds + 1))
+        for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, new.remote_mac & m.MASK32),
+                            (m.REG_OPEN_REMOTE_MAC_HI, new.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, new.remote_ip),
+                            (m.REG_OPEN_PORTS, (new.remote_port << 16) | new.local_port),
+                            (m.REG_OPEN_MSS, 1460), (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0),
+                            (m.REG_OPEN_ISN, isn)):
+            await bench.write_checked(addr, value)
+    await bench.settle()
+    bench.new_frames()
+    bench.new_host_packets()
+    frame_count = len(bench.tx.frames)
+    beat_count = len(bench.rx_beats)
+
+    # Plan the segment, the abort and the open
+    payload = message(payload_length, 40 + offset)
+    frame = bench.peer_frame(0, m.ACK | m.PSH, payload=payload)
+    frame += bytes(max(0, 60 - len(frame)))
+    beats = (len(frame) + 3) // 4
+    start = bench.cycle + 30
+    closed = start + LOOKUP_BEAT + offset
+    bench.send_at(start, frame)
+    abort = bench.raw_request("write", m.REG_COMMAND, m.CMD_ABORT << 28, start=closed - ABORT_LATENCY - lag)
+    opened = None
+    if reopen:
+        opened = bench.raw_request("write", m.REG_COMMAND, m.CMD_OPEN << 28, start=closed - ABORT_LATENCY - lag)
+
+    # Wait for the commands and the segment
+    await abort["event"].wait()
+    if opened is not None:
+        await opened["event"].wait()
+    for _ in range(400):
+        _, status = await bench.read(m.REG_COMMAND_STATUS)
+        if not status & 1:
+            break
+    faults = []
+    result = (status >> 8) & 0xF
+    if status & 1 or result != m.CMD_DONE:
+        faults.append(f"COMMAND_STATUS 0x{status:08x} after the {'open' if reopen else 'abort'}, expected done")
+    await bench.wait_until(lambda: len(bench.rx_beats) >= beat_count + beats, 400, "the segment's last beat")
+    await bench.settle()
+
+    # Measure the cycles reached: beats from the receive port, the CLOSED write from the COMMAND handshake
+    stamps = bench.rx_beats[beat_count:beat_count + beats]
+    if [last for _, last in stamps] != [0] * (beats - 1) + [1]:
+        raise BenchError(f"receive beats {stamps} do not make one frame of {beats} beats")
+    lookup = stamps[LOOKUP_BEAT][0]
+    last_beat = stamps[-1][0]
+    if abort["aw_cycle"] != abort["w_cycle"]:
+        faults.append(f"abort AW in cycle {abort['aw_cycle']}, W in cycle {abort['w_cycle']}")
+    # The reset's cycle is not visible at the ports, so it is taken as the fixed latency after the handshake
+    reset_cycle = abort["aw_cycle"] + ABORT_LATENCY
+    reached = reset_cycle - lookup
+    if reached != offset:
+        faults.append(f"CLOSED write at beat 11 {reached:+d}, planned {offset:+d} (offset not reached)")
+    if reset_cycle < lookup:
+        case = "before lookup"
+    elif reset_cycle <= last_beat + DECISION_LAG:
+        case = "after lookup"
+    else:
+        case = "after decision"
+
+    # Expect from the model, with the abort and open applied before or after the segment
+    model = bench.model
+    rst_before = model.rst_abort_frame(0)
+    rst_after = None
+    outcome = None
+    if case == "after decision":
+        outcome = model.receive(frame)
+        if outcome.drop or outcome.delivered != payload:
+            raise BenchError(f"the model takes the in-order segment with drop {outcome.drop} and"
+                             f" {len(outcome.delivered)} bytes")
+        rst_after = model.rst_abort_frame(0)
+    model.command(m.CMD_ABORT << 28)
+    syn = None
+    if reopen:
+        if model.command(m.CMD_OPEN << 28) != m.CMD_DONE:
+            raise BenchError("the model refuses the open")
+        syn = model.syn_frame(0)
+    if outcome is None:
+        outcome = model.receive(frame)
+        if outcome.drop != m.DROP_NO_SESSION:
+            raise BenchError(f"the model drops the segment with reason {outcome.drop}, not DROP_NO_SESSION")
+        # Count the session's drop by the receive path rule, which the model does not hold
+        if case == "after lookup":
+            model.count(0, m.SEGMENTS_DROPPED)
+
+    # Compare the frames. The abort drops the ACK that the segment draws, so only its RST and the new
+    # SYN are sent.
+    frames = bench.tx.frames[frame_count:]
+    bench.new_frames()
+    rst = rst_before
+    if case == "after decision" and frames:
+        # The RST takes RCV.NXT in the cycle before its first beat, and the segment writes it 11 cycles
+        # after its last beat
+        if frames[0].first_valid[0] - 1 > last_beat + 11:
+            rst = rst_after
+    expected = [rst] + ([syn] if reopen else [])
+    if [(f.status, f.data) for f in frames] != [("ok", data) for data in expected]:
+        shown = [f"{f.status} {describe_frame(f)}" for f in frames]
+        want = [describe_frame_bytes(data) for data in expected]
+        faults.append(f"frames {shown}, expected {want}")
+
+    # Compare the payload and counts
+    packets = [(p.dest, p.data) for p in bench.new_host_packets()]
+    want_packets = [(0, payload)] if case == "after decision" else []
+    if packets != want_packets:
+        faults.append(f"host packets {[(d, len(p)) for d, p in packets]},"
+                      f" expected {[(d, len(p)) for d, p in want_packets]}")
+    for check in (bench.check_drop_counts(case), bench.check_counters(0, case)):
+        try:
+            await check
+        except BenchError as error:
+            faults.append(str(error))
+    starts = " and ".join(f"{kind} from last beat {f.first_valid[0] - last_beat:+d}"
+                          for kind, f in zip(("RST", "SYN"), frames))
+    if opened is not None:
+        starts += f", open written at last beat {opened['aw_cycle'] - last_beat:+d}"
+    bench.log.info("%d payload bytes, CLOSED write at beat 11 %+d (last beat %+d): %s, %s%s, %s", payload_length,
+                   reached, reset_cycle - last_beat, case, starts,
+                   ", RST acknowledges the segment" if rst is rst_after else "",
+                   f"{len(faults)} faults" if faults else "as specified")
+
+    # Note a round in which the new connection was open before the segment's decision
+    syn_early = len(frames) == 2 and frames[1].first_valid[0] <= last_beat + DECISION_LAG
+    if reopen and case == "after lookup" and syn_early:
+        bench.reopened_early.append(offset)
+    return new, [f"{payload_length} bytes, offset {offset:+d} ({case}): {fault}" for fault in faults]
+
+
+def describe_frame(frame):
+    return describe_frame_bytes(frame.data)
+
+
+def describe_frame_bytes(data):
+    seg = m.parse_frame(data)
+    if seg is None:
+        return f"{len(data)} bytes, not TCP"
+    return (f"port {seg.dport} flags 0x{seg.flags:02x} seq 0x{seg.seq:08x} ack 0x{seg.ack:08x}"
+            f" len {len(seg.payload)}")
+
+
+async def sweep_abort(dut, seed, reopen):
+    bench = BeatBench(dut, seed=seed)
+    await bench.start(raw_axil=True)
+    await bench.prepare()
+    lag = await handshake_lag(bench)
+    await bench.open_session(0, isn=SWEEP_ISN, peer_isn=SWEEP_PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, ctrl_bench.message(40, 5))
+    await exchange_data(bench, 0)
+    faults = []
+    for payload_length in SWEEP_PAYLOADS:
+        for offset in sweep_offsets(payload_length):
+            await clear_round_counts(bench)
+            new, found = await abort_around_segment(bench, payload_length, offset, lag, reopen)
+            faults += found
+            bench.rounds += 1
+
+            # Start the next round on an established connection
+            isn = m.seq_add(SWEEP_ISN, 0x01000000 * bench.rounds)
+            peer_isn = m.seq_add(SWEEP_PEER_ISN, 0x00100000 * bench.rounds)
+            if reopen:
+                bench.peers[0] = new
+                await bench.peer_send(0, m.SYN | m.ACK, seq=peer_isn, ack=m.seq_add(isn, 1), window=8000,
+                                      options=m.options_syn(1460, None), note="SYN-ACK of the new connection")
+                new.seq = m.seq_add(peer_isn, 1)
+                await bench.expect_state(0, m.ESTABLISHED, "new connection")
+            else:
+                await bench.open_session(0, isn=isn, peer_isn=peer_isn, peer_window=8000)
+            await exchange_data(bench, bench.rounds)
+    await bench.check_session(0)
+
+    # Require the reopen race, a SYN already on the line before the segment's decision
+    if reopen:
+        bench.log.info("SYN before the decision at offsets %s", bench.reopened_early)
+        if not bench.reopened_early:
+            faults.append("no round opened the new connection before the old segment's decision")
+    for fault in faults:
+        bench.log.error("FAULT %s", fault)
+    if faults:
+        raise BenchError(f"{len(faults)} faults in {bench.rounds} rounds, first: {faults[0]}")
+    await bench.check_status((0,), "after the sweep")
+    bench.log.info("cycle %d: %d rounds as specified", bench.cycle, bench.rounds)
+    bench.finish(f"segment_meets_abort{'_and_reopen' if reopen else ''}")
+
+
+@cocotb.test()
+async def test_segment_meets_abort(dut):
+    """An in-order segment of 6, 200 or 1,400 bytes and a host abort with its CLOSED write from 2 cycles
+    before beat 11 to 6 after the last beat, so the segment finds no session, is dropped for the session or
+    is taken before the abort."""
+    await sweep_abort(dut, 81, reopen=False)
+
+
+@cocotb.test()
+async def test_segment_meets_abort_and_reopen(dut):
+    """The same sweep with the session opened to another remote port as soon as the abort allows: the old
+    segment ends the same way and the new SYN is the only other frame."""
+    await sweep_abort(dut, 82, reopen=True)
