@@ -973,7 +973,9 @@ async def abort_around_segment(bench, payload_length, offset, lag, reopen):
                    f"{len(faults)} faults" if faults else "as specified")
 
     # Note a round in which the new connection was open before the segment's decision
-    syn_early = len(frames) == 2 and frames[1].first_valid[0] <= last_beat + DECISION_LAG
+    syns = [f for f in frames if f.status == "ok" and m.parse_frame(f.data) is not None
+            and m.parse_frame(f.data).flags & m.SYN]
+    syn_early = bool(syns) and syns[0].first_valid[0] <= last_beat + DECISION_LAG
     if reopen and case == "after lookup" and syn_early:
         bench.reopened_early.append(offset)
     return new, [f"{payload_length} bytes, offset {offset:+d} ({case}): {fault}" for fault in faults]
