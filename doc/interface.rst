@@ -187,7 +187,9 @@ To open a session, write the open registers (``OPEN_*``), then
 ``COMMAND`` with command 1. ``busy`` is set from the cycle in which the B
 response of the ``COMMAND`` write is valid until the command is done, so
 a read issued after that response returns busy or the new result, never
-the previous one. While busy, further ``COMMAND`` writes are held.
+the previous one. While busy, a further ``COMMAND`` write is taken at
+its handshake but held, with its B response, until the command before it
+is done.
 
 Open is refused if the session is not CLOSED. Otherwise it waits until
 the session has no order in flight, no pending control frame and no
@@ -1673,9 +1675,11 @@ counter or port.
        drops its pending FIN and sends none.
    * - host abort or close and a trigger of the session
      - The abort takes effect (the reset's cycle) and close sets the
-       closing flag 5 cycles after the ``COMMAND`` write handshake, 3
-       cycles after its B response is valid, and one cycle later for each
-       receive event, timer expiry or sent FIN that control applies first.
+       closing flag 3 cycles after the B response of its ``COMMAND`` write
+       is valid, which is 5 cycles after the write handshake when the write
+       is not held, and one cycle later for each receive event (an accepted
+       SYN-ACK or RST, a FIN taken, or the ACK of the engine's FIN), timer
+       expiry or sent FIN that control applies first.
        A trigger whose handshake is at least 2 cycles before that cycle is
        checked first (an abort then ends it with ``FORCED_RESET`` unless
        its last beat was loaded), and a later one is refused
