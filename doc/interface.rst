@@ -1645,12 +1645,6 @@ counter or port.
        ``DROP_NO_SESSION``, with no reply and no write to the session,
        whatever the session has become by then. A later CLOSED write comes
        after the segment (see Closing a session for a FIN in TIME_WAIT).
-   * - session reset (host abort or give-up) and a received segment taken
-       before it
-     - The segment's effects come 11 cycles after its last beat, after the
-       reset has dropped the session's pending control frames. A reply it
-       draws at once (an ACK, a challenge ACK or an RST) is still sent,
-       after the reset's RST, and a delayed ACK is not.
    * - parser events, timer expiries, sent FINs and host commands in one
        cycle
      - Control applies one state change per cycle, in that order, and a
