@@ -1105,3 +1105,579 @@ async def time_wait_fin_again(dut):
     if later:
         faults.append(f"{len(later)} frames after the ACK of the second FIN")
     env.finish("time_wait_fin_again", extra=faults, peer=False)
+
+
+# Old-connection segments decided after the CLOSED write, and a reopen
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from ctrl_bench import CYCLES_PER_US, STATE_NAMES, CtrlBench  # noqa: E402
+from ctrl_bench import message as pattern  # noqa: E402
+from rx_bench import BenchError, Peer  # noqa: E402
+
+OLD_ISN = 0x20000000
+OLD_PEER_ISN = 0x00700000
+NEW_ISN = 0x60000000
+NEW_PEER_ISN = 0x00A00000
+REOPEN_TIME_WAIT_US = 2
+# Rows that a sweep reports in its fault list at most
+SHOWN_FAULTS = 12
+
+
+def padded(frame):
+    """A received frame as the MAC delivers it, at least 60 bytes."""
+    return frame + bytes(max(0, 60 - len(frame)))
+
+
+def rx_beats(frame):
+    return (len(padded(frame)) + 3) // 4
+
+
+def seg_text(frame):
+    seg = m.parse_frame(frame.data if hasattr(frame, "data") else frame)
+    cycle = f"cycle {frame.start_cycle} " if hasattr(frame, "start_cycle") else ""
+    return (f"{cycle}{seg.sport}->{seg.dport} flags {seg.flags:02x} seq {seg.seq:08x} ack {seg.ack:08x}"
+            f" win {seg.window} len {len(seg.payload)}")
+
+
+class ReopenProbe:
+    """Rounds that each start from reset with the same stimulus, so that every cycle of a round is
+    known from a calibration round. Cycles are counted from the first cycle after the round's reset."""
+
+    def __init__(self, dut, seed, busy=0):
+        self.dut = dut
+        self.busy = busy
+        self.bench = CtrlBench(dut, seed=seed, pacing=False)
+        self.bench.rx_gap = (24, 24)
+        self.bench.rx_pad = True
+        self.bench.watchdog = 50_000_000
+        self.rounds = 0
+        self.signature = None
+        self.log = dut._log.info
+
+    @property
+    def now(self):
+        return self.bench.cycle - self.bench.reset_end
+
+    def at(self, relative):
+        return self.bench.reset_end + relative
+
+    async def begin(self):
+        """Reset (or start), set the globals and clear the status and counters of the sessions used."""
+        bench = self.bench
+        if self.rounds == 0:
+            await bench.start(raw_axil=True)
+        else:
+            await bench.reset()
+        self.rounds += 1
+        bench.new_frames()
+        bench.new_host_packets()
+        bench.new_results()
+        await bench.configure()
+        await bench.write_checked(m.REG_TIME_WAIT_TIME, REOPEN_TIME_WAIT_US)
+        await bench.write_checked(m.REG_ERROR_STATUS, m.ERROR_MASK)
+        for session in (0, 1) if self.busy else (0,):
+            await bench.clear_session_status(session)
+            bench.make_peer(session)
+
+    def check_repeat(self, marks):
+        """Every round must see the same cycles up to its race, or the calibration does not hold."""
+        if self.signature is None:
+            self.signature = marks
+        elif marks != self.signature:
+            raise BenchError(f"round {self.rounds} is not a repeat of the calibration round: cycles {marks},"
+                             f" calibration {self.signature}")
+
+    async def to_time_wait(self):
+        """Open session 0, send an order, close from both ends and return the cycle TIME_WAIT began.
+        With busy, session 1 is opened first for the orders that hold the line."""
+        bench = self.bench
+        if self.busy:
+            await bench.open_session(1, isn=0x31000000, peer_isn=0x00310000, peer_window=65535)
+            await bench.load_template(1, 0, pattern(256, 5))
+        await bench.open_session(0, isn=OLD_ISN, peer_isn=OLD_PEER_ISN, peer_window=8000)
+        await bench.load_template(0, 0, pattern(64, 3))
+        await bench.run_order(0, 0)
+        await bench.peer_send(0, m.ACK, note="ACK of the order")
+        await bench.close(0)
+        await bench.peer_send(0, m.ACK, note="ACK of the FIN")
+        await bench.peer_fin(0)
+        entered = bench.rx.sent[-1].end_cycle + 11 - bench.reset_end
+        await bench.expect_state(0, m.TIME_WAIT, "peer FIN")
+        return entered
+
+    async def write_open_registers(self, peer, isn):
+        bench = self.bench
+        for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, peer.remote_mac & m.MASK32),
+                            (m.REG_OPEN_REMOTE_MAC_HI, peer.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, peer.remote_ip),
+                            (m.REG_OPEN_PORTS, (peer.remote_port << 16) | peer.local_port), (m.REG_OPEN_MSS, 1460),
+                            (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0), (m.REG_OPEN_ISN, isn)):
+            await bench.write_checked(addr, value)
+
+    def new_peer(self, same_port):
+        old = self.bench.peers[0]
+        port = old.remote_port if same_port else old.remote_port + 100
+        return Peer(0, old.remote_mac, old.remote_ip, port, old.local_port, window=8000)
+
+    async def command_at(self, relative, code, session):
+        """Present a COMMAND write from a cycle; return (write handshake cycle, result)."""
+        bench = self.bench
+        # The port takes a write in the cycle after it is presented
+        op = bench.raw_request("write", m.REG_COMMAND, (code << 28) | session, start=self.at(relative - 1))
+        await op["event"].wait()
+        handshake = op["aw_cycle"] - bench.reset_end
+        for _ in range(400):
+            _, status = await bench.read(m.REG_COMMAND_STATUS)
+            if not status & 1:
+                return handshake, (status >> 8) & 0xF
+        raise BenchError(f"COMMAND {code} on session {session} still busy")
+
+    async def state_reads(self, until):
+        """Read SESSION_STATE of session 0 back to back up to a cycle; return (AR, R, state) of each."""
+        bench = self.bench
+        reads = []
+        while self.now < until:
+            op = bench.raw_request("read", m.SESSION_BASE, start=bench.cycle)
+            await op["event"].wait()
+            reads.append((op["ar_cycle"] - bench.reset_end, op["r_cycle"] - bench.reset_end, op["data"] & 0xF))
+        return reads
+
+    async def wait_until_cycle(self, relative):
+        await self.bench.wait_until(lambda: self.now >= relative, 1_000_000, f"cycle {relative} of the round")
+
+    async def calibrate(self):
+        """Find the cycle of the TIME_WAIT expiry's CLOSED write by reading the state back to back."""
+        entered = await self.to_time_wait()
+        reads = await self.state_reads(entered + 4 * int(CYCLES_PER_US) * REOPEN_TIME_WAIT_US + 1400)
+        closed = [r for r in reads if r[2] == m.CLOSED]
+        if not closed:
+            raise BenchError(f"calibration: session 0 still in TIME_WAIT at cycle {self.now}")
+        before = [r for r in reads if r[1] < closed[0][0]]
+        self.check_repeat((entered,))
+        self.log(f"calibration: TIME_WAIT from cycle {entered}, last TIME_WAIT read AR {before[-1][0]} R"
+                 f" {before[-1][1]}, first CLOSED read AR {closed[0][0]} R {closed[0][1]}")
+        return entered, before[-1][0] + 1, closed[0][1]
+
+
+    def old_fin(self):
+        """The peer's FIN sent again, as in TIME_WAIT, with the peer's last sequence number."""
+        peer = self.bench.peers[0]
+        return self.bench.peer_frame(0, m.ACK | m.FIN, seq=m.seq_add(peer.seq, -1))
+
+    def send_ending(self, frame, last):
+        """Start a received frame so that its last beat is transferred in cycle last."""
+        start = last - rx_beats(frame) + 1
+        if start <= self.now + 2:
+            raise BenchError(f"frame due to start in cycle {start} but the round is at cycle {self.now}")
+        self.bench.send_at(self.at(start), padded(frame))
+
+    async def fin_round(self, last, expect_closed):
+        """Send the old FIN ending in cycle last and classify what it did: "restarted", "acknowledged"
+        or "dropped", with the faults against the model for that outcome."""
+        bench = self.bench
+        entered = await self.to_time_wait()
+        self.check_repeat((entered,))
+        fin = self.old_fin()
+        self.send_ending(fin, last)
+        await self.wait_until_cycle(expect_closed + 40)
+        _, state = await bench.read(m.SESSION_BASE)
+        state &= 0xF
+        await bench.settle()
+        frames = bench.new_frames()
+        kind = "dropped" if not frames else ("restarted" if state == m.TIME_WAIT else "acknowledged")
+        faults = []
+
+        # Replay the round in the model in the order the outcome names
+        if kind == "dropped":
+            bench.model.time_wait_expired(0)
+            outcome = bench.model.receive(fin)
+            expected = []
+        else:
+            outcome = bench.model.receive(fin)
+            expected = [bench.model.ack_frame(0)] if outcome.ack else []
+        got = [f.data for f in frames]
+        if got != expected:
+            faults.append(f"frames {[seg_text(f) for f in frames]}, model {[seg_text(f) for f in expected]}")
+        if kind == "restarted":
+            closed = await self.state_reads(self.now + 4 * int(CYCLES_PER_US) * REOPEN_TIME_WAIT_US + 1400)
+            ends = [r for r in closed if r[2] == m.CLOSED]
+            if not ends:
+                faults.append(f"restarted TIME_WAIT not over by cycle {self.now}")
+            bench.model.time_wait_expired(0)
+        elif kind == "acknowledged":
+            bench.model.time_wait_expired(0)
+        if state not in (m.CLOSED, m.TIME_WAIT):
+            faults.append(f"state {STATE_NAMES.get(state, state)} after the old FIN")
+        dropped = (await bench.read(m.COUNTER_BASE + 4 * m.SEGMENTS_DROPPED))[1]
+        no_session = (await bench.read(m.REG_DROP_COUNT + 4 * (m.DROP_NO_SESSION - 1)))[1]
+        return kind, faults, dropped, no_session
+
+
+async def fin_sweep(dut, probe, low, high, faults, full=True):
+    """Send the old FIN to end in every cycle from 18 before the calibrated CLOSED write to 4 after it, and
+    find the write's cycle from where the outcome changes; returns it. Without full, only the cycles
+    around the first drop are swept."""
+    outcomes = {}
+    first = low - 18 if full else low - 6
+    for last in range(first, high + 5 if full else high + 1):
+        await probe.begin()
+        kind, found, dropped, no_session = await probe.fin_round(last, high)
+        outcomes[last] = (kind, dropped, no_session)
+        faults += [f"FIN ending in cycle {last}: {text}" for text in found]
+        dut._log.info(f"old FIN ending in cycle {last}: {kind}, SEGMENTS_DROPPED {dropped}, DROP_NO_SESSION"
+                      f" {no_session}{' FAULT' if found else ''}")
+
+    order = [outcomes[last][0] for last in sorted(outcomes)]
+    if not full:
+        drops = [last for last in sorted(outcomes) if outcomes[last][0] == "dropped"]
+        restarts = order.count("restarted")
+        if not drops or drops[0] - first - restarts < 4 or order != ["restarted"] * restarts \
+                + ["acknowledged"] * (drops[0] - first - restarts) + ["dropped"] * (len(order) - drops[0] + first):
+            faults.append(f"old FIN outcomes by last beat {dict((k, v[0]) for k, v in sorted(outcomes.items()))}:"
+                          f" expected at least four acknowledged, then drops")
+            return None
+        return drops[0] + 4
+
+    # Expect restarts, then exactly ten acknowledged without a restart, then drops
+    restarts = order.count("restarted")
+    pattern_expected = ["restarted"] * restarts + ["acknowledged"] * 10
+    pattern_expected += ["dropped"] * (len(order) - len(pattern_expected))
+    if order != pattern_expected or restarts == 0 or "dropped" not in order:
+        faults.append(f"old FIN outcomes by last beat {dict((k, v[0]) for k, v in sorted(outcomes.items()))}:"
+                      f" expected restarts, ten acknowledged without a restart, then drops")
+        return None
+    write = first + restarts - 1 + 15
+    if not low <= write <= high:
+        faults.append(f"the FIN outcomes put the CLOSED write in cycle {write}, the state reads in {low} to {high}")
+
+    # Count a drop for the session only while beat 11 came before the write
+    for last, (kind, dropped, no_session) in outcomes.items():
+        if kind != "dropped":
+            continue
+        looked_up = last - 14 + 11 <= write
+        want = (1 if looked_up else 0, 1)
+        if (dropped, no_session) != want:
+            faults.append(f"FIN ending in cycle {last} ({write - last} before the CLOSED write): SEGMENTS_DROPPED"
+                          f" {dropped} DROP_NO_SESSION {no_session}, expected {want}")
+    dut._log.info(f"the TIME_WAIT expiry writes CLOSED in cycle {write}: FINs ending 5 to 14 cycles before it are"
+                  f" acknowledged without a restart")
+    return write
+
+
+
+async def establish_new(probe, new, isn, peer_isn, what):
+    """Answer the new connection's SYN, send an order on it and check registers, counters and status,
+    and that it stays ESTABLISHED for twice the TIME_WAIT time."""
+    bench = probe.bench
+    bench.peers[0] = new
+    await bench.peer_send(0, m.SYN | m.ACK, seq=peer_isn, ack=m.seq_add(isn, 1), window=8000,
+                          options=m.options_syn(1460, None), note=f"SYN-ACK of the new connection ({what})")
+    new.seq = m.seq_add(peer_isn, 1)
+    await bench.expect_state(0, m.ESTABLISHED, "new connection")
+    await bench.check_session(0)
+    await bench.run_order(0, 0)
+    await bench.peer_send(0, m.ACK, note="ACK of the order on the new connection")
+    await bench.check_session(0)
+    settle = probe.now + 2 * int(CYCLES_PER_US) * REOPEN_TIME_WAIT_US + 1400
+    await probe.wait_until_cycle(settle)
+    await bench.expect_state(0, m.ESTABLISHED, f"{2 * REOPEN_TIME_WAIT_US + 4} us after the order")
+    late = bench.new_frames()
+    if late:
+        raise BenchError(f"frames after the new connection settled: {[seg_text(f) for f in late]}")
+    await bench.check_counters(0, "new connection")
+    await bench.check_drop_counts("new connection")
+    await bench.check_status((0,), "new connection")
+
+
+async def time_wait_open_round(probe, write, lead, command, same_port):
+    """The old FIN ends lead cycles before the CLOSED write of the TIME_WAIT expiry, and an open of
+    session 0 has its COMMAND write handshake in cycle command. With busy, that many 256-byte orders of
+    session 1 hold the line from 20 cycles before the FIN's last beat.
+
+    Returns (open result, first cycle of the SYN or None, faults)."""
+    bench = probe.bench
+    busy = probe.busy
+    await probe.begin()
+    entered = await probe.to_time_wait()
+    probe.check_repeat((entered,))
+    new = probe.new_peer(same_port)
+    await probe.write_open_registers(new, NEW_ISN)
+    fin = probe.old_fin()
+    last = write - lead
+    probe.send_ending(fin, last)
+    orders = []
+    if busy:
+        for _ in range(busy):
+            code, order = bench.model.accept_order(1, 0)
+            if code is not None:
+                raise BenchError(f"the model refuses an order of session 1 with {code}")
+            order.decide(True)
+            bench.model.order_end(order)
+            orders.append(order)
+            bench.trigger_at(probe.at(last - 20), 1, 0, decisions={1: "commit"})
+    if probe.now >= command - 2:
+        raise BenchError(f"round at cycle {probe.now}, after the planned COMMAND cycle {command}")
+    handshake, result = await probe.command_at(command, m.CMD_OPEN, 0)
+    await bench.settle()
+    faults = []
+    if handshake != command:
+        faults.append(f"COMMAND handshake in cycle {handshake}, planned {command}")
+
+    # Take the FIN in TIME_WAIT, then the expiry and the open, in the model
+    outcome = bench.model.receive(fin)
+    if not outcome.ack or outcome.drop:
+        raise BenchError(f"the model does not acknowledge the old FIN: {outcome}")
+    expected = [bench.model.ack_frame(0)]
+    value = (m.CMD_OPEN << 28) | 0
+    if result == m.CMD_DONE:
+        bench.model.time_wait_expired(0)
+        model_result = bench.model.command(value)
+        expected.append(bench.model.syn_frame(0))
+    else:
+        model_result = bench.model.command(value)
+        bench.model.time_wait_expired(0)
+    if model_result != result:
+        faults.append(f"open answered {result}, model {model_result}")
+
+    # Compare frames, the orders of session 1 first
+    frames = bench.new_frames()
+    results = bench.new_results()
+    syn = None
+    if busy:
+        for order in orders:
+            bench.model.count_results(order.results())
+        mine = [f for f in frames if m.parse_frame(f.data).sport == 40001]
+        frames = [f for f in frames if f not in mine]
+        if [f.data for f in mine] != [o.frame() for o in orders]:
+            faults.append(f"session 1 order frames {[seg_text(f) for f in mine]} differ from the model")
+        if [r.key() for r in results] != [k for o in orders for k in o.results()]:
+            faults.append(f"session 1 results {[r.key() for r in results]} differ from the model")
+        if frames and mine and frames[0].start_cycle < mine[-1].end_cycle:
+            faults.append(f"session 0 frame in cycle {frames[0].start_cycle} before the last order ended"
+                          f" ({mine[-1].end_cycle - bench.reset_end})")
+    if [f.data for f in frames] != expected:
+        faults.append(f"frames of session 0 {[seg_text(f) for f in frames]}, expected the old connection's ACK"
+                      f" then the new SYN {[seg_text(f) for f in expected]}")
+    for f in frames:
+        if f.data == expected[-1] and result == m.CMD_DONE:
+            syn = f.start_cycle - bench.reset_end
+    if faults or result != m.CMD_DONE:
+        return result, syn, faults
+    try:
+        await establish_new(probe, new, NEW_ISN, NEW_PEER_ISN, "same port" if same_port else "new port")
+    except BenchError as error:
+        faults.append(str(error).splitlines()[0] if str(error) else repr(error))
+    return result, syn, faults
+
+
+async def open_sweep(dut, probe, write, leads, commands, same_port):
+    """Run the open round for every lead and COMMAND cycle; check the opens were refused before some
+    cycle and done from it, so the earliest open was reached. Returns the faults."""
+    faults = []
+    for lead in leads:
+        opened = []
+        for command in commands:
+            result, syn, found = await time_wait_open_round(probe, write, lead, command, same_port)
+            opened.append((command, result))
+            last = write - lead
+            where = (f"FIN ending in cycle {last} ({lead} before the CLOSED write in {write}, effects in"
+                     f" {last + 11}), open COMMAND in {command}, {'same' if same_port else 'new'} remote port"
+                     f"{f', {probe.busy} orders of session 1 on the line' if probe.busy else ''}")
+            dut._log.info(f"{where}: open result {result}, SYN from cycle {syn}{' FAULT' if found else ''}")
+            faults += [f"{where}: {text}" for text in found]
+        results = [r for _, r in opened]
+        first = next((i for i, r in enumerate(results) if r == m.CMD_DONE), None)
+        if first is None or first == 0 or any(r != m.CMD_NOT_CLOSED for r in results[:first]) \
+                or any(r != m.CMD_DONE for r in results[first:]):
+            faults.append(f"lead {lead}: open results by COMMAND cycle {opened}: expected refusals, then done"
+                          f" from one cycle on, so that the earliest open is reached")
+        else:
+            dut._log.info(f"lead {lead}: the earliest open has its COMMAND handshake in cycle {commands[first]},"
+                          f" {commands[first] - write} after the CLOSED write")
+    return faults
+
+
+
+async def abort_open_round(probe, kind, lead, delay, reopen=True, same_port=False):
+    """Abort session 0 with its CLOSED write lead cycles after the last beat of an old-connection
+    segment (kind "synack" in SYN_SENT or "data" in ESTABLISHED), and open it again with the open's
+    COMMAND write presented delay cycles after the abort's. Returns (timing marks, faults)."""
+    bench = probe.bench
+    await probe.begin()
+    peer = bench.peers[0]
+    if kind == "synack":
+        await bench.start_open(0, OLD_ISN)
+        await bench.expect_frame(bench.model.syn_frame(0), "SYN")
+        await bench.load_template(0, 0, pattern(64, 3))
+        segment = bench.peer_frame(0, m.SYN | m.ACK, seq=OLD_PEER_ISN, ack=m.seq_add(OLD_ISN, 1), window=8000,
+                                   options=m.options_syn(1460, None))
+    else:
+        await bench.open_session(0, isn=OLD_ISN, peer_isn=OLD_PEER_ISN, peer_window=8000)
+        await bench.load_template(0, 0, pattern(64, 3))
+        segment = bench.peer_frame(0, m.ACK | m.PSH, payload=pattern(16, 4))
+    new = probe.new_peer(same_port)
+    if reopen:
+        await probe.write_open_registers(new, NEW_ISN)
+    probe.check_repeat((probe.now // 1000,))
+
+    # Abort from a fixed cycle, its CLOSED write 5 cycles after the handshake
+    abort = probe.now + 60
+    closed = abort + 5
+    last = closed - lead
+    probe.send_ending(segment, last)
+    abort_op = bench.raw_request("write", m.REG_COMMAND, (m.CMD_ABORT << 28), start=probe.at(abort - 1))
+    open_op = None
+    if reopen:
+        open_op = bench.raw_request("write", m.REG_COMMAND, (m.CMD_OPEN << 28), start=probe.at(abort - 1 + delay))
+    await abort_op["event"].wait()
+    if open_op is not None:
+        await open_op["event"].wait()
+    for _ in range(400):
+        _, status = await bench.read(m.REG_COMMAND_STATUS)
+        if not status & 1:
+            break
+    result = (status >> 8) & 0xF
+    await bench.settle()
+    faults = []
+    marks = {"abort": abort_op["aw_cycle"] - bench.reset_end, "closed": closed, "last": last,
+             "effects": last + 11, "open": None if open_op is None else open_op["aw_cycle"] - bench.reset_end}
+    if marks["abort"] != abort:
+        faults.append(f"abort handshake in cycle {marks['abort']}, planned {abort}")
+
+    # Take the segment, then the abort and the open, in the model
+    before = bench.model.rst_abort_frame(0)
+    outcome = bench.model.receive(segment)
+    segment_ack = bench.model.ack_frame(0)
+    if outcome.drop:
+        raise BenchError(f"the model drops the old segment: {outcome}")
+    after = bench.model.rst_abort_frame(0)
+    bench.model.command(m.CMD_ABORT << 28)
+    expected_tail = []
+    if reopen:
+        model_result = bench.model.command(m.CMD_OPEN << 28)
+        if model_result != result:
+            faults.append(f"open answered {result}, model {model_result}")
+        expected_tail = [bench.model.syn_frame(0)]
+    if kind == "data":
+        peer.seq = m.seq_add(peer.seq, 16)
+
+    # Expect the RST with RCV.NXT as read in the cycle before its first beat, and no ACK of the segment
+    frames = bench.new_frames()
+    rst = before
+    if frames and frames[0].first_valid and frames[0].first_valid[0] - 1 - bench.reset_end > last + 11:
+        rst = after
+    if frames:
+        marks["rst"] = frames[0].first_valid[0] - bench.reset_end
+    if len(frames) > 1:
+        marks["syn"] = frames[1].start_cycle - bench.reset_end
+    expected = [rst] + expected_tail
+    got = [f.data for f in frames]
+    # From lead 11 the segment takes effect before the abort, so its ACK can be picked first
+    ack = segment_ack if lead > 10 else None
+    if got != expected and not (ack is not None and outcome.ack and got == [ack] + expected):
+        faults.append(f"frames {[seg_text(f) for f in frames]}, expected the RST{' then the new SYN' if reopen else ''}"
+                      f" {[seg_text(f) for f in expected]}")
+    packets = bench.new_host_packets()
+    want = [(0, outcome.delivered)] if outcome.delivered else []
+    if [(p.dest, p.data) for p in packets] != want:
+        faults.append(f"host packets {[(p.dest, len(p.data)) for p in packets]}, expected"
+                      f" {[(d, len(x)) for d, x in want]}")
+    try:
+        if reopen:
+            await establish_new(probe, new, NEW_ISN, NEW_PEER_ISN, f"after the abort, {kind}")
+        else:
+            await probe.wait_until_cycle(probe.now + 300)
+            await bench.expect_state(0, m.CLOSED, "abort")
+            await bench.check_counters(0, "abort")
+            await bench.check_drop_counts("abort")
+            await bench.check_status((0,), "abort")
+    except BenchError as error:
+        faults.append(str(error).splitlines()[0])
+    return marks, faults
+
+
+
+async def abort_sweep(dut, probe, kind, leads, reopen, same_port=False):
+    faults = []
+    for lead in leads:
+        for delay in (1, 4) if reopen else (1,):
+            marks, found = await abort_open_round(probe, kind, lead, delay, reopen, same_port)
+            where = (f"{'SYN-ACK in SYN_SENT' if kind == 'synack' else 'data in ESTABLISHED'} ending in cycle"
+                     f" {marks['last']}, abort handshake in {marks['abort']} (CLOSED write in {marks['closed']},"
+                     f" segment effects in {marks['effects']})"
+                     + (f", open handshake in {marks['open']}, {'same' if same_port else 'new'} remote port"
+                        if reopen else ", no reopen"))
+            dut._log.info(f"{where}: RST from cycle {marks.get('rst')}, SYN from {marks.get('syn')}"
+                          f"{' FAULT' if found else ''}")
+            faults += [f"{where}: {text}" for text in found]
+    return faults
+
+
+def report(dut, faults, what):
+    for text in faults:
+        dut._log.info(f"FAULT {text}")
+    if faults:
+        shown = "; ".join(faults[:SHOWN_FAULTS])
+        raise BenchError(f"{what}: {len(faults)} faults: {shown}")
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def abort_after_old_segment(dut):
+    """An abort whose CLOSED write comes 5 to 12 cycles after the last beat of a SYN-ACK or of data takes
+    the segment first: its events and delivery stay, its ACK is dropped with the abort, and a reopen on a new
+    or the same remote port sees nothing of it."""
+    probe = ReopenProbe(dut, 202)
+    faults = []
+    faults += await abort_sweep(dut, probe, "synack", range(5, 13), False)
+    faults += await abort_sweep(dut, probe, "data", range(5, 13), False)
+    faults += await abort_sweep(dut, probe, "synack", range(5, 11), True)
+    faults += await abort_sweep(dut, probe, "synack", (5, 8), True, same_port=True)
+    faults += await abort_sweep(dut, probe, "data", range(5, 11), True)
+    report(dut, faults, "old segment taken before an abort")
+    probe.bench.finish("abort_after_old_segment")
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def time_wait_fin_meets_expiry(dut):
+    """The peer's FIN sent again near the end of TIME_WAIT, one round from reset for each cycle of its last
+    beat: a FIN 15 or more cycles before the CLOSED write restarts TIME_WAIT, one 14 to 5 cycles before is
+    acknowledged with the old connection's numbers and the session closes, and a later one is dropped with
+    no session (counted for the session while its beat 11 came before the write)."""
+    probe = ReopenProbe(dut, 203)
+    await probe.begin()
+    _, low, high = await probe.calibrate()
+    faults = []
+    write = await fin_sweep(dut, probe, low, high, faults)
+    report(dut, faults, "FIN near the TIME_WAIT expiry")
+    dut._log.info(f"{probe.rounds} rounds, CLOSED write in cycle {write}")
+    probe.bench.finish("time_wait_fin_meets_expiry")
+
+
+async def reopen_after_time_wait(dut, busy, leads, ports):
+    probe = ReopenProbe(dut, 204, busy=busy)
+    await probe.begin()
+    _, low, high = await probe.calibrate()
+    faults = []
+    write = await fin_sweep(dut, probe, low, high, faults, full=False)
+    if write is None:
+        report(dut, faults, "calibration of the CLOSED write")
+    dut._log.info(f"the TIME_WAIT expiry writes CLOSED in cycle {write}")
+    for same_port in ports:
+        faults += await open_sweep(dut, probe, write, leads, range(write - 7, write + 7), same_port)
+    report(dut, faults, "old FIN acknowledged around a reopen")
+    probe.bench.finish("reopen_after_time_wait")
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def time_wait_end_meets_open(dut):
+    """An old FIN ending 5 or 14 cycles before the CLOSED write of the TIME_WAIT expiry, and an open of the
+    session on a new or the same remote port from the earliest COMMAND cycle on: the FIN is acknowledged
+    with the old connection's header and numbers before the new SYN, and the new connection is clean."""
+    await reopen_after_time_wait(dut, 0, (5, 14), (False, True))
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def time_wait_end_meets_open_busy_line(dut):
+    """As the test before, with six 256-byte orders of session 1 holding the line from 20 cycles before the
+    FIN's last beat, so that the ACK of the FIN waits for the line while the open runs."""
+    await reopen_after_time_wait(dut, 6, (5, 14), (False,))
