@@ -608,6 +608,14 @@ class RxOutcome:
     notes: list = field(default_factory=list)
 
 
+@dataclass
+class RxLookup:
+    """The session a frame found with the keys of its beat 11, and that session's CLOSED entries then."""
+
+    session: int = -1
+    closed_entries: int = 0
+
+
 # Orders
 
 @dataclass
@@ -785,6 +793,7 @@ class EngineModel:
         self.recover = {}
         self.go_back = {}
         self.delack_time = DELACK_TIME_RESET
+        self.closed_entries = {s: 0 for s in range(self.build.sessions)}
 
     @property
     def local_mac(self):
@@ -1143,8 +1152,12 @@ class EngineModel:
 
     # Receive path
 
-    def validate(self, frame, tuser=False):
-        """Return (drop reason, Segment, session index) for a received frame."""
+    def validate(self, frame, tuser=False, lookup=None):
+        """Return (drop reason, Segment, session index) for a received frame.
+
+        lookup is the frame's RxLookup from its beat 11 when the session can change before the frame
+        takes effect; without it the keys are taken as they stand now.
+        """
         if tuser:
             return DROP_MAC_ERROR, None, -1
         if len(frame) < 14 or int.from_bytes(frame[0:6], "big") != self.local_mac:
@@ -1170,16 +1183,25 @@ class EngineModel:
         segment = parse_frame(frame)
         if not segment.tcp_checksum_ok:
             return DROP_TCP_CHECKSUM, None, -1
-        for s in self.sessions:
-            if s.state != CLOSED and s.remote_ip == segment.src_ip \
-                    and s.remote_port == segment.sport and s.local_port == segment.dport:
-                return 0, segment, s.index
-        return DROP_NO_SESSION, segment, -1
+        session = self.lookup(segment) if lookup is None else lookup.session
+        if session < 0:
+            return DROP_NO_SESSION, segment, -1
 
-    def receive(self, frame, tuser=False, fifo_free=RX_FIFO_BYTES):
-        """Process one received frame at its last beat and return what it causes."""
-        drop, seg, session = self.validate(frame, tuser)
+        # Drop the segment if its session entered CLOSED after the lookup, also when opened again
+        if lookup is not None and self.closed_entries[session] != lookup.closed_entries:
+            return DROP_NO_SESSION, segment, session
+        return 0, segment, session
+
+    def receive(self, frame, tuser=False, fifo_free=RX_FIFO_BYTES, lookup=None):
+        """Process one received frame at its last beat and return what it causes.
+
+        Pass the frame's lookup_at_beat_11() result as lookup when its session can enter CLOSED, or be
+        opened, between its beat 11 and 4 cycles after its last beat.
+        """
+        drop, seg, session = self.validate(frame, tuser, lookup)
         out = RxOutcome(drop=drop, session=session)
+        if drop == DROP_NO_SESSION and session >= 0:
+            out.notes.append("session entered CLOSED after the lookup")
         before = None
         if not drop:
             s = self.sessions[session]
@@ -1190,7 +1212,7 @@ class EngineModel:
                 self._receive_synchronized(s, seg, out, fifo_free)
             if out.ack:
                 self.cancel_delayed_ack(session)
-        self.account_receive(frame, out, before)
+        self.account_receive(frame, out, before, lookup)
         return out
 
     def cancel_delayed_ack(self, session):
@@ -1327,6 +1349,7 @@ class EngineModel:
         s.state = CLOSED
         s.closing = False
         s.time_wait_since = None
+        self.closed_entries[s.index] += 1
         self.recover[s.index] = None
         self.go_back.pop(s.index, None)
 
@@ -1474,6 +1497,12 @@ class EngineModel:
                 return s.index
         return -1
 
+    def lookup_at_beat_11(self, frame):
+        """Take a frame's session lookup with the keys as they stand in the cycle of its beat 11."""
+        seg = parse_frame(frame)
+        session = self.lookup(seg) if seg is not None else -1
+        return RxLookup(session, self.closed_entries[session] if session >= 0 else 0)
+
     def session_drop_reason(self, before, seg, out):
         """Drop reason of a segment that passed the checks up to the session lookup (0 for none).
 
@@ -1515,13 +1544,18 @@ class EngineModel:
         window = seg.window << before.peer_scale if before.ws_ok else seg.window
         return window == before.snd_wnd
 
-    def account_receive(self, frame, out, before):
+    def account_receive(self, frame, out, before, lookup=None):
         """Update drop counts, session counters, events and error bits for one received frame."""
         if out.drop:
             self.drop_counts[out.drop] += 1
             if out.drop >= DROP_TCP_CHECKSUM:
                 seg = parse_frame(frame)
-                session = self.lookup(seg) if seg is not None else -1
+                if out.session >= 0:
+                    session = out.session
+                elif lookup is not None:
+                    session = lookup.session
+                else:
+                    session = self.lookup(seg) if seg is not None else -1
                 if session >= 0:
                     self.count(session, SEGMENTS_DROPPED)
             return
