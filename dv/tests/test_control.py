@@ -555,19 +555,17 @@ async def reopen_around_segment(bench, payload_length, race, isn):
     old = bench.peers[0]
     new = Peer(0, old.remote_mac, old.remote_ip, old.remote_port + 100, old.local_port, window=8000)
     frame = bench.peer_frame(0, m.ACK | m.PSH, payload=message(payload_length, 9))
-
-    # Write the new connection's open registers ahead
-    for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, new.remote_mac & m.MASK32),
-                        (m.REG_OPEN_REMOTE_MAC_HI, new.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, new.remote_ip),
-                        (m.REG_OPEN_PORTS, (new.remote_port << 16) | new.local_port), (m.REG_OPEN_MSS, 1460),
-                        (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0), (m.REG_OPEN_ISN, isn)):
-        await bench.write_checked(addr, value)
+    await write_open_registers(bench, new, isn)
 
     # Abort and reopen, with the old segment already on the line in the race
     sent = None
+    lookup = None
     if race:
         sent = bench.rx.send(frame, gap=0)
         await bench.cycles(REOPEN_LEAD)
+        if not 0 <= sent.start_cycle <= bench.cycle - 11:
+            raise BenchError(f"cycle {bench.cycle}: the old segment's beat 11 has not passed before the abort")
+        lookup = bench.model.lookup_at_beat_11(frame)
     _, rst = await bench.command_checked(m.CMD_ABORT, 0, expect=m.CMD_DONE)
     aborted = bench.cycle
     bench.peers[0] = new
@@ -584,11 +582,13 @@ async def reopen_around_segment(bench, payload_length, race, isn):
                    sent.start_cycle, sent.end_cycle, aborted, opened, frames[0].end_cycle, frames[1].end_cycle)
 
     # Take the segment in the model at its last beat
-    outcome = bench.model.receive(frame)
+    counted = [bench.model.counter(0, c) for c in (m.SEGMENTS_DROPPED, m.SEGMENTS_RECEIVED)]
+    outcome = bench.model.receive(frame, lookup=lookup)
     if outcome.drop != m.DROP_NO_SESSION:
         raise BenchError(f"the model drops the old connection's segment with reason {outcome.drop}, not"
                          f" DROP_NO_SESSION")
     faults = []
+    faults += await check_race_counters(bench, 0, counted, 1 if race else 0)
     for reason in m.DROP_REASONS:
         value = (await bench.read(m.REG_DROP_COUNT + 4 * (reason - 1)))[1]
         if value != bench.model.drop_counts[reason]:
@@ -601,6 +601,30 @@ async def reopen_around_segment(bench, payload_length, race, isn):
         faults.append(f"host packets {[(p.dest, len(p.data)) for p in packets]}, expected none")
     bench.log.info("cycle %d: old segment checked, %d faults", bench.cycle, len(faults))
     return new, sent, opened, faults
+
+
+async def check_race_counters(bench, session, counted, dropped, received=0):
+    """Check that the model added dropped to SEGMENTS_DROPPED and received to SEGMENTS_RECEIVED since
+    counted was taken, and that the session's two counters read as the model's; return the faults."""
+    faults = []
+    for counter, before, step in zip((m.SEGMENTS_DROPPED, m.SEGMENTS_RECEIVED), counted, (dropped, received)):
+        name = m.COUNTER_NAMES[counter]
+        expected = bench.model.counter(session, counter)
+        if expected != before + step:
+            raise BenchError(f"the model's {name} went from {before} to {expected}, the test expected +{step}")
+        value = (await bench.read(m.COUNTER_BASE + 64 * session + 4 * counter))[1]
+        bench.log.info("cycle %d: session %d %s reads %d, model %d", bench.cycle, session, name, value, expected)
+        if value != expected:
+            faults.append(f"session {session} {name} {value}, expected {expected}")
+    return faults
+
+
+async def write_open_registers(bench, peer, isn):
+    for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, peer.remote_mac & m.MASK32),
+                        (m.REG_OPEN_REMOTE_MAC_HI, peer.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, peer.remote_ip),
+                        (m.REG_OPEN_PORTS, (peer.remote_port << 16) | peer.local_port), (m.REG_OPEN_MSS, 1460),
+                        (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0), (m.REG_OPEN_ISN, isn)):
+        await bench.write_checked(addr, value)
 
 
 async def establish_reopened(bench, new, isn, peer_isn):
@@ -656,14 +680,9 @@ async def test_reopen_around_received_segment(dut):
         faults.append(f"the 254-byte frame ended in cycle {sent.end_cycle}, not before the open in cycle {opened}")
     faults += [f"254-byte frame in the race: {text}" for text in found]
 
-    # Log and clear SEGMENTS_DROPPED unchecked. The short segment was looked up before the abort and
-    # dropped in CLOSED, and the receive checks leave open whether it counts for the session.
-    dropped = m.COUNTER_BASE + 4 * m.SEGMENTS_DROPPED
-    bench.log.info("cycle %d: SEGMENTS_DROPPED of session 0 reads %d after the short race", bench.cycle,
-                   (await bench.read(dropped))[1])
-    await bench.write_checked(dropped, 0)
     await establish_reopened(bench, new, isn, m.seq_add(NEW_PEER_ISN, 0x10000))
     if faults:
         raise BenchError(f"{len(faults)} faults: {faults}")
     await bench.check_status((0,), "after the reopens")
     bench.finish("reopen_around_received_segment")
+

@@ -29,14 +29,7 @@ POWER_UP_SEEDS = {"test_power_up": tuple(range(1, 9))}
 
 # Tests that fail on the design as it stands: the builds, the reason and a text that the failure
 # must contain, in the failed check or in the simulation output; delete a line once its fix is merged
-KNOWN_ISSUES = {
-    "test_reopen_during_received_segment": (
-        {"large", "small"},
-        "a segment looked up before an abort and decided after a reopen of the session on another remote port"
-        " is taken as the old connection's: DROP_STATE instead of DROP_NO_SESSION, and an RST to the new port",
-        "decided after the reopen",
-    ),
-}
+KNOWN_ISSUES = {}
 
 
 class KnownIssue(AssertionError):
