@@ -8,7 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ctrl_bench import CYCLES_PER_US, STATE_NAMES, CtrlBench, message  # noqa: E402
-from rx_bench import BenchError, Peer, m  # noqa: E402
+from rx_bench import LOCAL_PORT_BASE, REMOTE_IP_BASE, REMOTE_MAC, BenchError, Peer, m  # noqa: E402
 
 ISN = 0x00010000
 PEER_ISN = 0x00700000
@@ -685,4 +685,181 @@ async def test_reopen_around_received_segment(dut):
         raise BenchError(f"{len(faults)} faults: {faults}")
     await bench.check_status((0,), "after the reopens")
     bench.finish("reopen_around_received_segment")
+
+
+# Segments that meet a CLOSED write and a reopen of their session
+
+OLD_PORT = 5000
+NEW_PORT = 6000
+RACE_PAYLOAD = 1460
+
+# Cycles from the last beat of an accepted RST to its session reset
+RST_RESET_DELAY = 13
+
+# Cycles from a COMMAND write handshake of an abort to its session reset
+ABORT_RESET_DELAY = 5
+
+# Frame length of a train segment: a bare ACK with Ethernet padding, 379 beats
+TRAIN_BYTES = 1514
+
+# Train start shifts of successive rounds, in cycles, which spread the close across a segment's beats
+RACE_SHIFTS = (0, 126, 252, 63)
+
+
+def padded(frame, length):
+    return frame + bytes(length - len(frame))
+
+
+def moved_peer(old, port):
+    return Peer(0, old.remote_mac, old.remote_ip, port, old.local_port, window=8000)
+
+
+async def raw_access(bench, kind, addr, data=0, start=None):
+    """Run one AXI4-Lite access from cycle start (now by default) and return its record."""
+    op = bench.raw_request(kind, addr, data, start=bench.cycle if start is None else start)
+    await op["event"].wait()
+    return op
+
+
+def handshake(op):
+    return max(op["aw_cycle"], op["w_cycle"])
+
+
+async def write_lead(bench):
+    """Cycles from presenting a write on an idle AXI4-Lite port to its handshake, from a write of zero to
+    ERROR_STATUS, which changes nothing."""
+    bench.model.write(m.REG_ERROR_STATUS, 0)
+    start = bench.cycle + 2
+    op = await raw_access(bench, "write", m.REG_ERROR_STATUS, 0, start=start)
+    return handshake(op) - start
+
+
+async def wait_command_done(bench, timeout=600):
+    """Poll COMMAND_STATUS until busy clears; return the result and the cycle of the read that saw it."""
+    start = bench.cycle
+    while bench.cycle - start < timeout:
+        op = await raw_access(bench, "read", m.REG_COMMAND_STATUS)
+        if not op["data"] & 1:
+            return (op["data"] >> 8) & 0xF, op["r_cycle"]
+    raise BenchError(f"cycle {bench.cycle}: COMMAND still busy after {timeout} cycles")
+
+
+def sent_frame(bench, data):
+    """The last receive frame with these bytes that has ended."""
+    for frame in reversed(bench.rx.sent):
+        if frame.data == data:
+            return frame
+    raise BenchError("the receive frame was never sent")
+
+
+async def check_race_end(bench, frames, what):
+    """Compare the transmitted frames, host stream, drop counts and session 0's counters with the model."""
+    await bench.settle()
+    try:
+        bench.compare_frames(bench.new_frames(), frames)
+    except BenchError as error:
+        raise BenchError(f"{what}: {error}") from None
+    packets = bench.new_host_packets()
+    if packets:
+        raise BenchError(f"{what}: host packets {[(p.dest, len(p.data)) for p in packets]}, expected none")
+    await bench.check_drop_counts(what)
+    await bench.check_counters(0, what)
+
+
+async def abort_reopen_round(bench, abort_at, open_at, new, isn):
+    """Abort session 0 and open it to new with COMMAND write handshakes in cycles abort_at and open_at,
+    counted from the first beat of an in-order segment of 1,400 payload bytes of the old connection."""
+    old = bench.peers[0]
+    await write_open_registers(bench, new, isn)
+    frame = bench.peer_frame(0, m.ACK | m.PSH, payload=message(1400, abort_at & 0xFF))
+    lead = await write_lead(bench)
+    start = bench.cycle + 8
+    bench.send_at(start, frame)
+    abort = bench.raw_request("write", m.REG_COMMAND, m.CMD_ABORT << 28, start=start + abort_at - lead)
+    reopen = bench.raw_request("write", m.REG_COMMAND, m.CMD_OPEN << 28, start=start + open_at - lead)
+    what = f"abort in cycle {abort_at}, open in cycle {open_at}, port {old.remote_port} to {new.remote_port}"
+
+    # Apply the lookup in beat 11, the abort and the open to the model
+    lookup = bench.model.lookup_at_beat_11(frame)
+    counted = [bench.model.counter(0, c) for c in (m.SEGMENTS_DROPPED, m.SEGMENTS_RECEIVED)]
+    rst = bench.model.rst_abort_frame(0)
+    bench.model.command(m.CMD_ABORT << 28)
+    expected = bench.model.command(m.CMD_OPEN << 28)
+    syn = bench.model.syn_frame(0)
+    bench.peers[0] = new
+
+    # Check the handshakes and the open's result
+    await abort["event"].wait()
+    await reopen["event"].wait()
+    result, done = await wait_command_done(bench)
+    placed = (handshake(abort) - start, handshake(reopen) - start)
+    if placed != (abort_at, open_at):
+        raise BenchError(f"{what}: COMMAND write handshakes in cycles {placed}")
+    if result != expected:
+        raise BenchError(f"{what}: open answered {result}, model {expected}")
+    await bench.wait_until(bench.rx.idle, 1000, "the old segment")
+    sent = sent_frame(bench, frame)
+    if sent.start_cycle != start or sent.end_cycle != start + (len(frame) + 3) // 4 - 1:
+        raise BenchError(f"{what}: segment beats in cycles {sent.start_cycle} to {sent.end_cycle}, not from {start}"
+                         f" with no idle cycle")
+    closed = handshake(abort) + ABORT_RESET_DELAY
+    bench.log.info("%s: segment beats in cycles %d to %d, abort reset in cycle %d, open done by cycle %d",
+                   what, sent.start_cycle, sent.end_cycle, closed, done)
+    if not sent.start_cycle + 11 <= closed <= sent.end_cycle + 4 or done >= sent.end_cycle:
+        raise BenchError(f"{what}: race not reached (beat 11 in cycle {sent.start_cycle + 11}, reset in cycle"
+                         f" {closed}, open done by cycle {done}, last beat in cycle {sent.end_cycle})")
+
+    # Take the segment at its last beat
+    outcome = bench.model.receive(frame, lookup=lookup)
+    if outcome.drop != m.DROP_NO_SESSION:
+        raise BenchError(f"{what}: the model drops the segment with reason {outcome.drop}")
+    await check_race_end(bench, [rst, syn], what)
+    faults = await check_race_counters(bench, 0, counted, 1)
+    if faults:
+        raise BenchError(f"{what}: " + "; ".join(faults))
+
+
+@cocotb.test()
+async def test_reopen_during_segment_exact_cycles(dut):
+    """A 1,400-byte segment from port 5000 meets an abort in cycle 21, 120 or 250 of it and an open to port
+    6000 13 cycles later, and is dropped for no session with no frame, counted as dropped by session 0."""
+    bench = await started(dut, 81, raw_axil=True, pacing=False)
+    bench.peers[0] = Peer(0, REMOTE_MAC, REMOTE_IP_BASE, OLD_PORT, LOCAL_PORT_BASE, window=8000)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 10))
+    for index, abort_at in enumerate((21, 120, 250)):
+        isn = m.seq_add(NEW_ISN, 0x01000000 * index)
+        peer_isn = m.seq_add(NEW_PEER_ISN, 0x01000000 * index)
+        old = bench.peers[0]
+        new = moved_peer(old, NEW_PORT)
+        await abort_reopen_round(bench, abort_at, abort_at + 13, new, isn)
+        await establish_reopened(bench, new, isn, peer_isn)
+        bench.log.info("cycle %d: round with the abort in cycle %d done", bench.cycle, abort_at)
+
+        # Take session 0 back to port 5000
+        await bench.abort(0)
+        bench.peers[0] = moved_peer(new, OLD_PORT)
+        await bench.open_session(0, isn=m.seq_add(ISN, 0x01000000 * (index + 1)), peer_isn=PEER_ISN,
+                                 peer_window=8000)
+    await bench.check_status((0,), "after the rounds")
+    bench.finish("reopen_during_segment_exact_cycles")
+
+
+@cocotb.test()
+async def test_reopen_same_port_during_segment(dut):
+    """An abort and an open to the same remote port while a segment of the old connection is received:
+    the key is the same, and the segment is still dropped for no session."""
+    bench = await started(dut, 82, raw_axil=True, pacing=False)
+    bench.peers[0] = Peer(0, REMOTE_MAC, REMOTE_IP_BASE, OLD_PORT, LOCAL_PORT_BASE, window=8000)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 11))
+    for index, abort_at in enumerate((21, 250)):
+        isn = m.seq_add(NEW_ISN, 0x01000000 * index)
+        peer_isn = m.seq_add(NEW_PEER_ISN, 0x01000000 * index)
+        new = moved_peer(bench.peers[0], OLD_PORT)
+        await abort_reopen_round(bench, abort_at, abort_at + 13, new, isn)
+        await establish_reopened(bench, new, isn, peer_isn)
+        bench.log.info("cycle %d: same-port round with the abort in cycle %d done", bench.cycle, abort_at)
+    await bench.check_status((0,), "after the rounds")
+    bench.finish("reopen_same_port_during_segment")
 
