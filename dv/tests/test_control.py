@@ -863,3 +863,65 @@ async def test_reopen_same_port_during_segment(dut):
     await bench.check_status((0,), "after the rounds")
     bench.finish("reopen_same_port_during_segment")
 
+
+@cocotb.test()
+async def test_reopen_after_peer_rst_during_segment(dut):
+    """A peer RST followed with no gap by a segment of 1,460 payload bytes, whose beat 11 comes before the
+    RST's reset, and an open to a new port as soon as the session is CLOSED: the segment is dropped for no
+    session with no frame, counted as dropped by session 0."""
+    bench = await started(dut, 83, raw_axil=True, pacing=False)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 12))
+    new = moved_peer(bench.peers[0], bench.peers[0].remote_port + 100)
+    await write_open_registers(bench, new, NEW_ISN)
+
+    # Pad the RST to 16 beats, so the segment follows with no idle cycle 16 cycles after its first beat
+    rst = padded(bench.peer_frame(0, m.RST | m.ACK), 64)
+    segment = bench.peer_frame(0, m.ACK | m.PSH, payload=message(RACE_PAYLOAD, 12))
+    lead = await write_lead(bench)
+    start = bench.cycle + 8
+    bench.send_at(start, rst)
+    bench.send_at(start + 16, segment)
+    closed = start + 15 + RST_RESET_DELAY
+    reopen = bench.raw_request("write", m.REG_COMMAND, m.CMD_OPEN << 28, start=closed + 1 - lead)
+
+    # Apply the segment's lookup, the RST and the open to the model
+    lookup = bench.model.lookup_at_beat_11(segment)
+    counted = [bench.model.counter(0, c) for c in (m.SEGMENTS_DROPPED, m.SEGMENTS_RECEIVED)]
+    if not bench.model.receive(rst).closed:
+        raise BenchError("the model does not accept the RST")
+    expected = bench.model.command(m.CMD_OPEN << 28)
+    syn = bench.model.syn_frame(0)
+    bench.peers[0] = new
+
+    # Check that the race is reached
+    await reopen["event"].wait()
+    result, done = await wait_command_done(bench)
+    if result != expected:
+        raise BenchError(f"open answered {result}, model {expected}")
+    await bench.wait_until(bench.rx.idle, 1000, "the segment")
+    rst_sent, segment_sent = sent_frame(bench, rst), sent_frame(bench, segment)
+    closed = rst_sent.end_cycle + RST_RESET_DELAY
+    bench.log.info("RST beats in cycles %d to %d, reset in cycle %d; segment beats in cycles %d to %d; open"
+                   " handshake in cycle %d, done by cycle %d", rst_sent.start_cycle, rst_sent.end_cycle, closed,
+                   segment_sent.start_cycle, segment_sent.end_cycle, handshake(reopen), done)
+    if segment_sent.start_cycle != rst_sent.end_cycle + 1 or segment_sent.end_cycle - segment_sent.start_cycle \
+            != (len(segment) + 3) // 4 - 1:
+        raise BenchError("the segment did not follow the RST with no gap and no idle beat")
+    if not segment_sent.start_cycle + 11 < closed < handshake(reopen) or done >= segment_sent.end_cycle:
+        raise BenchError("race not reached: the segment's beat 11 must come before the reset and its last beat"
+                         " after the open")
+
+    # Take the segment at its last beat
+    outcome = bench.model.receive(segment, lookup=lookup)
+    if outcome.drop != m.DROP_NO_SESSION:
+        raise BenchError(f"the model drops the segment with reason {outcome.drop}")
+    what = "segment after a peer RST and a reopen"
+    await check_race_end(bench, [syn], what)
+    faults = await check_race_counters(bench, 0, counted, 1, received=1)
+    if faults:
+        raise BenchError(f"{what}: " + "; ".join(faults))
+    await bench.check_status((0,), what)
+    await establish_reopened(bench, new, NEW_ISN, NEW_PEER_ISN)
+    bench.finish("reopen_after_peer_rst_during_segment")
+
