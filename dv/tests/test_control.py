@@ -925,3 +925,203 @@ async def test_reopen_after_peer_rst_during_segment(dut):
     await establish_reopened(bench, new, NEW_ISN, NEW_PEER_ISN)
     bench.finish("reopen_after_peer_rst_during_segment")
 
+
+class Train:
+    """Copies of one frame back to back on s_axis_rx, with one always queued behind the frame on the line."""
+
+    def __init__(self, bench, frame):
+        self.bench = bench
+        self.frame = frame
+        self.sent = []
+        self.running = True
+        cocotb.start_soon(self._feed())
+
+    async def _feed(self):
+        while self.running:
+            if not self.bench.rx.queue:
+                self.sent.append(self.bench.rx.send(self.frame, gap=0))
+            await self.bench.cycles(1)
+
+    async def stop(self):
+        self.running = False
+        await self.bench.wait_until(self.bench.rx.idle, 2000, "the end of the train")
+
+
+async def poll_closed(bench, timeout):
+    """Read session 0's state back to back until it is CLOSED.
+
+    Returns the AR cycle of the last read that saw another state (None if the first read saw CLOSED) and
+    the R cycle of the first read that saw CLOSED, which bound the cycle of the CLOSED write.
+    """
+    start = bench.cycle
+    low = None
+    while bench.cycle - start < timeout:
+        op = await raw_access(bench, "read", m.SESSION_BASE)
+        if op["data"] & 0xF == m.CLOSED:
+            return low, op["r_cycle"]
+        low = op["ar_cycle"]
+    raise BenchError(f"cycle {bench.cycle}: session 0 not CLOSED after {timeout} cycles")
+
+
+async def close_during_train(bench, frame, close, new, isn, what):
+    """Send frame back to back while session 0 is about to close, open the session to new as soon as it
+    reads CLOSED, and check the outcome against the model.
+
+    close applies the closing event to the model and returns the frames it sends. Returns True when the race
+    was reached: a segment with beat 11 before the CLOSED write and its last beat after the open was done.
+    """
+    await write_open_registers(bench, new, isn)
+    counted = [bench.model.counter(0, c) for c in (m.SEGMENTS_DROPPED, m.SEGMENTS_RECEIVED)]
+    train = Train(bench, frame)
+    low, high = await poll_closed(bench, int(20 * CYCLES_PER_US))
+    reopen = await raw_access(bench, "write", m.REG_COMMAND, m.CMD_OPEN << 28)
+    result, done = await wait_command_done(bench)
+    await train.stop()
+    bench.log.info("%s: CLOSED written in cycles %s to %d, open handshake in cycle %d, done by cycle %d, %d train"
+                   " segments", what, low, high, handshake(reopen), done, len(train.sent))
+
+    # Order the lookups, decisions and the close; a close within a cycle of either cannot be placed
+    events = []
+    for index, sent in enumerate(train.sent):
+        events.append((sent.start_cycle + 11, 0, index))
+        events.append((sent.end_cycle + 4, 2, index))
+    ambiguous = low is None or any(low - 1 <= cycle <= high + 1 for cycle, _, _ in events)
+    events.append((high, 1, -1))
+    lookups = {}
+    raced = []
+    expected_frames = []
+    for cycle, kind, index in sorted(events):
+        if kind == 0:
+            lookups[index] = bench.model.lookup_at_beat_11(frame)
+        elif kind == 1:
+            expected_frames += close()
+            expected = bench.model.command(m.CMD_OPEN << 28)
+            expected_frames.append(bench.model.syn_frame(0))
+            bench.peers[0] = new
+        else:
+            outcome = bench.model.receive(frame, lookup=lookups[index])
+            if outcome.drop == m.DROP_NO_SESSION and outcome.session == 0:
+                raced.append(train.sent[index])
+    if result != expected:
+        raise BenchError(f"{what}: open answered {result}, model {expected}")
+    received = sum(1 for sent in train.sent if sent.end_cycle + 4 < high)
+
+    if ambiguous:
+        # Clear the receive counts unchecked, because the close cannot be placed against the segments
+        bench.log.info("%s: the CLOSED write is too near a segment's beat 11 or decision to order them, so"
+                       " the receive counters are cleared unchecked and the round does not count", what)
+        await bench.settle()
+        bench.compare_frames(bench.new_frames(), expected_frames)
+        for counter in (m.SEGMENTS_DROPPED, m.SEGMENTS_RECEIVED):
+            await bench.write_checked(m.COUNTER_BASE + 4 * counter, 0)
+        for reason in (m.DROP_NO_SESSION,):
+            await bench.write_checked(m.REG_DROP_COUNT + 4 * (reason - 1), 0)
+        await bench.check_counters(0, what)
+        return False
+    await check_race_end(bench, expected_frames, what)
+    faults = await check_race_counters(bench, 0, counted, len(raced), received)
+    if faults:
+        raise BenchError(f"{what}: " + "; ".join(faults))
+    await bench.check_status((0,), what)
+    if len(raced) != 1:
+        bench.log.info("%s: no segment had its beat 11 before the CLOSED write and its decision after it", what)
+        return False
+    segment = raced[0]
+    reached = segment.start_cycle + 11 < low and segment.end_cycle > done
+    bench.log.info("%s: raced segment beats in cycles %d to %d, %s", what, segment.start_cycle, segment.end_cycle,
+                   "race reached" if reached else "open done after its last beat")
+    return reached
+
+
+async def give_up_round(bench, new, isn, rto, shift):
+    """Leave an order unacknowledged until the session gives up, with stale ACKs of the old connection back
+    to back across the give-up; returns True when the race was reached."""
+    _, order = await bench.run_order(0, 0)
+    s = bench.model.sessions[0]
+    resend = m.build_frame(s.remote_mac, bench.model.local_mac, bench.model.local_ip, s.remote_ip, s.local_port,
+                           s.remote_port, order.seq, s.rcv_nxt, m.ACK | m.PSH, s.advertised_window(),
+                           order.payload())
+    await bench.expect_frame(resend, "resend", timeout=int((rto + 10) * CYCLES_PER_US))
+    bench.model.count(0, m.RTO_TIMEOUTS)
+    bench.model.count(0, m.SEGMENTS_RETRANSMITTED)
+    resent = bench.cycle
+
+    # Start the train and the polling 5 us before the earliest give-up, later by shift cycles
+    stale = padded(bench.peer_frame(0, m.ACK, ack=m.seq_add(s.snd_una, -1)), TRAIN_BYTES)
+    await bench.wait_until(lambda: bench.cycle >= resent + int((rto - 5) * CYCLES_PER_US) + shift,
+                           int(rto * CYCLES_PER_US), "the train start")
+
+    def close():
+        bench.model.count(0, m.RTO_TIMEOUTS)
+        return [bench.model.give_up(0)]
+
+    return await close_during_train(bench, stale, close, new, isn,
+                                    f"give-up of port {s.remote_port}, open to port {new.remote_port}")
+
+
+@cocotb.test()
+async def test_reopen_after_give_up_during_segment(dut):
+    """Padded stale ACKs of the old connection back to back across a retransmission give-up, and an open
+    to a new port as soon as the session reads CLOSED: the segment on the line is dropped for no session."""
+    bench = await started(dut, 84, raw_axil=True, pacing=False)
+    rto = 50
+    for addr, value in ((m.REG_RTO_MIN, rto), (m.REG_RTO_MAX, rto), (m.REG_RTO_INITIAL, rto),
+                        (m.REG_RETRY_LIMIT, 1)):
+        await bench.write_checked(addr, value)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 13))
+    reached = 0
+    for index, shift in enumerate(RACE_SHIFTS):
+        isn = m.seq_add(NEW_ISN, 0x01000000 * index)
+        new = moved_peer(bench.peers[0], bench.peers[0].remote_port + 100)
+        if await give_up_round(bench, new, isn, rto, shift):
+            reached += 1
+        await establish_reopened(bench, new, isn, m.seq_add(NEW_PEER_ISN, 0x01000000 * index))
+        if reached:
+            break
+    if not reached:
+        raise BenchError(f"the race was not reached in {len(RACE_SHIFTS)} give-ups")
+    bench.finish("reopen_after_give_up_during_segment")
+
+
+async def time_wait_round(bench, new, isn, wait_us, shift):
+    """Close session 0 into TIME_WAIT and let it expire with stale ACKs of the old connection back to back
+    across the expiry; returns True when the race was reached."""
+    await bench.close(0)
+    await bench.peer_fin(0)
+    fin_end = bench.rx.sent[-1].end_cycle
+    await bench.expect_state(0, m.TIME_WAIT, "peer FIN")
+    s = bench.model.sessions[0]
+    stale = padded(bench.peer_frame(0, m.ACK, ack=m.seq_add(s.snd_una, -1)), TRAIN_BYTES)
+    await bench.wait_until(lambda: bench.cycle >= fin_end + int((wait_us - 4) * CYCLES_PER_US) + shift,
+                           int(wait_us * CYCLES_PER_US), "the train start")
+
+    def close():
+        bench.model.time_wait_expired(0)
+        return []
+
+    return await close_during_train(bench, stale, close, new, isn,
+                                    f"TIME_WAIT end of port {s.remote_port}, open to port {new.remote_port}")
+
+
+@cocotb.test()
+async def test_reopen_after_time_wait_during_segment(dut):
+    """Padded stale ACKs of the old connection back to back across the end of TIME_WAIT, and an open to a
+    new port as soon as the session reads CLOSED: the segment on the line is dropped for no session."""
+    bench = await started(dut, 85, raw_axil=True, pacing=False)
+    wait_us = 20
+    await bench.write_checked(m.REG_TIME_WAIT_TIME, wait_us)
+    await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
+    await bench.load_template(0, 0, message(64, 14))
+    reached = 0
+    for index, shift in enumerate(RACE_SHIFTS):
+        isn = m.seq_add(NEW_ISN, 0x01000000 * index)
+        new = moved_peer(bench.peers[0], bench.peers[0].remote_port + 100)
+        if await time_wait_round(bench, new, isn, wait_us, shift):
+            reached += 1
+        await establish_reopened(bench, new, isn, m.seq_add(NEW_PEER_ISN, 0x01000000 * index))
+        if reached:
+            break
+    if not reached:
+        raise BenchError(f"the race was not reached in {len(RACE_SHIFTS)} TIME_WAIT ends")
+    bench.finish("reopen_after_time_wait_during_segment")
