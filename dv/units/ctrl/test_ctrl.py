@@ -268,6 +268,10 @@ class Harness:
         self.fin_dones = []
         self.stimulus = []
         self.applied = []
+        self.plan = {}
+        self.windows = []
+        self.request_hold = 0
+        self.checks = []
 
     def drive_idle(self):
         dut = self.dut
@@ -376,7 +380,14 @@ class Harness:
             if int(dut.reset_valid.value):
                 self.resets.append((self.cycle, int(dut.reset_session.value)))
             if int(dut.req_valid.value):
-                self.requests.append((self.cycle, int(dut.req_session.value), int(dut.req_type.value)))
+                request = (self.cycle, int(dut.req_session.value), int(dut.req_type.value))
+                self.requests.append(request)
+                if self.request_hold and request[2] == REQUEST_RST:
+                    # Make the RST pending in the arbiter from the next cycle until it is sent
+                    self.windows.append(("pending", request[1], self.cycle + 1, self.cycle + self.request_hold))
+            # Note the command's check step on its inner port, the one timing reference of an open
+            if int(dut.u_cmd.u_state.sequence_check.value):
+                self.checks.append(self.cycle)
 
             # Accept header writes with random backpressure
             ready = self.rng.random() < self.hdr_ready_chance
@@ -390,6 +401,16 @@ class Harness:
             self.drive_launch()
             self.drive_fin()
             self.drive_stimulus()
+            self.drive_plan()
+
+    def drive_plan(self):
+        """Apply the inputs planned for this cycle over those of the other models."""
+        for name, value in self.plan.pop(self.cycle, {}).items():
+            getattr(self.dut, name).value = value
+
+    def window_hits(self, kind, cycle):
+        return [session for name, session, first, last in self.windows
+                if name == kind and first <= cycle <= last]
 
     def drive_fin(self):
         """Launch model: hold one FIN at a time, send it after a delay, drop it on a session reset."""
@@ -483,19 +504,25 @@ class Harness:
     def drive_launch(self):
         dut = self.dut
         pending = 0
-        for session in self.pending:
+        for session in self.pending | set(self.window_hits("pending", self.cycle)):
             pending |= 1 << session
         dut.bg_pending.value = pending
         valid = 0
         sessions = 0
-        for slot, session in enumerate(self.inflight):
+        inflight = list(self.inflight)
+        for session in self.window_hits("inflight", self.cycle)[:1]:
+            inflight[1] = session
+        for slot, session in enumerate(inflight):
             if session is not None:
                 valid |= 1 << slot
                 sessions |= session << (slot * self.session_width)
         dut.inflight_valid.value = valid
         dut.inflight_session.value = sessions
-        dut.rtx_offer_valid.value = int(self.offered is not None)
-        dut.rtx_offer_session.value = self.offered or 0
+        offered = self.offered
+        for session in self.window_hits("offer", self.cycle)[:1]:
+            offered = session
+        dut.rtx_offer_valid.value = int(offered is not None)
+        dut.rtx_offer_session.value = offered or 0
 
         dut.ev_valid.value = 0
         if self.events:
@@ -582,9 +609,16 @@ class Harness:
     def since(self, mark, name):
         return getattr(self, name)[mark[name]:]
 
-    def check_open(self, mark, session, config):
-        """Check every write of one successful open against the expected values."""
+    def check_open(self, mark, session, config, after=None):
+        """Check every write of one successful open against the expected values.
+
+        after leaves out the state writes, key writes and requests of the old connection up to that cycle.
+        """
         expect = expected_open(config)
+        if after is not None:
+            mark = dict(mark)
+            for name in ["state_writes", "cam_writes", "requests"]:
+                mark[name] += sum(1 for record in self.since(mark, name) if record[0] <= after)
         inits = self.since(mark, "init_writes")
         assert len(inits) == 1, f"expected one init write, saw {inits}"
         init = inits[0]
@@ -2074,6 +2108,132 @@ async def test_state_sources_random(dut):
     assert [r[1] for r in harness.since(mark, "resets")] == expect_resets
     assert [r[1:] for r in harness.since(mark, "requests")] == expect_requests
     dut._log.info("%d state changes from three sources matched the model", len(writes))
+
+
+# First cycle after the check of an open in which the open tests for quiet (Interface specification,
+# Opening a session), and how long the bench holds a request, order or resend that meets it
+QUIET_START = 7
+QUIET_HOLD = 20
+
+
+async def timed_open(harness, session, config, windows=(), expire=None, gap=0, reply_delay=None):
+    """Open a session with its check in a planned cycle and return when each step of the open came.
+
+    windows are (kind, offset) pairs: a pending bit, an order in flight or an offered resend of the
+    session from offset cycles after the check, held for QUIET_HOLD cycles. expire is a timer expiry
+    code that closes the session gap cycles before the check, and reply_delay makes a reply of the
+    old connection pending that many cycles after its CLOSED write.
+    """
+    other = 0 if session else 1
+    assert harness.table[other]["state"] == CLOSED
+    await harness.configure(config)
+    await harness.cycles(2)
+    start = harness.cycle + 2
+    release = start + 40
+
+    # Hold the table port with parser non-events of another session, so the check comes after the release
+    block = {"ev_valid": 1, "ev_session": other, "ev_code": 0}
+    for cycle in range(start, release):
+        harness.plan[cycle] = dict(block)
+    closed = None
+    if expire is None:
+        check = release + 1
+    else:
+        # Let the expiry take the port at the release and the open gap cycles later
+        harness.plan[release - 4].update(expire_valid=1, expire_session=session, expire_code=expire)
+        for cycle in range(release + 1, release + 1 + gap):
+            harness.plan[cycle] = dict(block)
+        closed = release + 2
+        check = closed + gap
+    for kind, offset in windows:
+        harness.windows.append((kind, session, check + offset, check + offset + QUIET_HOLD - 1))
+    if reply_delay is not None:
+        harness.windows.append(("pending", session, closed + reply_delay, closed + reply_delay + QUIET_HOLD - 1))
+
+    # Run the open
+    mark = harness.mark()
+    checks = len(harness.checks)
+    await harness.command(1, session)
+    while harness.cycle < check + QUIET_HOLD + 60:
+        await harness.cycles(1)
+    result = await harness.wait_idle()
+    assert harness.checks[checks:] == [check], f"check in cycles {harness.checks[checks:]}, planned {check}"
+    assert result == RESULT_DONE, f"open gave result {result}"
+    old = None
+    if expire is not None:
+        closes = [write for write in harness.since(mark, "state_writes") if write[1:3] == (session, CLOSED)]
+        assert [write[0] for write in closes] == [closed], f"CLOSED writes {closes}, planned {closed}"
+        old = closed + 1
+    harness.check_open(mark, session, config, after=old)
+
+    # Find the first quiet cycle of the tested ones
+    quiet = check + QUIET_START
+    while any(session in harness.window_hits(kind, quiet) for kind in ["pending", "inflight", "offer"]):
+        quiet += 1
+    keys = [cam[0] for cam in harness.since(mark, "cam_writes") if cam[1:3] == (session, 1)]
+    harness.windows.clear()
+    harness.request_hold = 0
+    return {
+        "check": check,
+        "quiet": quiet,
+        "init": harness.since(mark, "init_writes")[0]["cycle"],
+        "key": keys[0],
+        "header": harness.since(mark, "header_writes")[0][0],
+    }
+
+
+@cocotb.test(**WATCHDOG)
+async def test_open_quiet_window(dut):
+    """Hold an open for a request of the old connection that is pending up to 7 cycles after its check."""
+    harness = await setup(dut, 29)
+    session = harness.sessions - 1
+
+    # Time an open that meets nothing
+    base = await timed_open(harness, session, harness.random_config())
+    latency = base["init"] - base["check"]
+    assert latency > QUIET_START, f"init {latency} cycles after the check, before the quiet test"
+    dut._log.info("open with nothing pending: init %d cycles after the check", latency)
+    harness.table[session]["state"] = CLOSED
+
+    # Sweep a pending bit, then an order in flight and a resend, and the old connection's replies
+    cases = [(f"pending at check{offset:+d}", {"windows": [("pending", offset)]}) for offset in range(-2, 11)]
+    cases += [("order in flight at check+7", {"windows": [("inflight", QUIET_START)]}),
+              ("resend offered at check+7", {"windows": [("offer", QUIET_START)]})]
+    for code, gap in [(EXPIRE_RTX_GIVE_UP, 0), (EXPIRE_RTX_GIVE_UP, 1), (EXPIRE_RTX_GIVE_UP, 2),
+                      (EXPIRE_KEEPALIVE_GIVE_UP, 0)]:
+        name = "retransmit" if code == EXPIRE_RTX_GIVE_UP else "keepalive"
+        cases.append((f"{name} give-up RST, CLOSED write at check-{gap}",
+                      {"expire": code, "gap": gap, "rst": True}))
+    for delay in [QUIET_START - 1, QUIET_START]:
+        cases.append((f"TIME_WAIT expiry, reply pending {delay} cycles after CLOSED",
+                      {"expire": EXPIRE_TIME_WAIT, "reply_delay": delay}))
+
+    failures = []
+    for label, case in cases:
+        if "expire" in case:
+            harness.table[session]["state"] = TIME_WAIT if case["expire"] == EXPIRE_TIME_WAIT else ESTABLISHED
+        if case.pop("rst", False):
+            harness.request_hold = QUIET_HOLD
+        times = await timed_open(harness, session, harness.random_config(), **case)
+        check, quiet = times["check"], times["quiet"]
+        steps = ", ".join(f"{name} at check+{times[name] - check}" for name in ["init", "key", "header"])
+        dut._log.info("%s: quiet from check+%d, %s", label, quiet - check, steps)
+
+        # Nothing of the open before its quiet cycle, then no more delay than a whole open
+        early = [name for name in ["init", "key", "header"] if times[name] <= quiet]
+        if early:
+            failures.append(f"{label}: {', '.join(early)} before the quiet cycle check+{quiet - check}")
+        elif quiet == check + QUIET_START and times["init"] - check != latency:
+            failures.append(f"{label}: init at check+{times['init'] - check} with the tested cycles quiet, "
+                            f"expected check+{latency}")
+        elif times["init"] - quiet > latency:
+            failures.append(f"{label}: init {times['init'] - quiet} cycles after the quiet cycle")
+        harness.table[session]["state"] = CLOSED
+
+    for failure in failures:
+        dut._log.error("%s", failure)
+    assert not failures, f"{len(failures)} of {len(cases)} opens broke the quiet rule"
+    dut._log.info("%d opens against requests of the old connection checked", len(cases))
 
 
 CTRL_SOURCES = ["coa_ram_1r1w.v", "coa_fifo.v", "coa_ctrl_config.v", "coa_ctrl_regs.v", "coa_ctrl_open.v",
