@@ -29,7 +29,14 @@ POWER_UP_SEEDS = {"test_power_up": tuple(range(1, 9))}
 
 # Tests that fail on the design as it stands: the builds, the reason and a text that the failure
 # must contain, in the failed check or in the simulation output; delete a line once its fix is merged
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "abort_after_old_segment": (
+        {"large", "small"},
+        "a SYN-ACK whose effects land up to 6 cycles after a host abort's CLOSED write still draws its ACK after"
+        " the abort's RST, and its ESTABLISHED event bit is lost",
+        "old segment taken before an abort",
+    ),
+}
 
 
 class KnownIssue(AssertionError):
