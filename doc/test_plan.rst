@@ -136,22 +136,54 @@ Top level
        ``test_rst_in_every_state``,
        ``test_abort_in_every_state``, ``test_command_results`` (results 0
        to 5), ``test_keepalive_give_up``, ``test_retransmission_give_up``,
-       ``test_reopen_meets_old_connection``,
-       ``test_reopen_during_received_segment`` (an in-order segment of
+       ``test_reopen_meets_old_connection``, and the reopen tests of the
+       next row
+   * - Sessions closed and opened around a received segment
+     - ``test_reopen_during_received_segment`` (an in-order segment of
        the old connection with 1,400 payload bytes starts 20 cycles before
        a host abort, and session 0 is opened to another remote port before
-       its last beat. It must be dropped as ``DROP_NO_SESSION`` with no
-       frame but the SYN. This test is a known issue on both builds,
-       because the segment is counted as ``DROP_STATE`` and draws an RST to
-       the new port), ``test_reopen_around_received_segment`` (the same
-       segment sent after the open, and one with 200 payload bytes that
-       ends between the abort and the open, are dropped as
-       ``DROP_NO_SESSION`` with no frame, and each new connection carries
-       an order. The session's ``SEGMENTS_DROPPED`` after the short
-       segment is logged and not checked, because the interface
-       specification does not say whether a segment whose session is
-       aborted between its lookup and its last beat counts against that
-       session)
+       its last beat. It is dropped as ``DROP_NO_SESSION`` with no frame but
+       the RST and the SYN, and counted in the session's
+       ``SEGMENTS_DROPPED`` and not in ``SEGMENTS_RECEIVED``),
+       ``test_reopen_around_received_segment`` (the same segment sent after
+       the open, and one with 200 payload bytes that ends between the abort
+       and the open, with the counters checked),
+       ``test_reopen_during_segment_exact_cycles`` (the abort's
+       ``COMMAND`` handshake in cycle 21, 120 or 250 of a 364-beat segment
+       and the open's 13 cycles later, to another remote port),
+       ``test_reopen_same_port_during_segment`` (the open to the same
+       remote port), ``test_reopen_after_peer_rst_during_segment`` (a peer
+       RST followed with no gap by a 1,460-byte segment whose beat 11 comes
+       before the reset, and the open right after the reset),
+       ``test_reopen_after_give_up_during_segment`` and
+       ``test_reopen_after_time_wait_during_segment`` (1,514-byte frames
+       back to back across the close, the open written as soon as a status
+       read shows CLOSED, and a round that does not reach the race retried
+       from a moved start), ``test_segment_meets_abort`` (the abort's CLOSED
+       write in every cycle from 2 before beat 11 to 5 after the last beat
+       of a 15-beat segment, and at the boundaries and inside of 200- and
+       1,400-byte segments, with every drop count, counter, host packet and
+       frame checked), ``test_segment_meets_abort_and_reopen`` (the same
+       with an open to another remote port behind the abort),
+       ``time_wait_fin_meets_expiry`` (a FIN again with its last beat in
+       every cycle from 18 before to 4 after the TIME_WAIT expiry's CLOSED
+       write), ``time_wait_end_meets_open`` and
+       ``time_wait_end_meets_open_busy_line`` (that FIN ending 5 or 14
+       cycles before the CLOSED write and an open swept from 7 cycles before
+       it to 6 after, to a new and to the same remote port, with the line
+       free or held by orders of another session. The FIN's ACK leaves with
+       the old connection's numbers before the SYN),
+       ``abort_after_old_segment`` (a SYN-ACK or data ending 5 to 12 cycles
+       before an abort's CLOSED write, with and without a reopen; a known
+       issue on both builds); ``test_key_write_race`` and
+       ``test_key_write_race_back_to_back`` (receive parser unit: a close,
+       an open, or both, of the looked-up session or of another in every
+       cycle from 3 before beat 11 to 3 after the segment's start, for a
+       54-byte and a 120-byte frame, and across two segments with a runt
+       between them); ``test_open_quiet_window`` (control unit: a pending
+       request of the session being opened from 2 cycles before the open's
+       check to 10 after it, a give-up's RST, and a reply pending 6 or 7
+       cycles after a TIME_WAIT close)
    * - Close into a closed window
      - ``test_close_into_zero_window`` (the FIN waits for a credit of 1
        past the retry limit and only probes leave)
@@ -617,8 +649,10 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in bound cover modules
-(``dv/checkers/coa_cover.sv``) and in the arbiter checker. The rtx and
-receive parser testbenches load the cover modules as well, so the unit test
+(``dv/checkers/coa_cover.sv``) and in the arbiter checker. The receive
+parser's cover module reads the parser checker's record of key writes
+between a lookup and the segment's start. The rtx and receive parser
+testbenches load the cover modules as well, so the unit test
 ``ack_during_read`` counts its ACK during a ring read in every run, in
 both builds. ``python3 dv/coverage/report.py --hits`` lists every run that
 hit each point, and the table names the tests that hit it on purpose.
@@ -686,6 +720,9 @@ hit each point, and the table names the tests that hit it on purpose.
    * - Caps 64 and 1,518
      - ``cover_cap_64``, ``cover_cap_1518``: a retransmitted frame ends at that cap
      - ``caps_mss_scale``, ``latency_under_retransmission``
+   * - Session closed or opened again after a segment's lookup
+     - ``cover_drop_session_lost``: a segment dropped as ``DROP_NO_SESSION`` because its session's lookup key was written from the lookup to the cycle before the segment's start
+     - ``test_key_write_race``, ``test_key_write_race_back_to_back`` (receive parser unit), ``test_reopen_during_received_segment``, ``test_reopen_around_received_segment``
 
 The risk gate's cover points are in the cover module
 ``dv/checkers/coa_risk_cover.sv``, bound to ``coa_risk_gate``, and in the
