@@ -1,7 +1,7 @@
 Design review
 =============
 
-The engine's architecture was reviewed seven times against the
+The engine's architecture was reviewed eight times against the
 requirements, first before design work started. The risk gate's plan was
 reviewed before its design started, and its specification once more
 before integration (see Risk gate). Each row is a concrete case that breaks the
@@ -880,10 +880,101 @@ by the run, E2 and E3 by the reading.
        remote port before its last beat, and the segment is then decided
        as the old connection's. It is counted as ``DROP_STATE`` instead
        of ``DROP_NO_SESSION`` and draws an RST to the new remote port.
+     - serious
+     - Fixed with N1 of the eighth review.
+     - See N1.
+
+Eighth review
+-------------
+
+The eighth review ran E3 at the engine's ports and then read the receive
+path, control, the arbiter, the retransmit unit and the timers for a
+session number taken in one cycle and used later, with a close and an
+open of that session in between. N1 is E3. N2 to N4 were found by the
+reading and N5 and N6 by probes of the window after a segment's decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - N1
+     - Session 0 is ESTABLISHED. A 1,400-byte segment of its peer starts in
+       cycle 0, the host aborts session 0 in cycle 21 and opens it to
+       another remote port in cycle 34, and the segment ends in cycle 363.
+       The parser held the lookup of beat 11 and judged the segment by the
+       state at its decision alone, so it was taken as a segment of the
+       new connection in SYN_SENT, counted as ``DROP_STATE`` and answered
+       with an RST to the new remote port. The same held for a peer RST, a
+       give-up or the end of TIME_WAIT followed by an open, and for an open
+       to the same remote port.
+     - serious
+     - The parser marks the looked-up session when its lookup key is
+       written from the lookup's cycle until the cycle before the decision,
+       and the decision drops a marked segment as ``DROP_NO_SESSION``. The
+       interface specification states when the keys and the state are read
+       and how the session's counters take such a segment.
+     - ``test_reopen_during_received_segment``,
+       ``test_reopen_during_segment_exact_cycles``,
+       ``test_reopen_same_port_during_segment``,
+       ``test_reopen_after_peer_rst_during_segment``,
+       ``test_reopen_after_give_up_during_segment``,
+       ``test_reopen_after_time_wait_during_segment``,
+       ``test_segment_meets_abort_and_reopen``; ``test_key_write_race``,
+       ``test_key_write_race_back_to_back`` (receive parser unit); the
+       parser checker's assertion that such a segment has no other result
+   * - N2
+     - A session gives up and the host's open of it is checked in the cycle
+       of the CLOSED write or the next. The open tested for quiet before
+       the give-up's RST was pending, initialized the session, and the RST
+       left to the old remote port with the new ISN + 1 and an ACK of 0, so
+       the old peer dropped it and was never reset.
+     - serious
+     - The open tests for quiet from 7 cycles after its check on, with
+       control's request stage idle.
+     - ``test_open_quiet_window`` (control unit), the control checker's
+       assertion on the open's init, and the top-level checker's assertion
+       that nothing of the session is pending at the init
+   * - N3
+     - A FIN sent again in TIME_WAIT ends 5 cycles before the TIME_WAIT
+       expiry's CLOSED write and is acknowledged. An open checked in the
+       cycle of that write passed its quiet test before the ACK request was
+       pending, and the ACK left on the old connection's header with the
+       new ISN + 1 and an ACK of 0.
+     - serious
+     - The fix of N2. The ACK request is pending 7 cycles after the CLOSED
+       write at the latest.
+     - ``time_wait_end_meets_open``,
+       ``time_wait_end_meets_open_busy_line``, ``test_open_quiet_window``
+   * - N4
+     - In the race of N2, an open whose init falls exactly 20 cycles after
+       the last beat of an old segment that advanced SND.UNA lets the
+       timers' segment item write the old connection's RTO into the new
+       session, whose SYN is then resent after twice that RTO instead of
+       after ``RTO_INITIAL``.
      - minor
-     - Not fixed in this version (README, known issues).
-     - ``test_reopen_during_received_segment`` (known issue),
-       ``test_reopen_around_received_segment``
+     - The fix of N2 puts the init at least 18 cycles after the open's
+       check, so the item finds the session closed and is dropped.
+     - Not reached by a test. It needs a one-cycle coincidence.
+   * - N5
+     - A SYN-ACK ends 5 to 10 cycles before a host abort's CLOSED write. It
+       is taken by the old connection, and the ACK it asks for comes after
+       the abort has dropped the session's pending control frames, so the
+       ACK leaves after the abort's RST.
+     - minor
+     - Not fixed (README, known issues).
+     - ``abort_after_old_segment`` (known issue)
+   * - N6
+     - In the same race, the SYN-ACK's event reaches control after the
+       CLOSED write and is not applied, so the session's ESTABLISHED event
+       bit is never set although the segment came first.
+     - minor
+     - Not fixed (README, known issues).
+     - ``abort_after_old_segment`` (known issue)
 
 Risk gate
 ---------

@@ -1250,6 +1250,17 @@ Ports besides those of the other units' contracts:
        session is reset. It then falls in the cycle of the ``reset_valid``
        pulse
 
+The open's quiet test looks at the session's order slots, the
+retransmit offer and the arbiter's ``bg_pending`` bit. It starts 7 cycles
+after the check that finds the session CLOSED, because the ACK request of
+a segment decided in the cycle of the CLOSED write reaches ``bg_pending``
+7 cycles after that write, and a give-up's RST or a timer's request
+sooner. The wait has no spare cycle, so a receive, timer or retransmit
+request path made longer must lengthen it too. The top-level checker
+asserts that no control frame of the session is pending at the open's
+``init_valid`` and that no request of the session comes between it and
+the next state write.
+
 Inner modules
 ~~~~~~~~~~~~~
 

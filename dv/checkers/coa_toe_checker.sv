@@ -291,3 +291,76 @@ bind coa_toe coa_toe_checker #(
     .s_axil_rvalid     (s_axil_rvalid),
     .s_axil_rready     (s_axil_rready)
 );
+
+// Requests against an open in progress
+module coa_toe_open_checker #(
+    parameter SESSION_WIDTH = 6
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                     init_valid,
+    input wire [SESSION_WIDTH-1:0] init_session,
+    input wire                     state_wr_valid,
+    input wire [SESSION_WIDTH-1:0] state_wr_session,
+    input wire [(1<<SESSION_WIDTH)-1:0] bg_pending,
+
+    input wire                     rx_req_valid,
+    input wire [SESSION_WIDTH-1:0] rx_req_session,
+    input wire                     tmr_req_valid,
+    input wire [SESSION_WIDTH-1:0] tmr_req_session,
+    input wire                     rtx_req_valid,
+    input wire [SESSION_WIDTH-1:0] rtx_req_session
+);
+
+    localparam SESSIONS = 1 << SESSION_WIDTH;
+
+    // Mark a session from its open's init to its next state write
+    // No control frame of the old connection may be pending at the init or requested after it, because
+    // it would be built with the new connection's fields.
+    reg [SESSIONS-1:0] opening_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            opening_reg <= {SESSIONS{1'b0}};
+        end else begin
+            if (state_wr_valid) begin
+                opening_reg[state_wr_session] <= 1'b0;
+            end
+            if (init_valid) begin
+                opening_reg[init_session] <= 1'b1;
+            end
+        end
+    end
+
+    assert property (@(posedge clk) disable iff (rst) init_valid |-> !bg_pending[init_session])
+    else $error("coa_toe: open initializes a session with a control frame of the old connection pending");
+
+    assert property (@(posedge clk) disable iff (rst) rx_req_valid |-> !opening_reg[rx_req_session])
+    else $error("coa_toe: receive request of a session between its open's init and its SYN_SENT write");
+
+    assert property (@(posedge clk) disable iff (rst) tmr_req_valid |-> !opening_reg[tmr_req_session])
+    else $error("coa_toe: timer request of a session between its open's init and its SYN_SENT write");
+
+    assert property (@(posedge clk) disable iff (rst) rtx_req_valid |-> !opening_reg[rtx_req_session])
+    else $error("coa_toe: retransmit request of a session between its open's init and its SYN_SENT write");
+
+endmodule
+
+bind coa_toe coa_toe_open_checker #(
+    .SESSION_WIDTH(SESSION_WIDTH)
+) open_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .init_valid      (init_valid),
+    .init_session    (init_session),
+    .state_wr_valid  (state_wr_valid),
+    .state_wr_session(state_wr_session),
+    .bg_pending      (bg_pending),
+    .rx_req_valid    (rx_req_valid),
+    .rx_req_session  (rx_req_session),
+    .tmr_req_valid   (tmr_req_valid),
+    .tmr_req_session (tmr_req_session),
+    .rtx_req_valid   (rtx_req_valid),
+    .rtx_req_session (rtx_req_session)
+);
