@@ -551,20 +551,12 @@ as the specification does.
     checks that every other unit output comes from a flop through little
     logic, so a path that does not is timed whole only by the joined run of
     `make synth`, before placement.
-30. A received segment whose session lookup, at its beat 11, comes before a
-    host abort of its session, and whose last beat comes after a host open
-    of the same session number to another remote port, is decided as the
-    old connection's. It is counted as `DROP_STATE` instead of
-    `DROP_NO_SESSION`, and the engine answers it with an RST without ACK,
-    carrying the old connection's SND.NXT, to the new connection's remote
-    port. It needs the abort and the open within one long frame (about 370
-    cycles for 1,400 payload bytes), because the open waits for the
-    launch, the retransmit unit and the control frames to go quiet but not
-    for a segment in the receive pipeline.
-    `test_reopen_during_received_segment` fails on it on both builds and is
-    listed as a known issue in `dv/tests/test_top.py`.
-31. The interface specification does not say whether a segment whose
-    session is aborted between its lookup and its last beat counts in that
-    session's `SEGMENTS_DROPPED`. The design counts it and the reference
-    model does not, so `test_reopen_around_received_segment` logs that
-    counter after such a segment and leaves it unchecked.
+30. A SYN-ACK that ends 5 to 10 cycles before a host abort's CLOSED write is
+    taken by the old connection, but its effects come after the write. The
+    ACK it asks for is requested after the abort has dropped the session's
+    pending control frames, so it leaves after the abort's RST. The
+    SYN-ACK's event reaches control when the session is CLOSED, so the
+    session's ESTABLISHED event bit is not set, which also happens when the
+    SYN-ACK ends 11 or 12 cycles before the write. No reopen sees either.
+    `abort_after_old_segment` fails on it on both builds and is listed as a
+    known issue in `dv/tests/test_top.py`.
