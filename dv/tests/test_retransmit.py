@@ -19,6 +19,11 @@ from tb.pcap import ALLOWED_WARNINGS, LOSS_WARNINGS, WINDOW_WARNINGS, tshark_row
 from tb.peer import PeerOptions  # noqa: E402
 from tb.stimulus import Schedule, connection, inject, peer_frame  # noqa: E402
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from ctrl_bench import CtrlBench  # noqa: E402
+from rx_bench import BenchError, Peer  # noqa: E402
+
 SEED = int(os.environ.get("COA_SEED", "31"))
 WATCHDOG_MS = 20
 FAST_RTO = {"rto_min": 50, "rto_initial": 50, "rto_max": 1000, "retry_limit": 8}
@@ -1298,3 +1303,226 @@ async def reopen_after_abort_cuts_resend(dut, cap):
     for session in (0, 1, 2):
         faults += env.check_stream(session, size)
     env.finish(f"reopen_after_abort_cuts_resend_{cap}", extra=faults)
+
+
+# Retransmission give-up and a retried open
+
+GIVE_UP_CYCLES_PER_US = 80
+GIVE_UP_TIMERS = ((m.REG_TICK_MODULUS, 64 * GIVE_UP_CYCLES_PER_US), (m.REG_TICK_INCREMENT, 64),
+                  (m.REG_RTO_MIN, 50), (m.REG_RTO_MAX, 200), (m.REG_RTO_INITIAL, 60), (m.REG_RETRY_LIMIT, 1))
+GIVE_UP_OLD_ISN = 0x7FFFFF00
+GIVE_UP_PEER_ISN = 0x00300000
+GIVE_UP_NEW_ISN = 0xC0000010
+GIVE_UP_NEW_PEER_ISN = 0x00500000
+
+# Cycles between retried open writes, and from a COMMAND write handshake to the step that checks the state
+OPEN_PERIOD = 16
+COMMAND_STEP = 5
+
+
+def give_up_pattern(length):
+    return bytes((i * 7 + 3) & 0xFF for i in range(length))
+
+
+def frame_text(frame):
+    seg = m.parse_frame(frame.data)
+    if seg is None:
+        return f"{len(frame.data)} bytes, not TCP"
+    return (f"port {seg.dport} flags 0x{seg.flags:02x} seq 0x{seg.seq:08x} ack 0x{seg.ack:08x}"
+            f" len {len(seg.payload)}")
+
+
+async def retry_opens(bench, first, limit=40):
+    """Write COMMAND open of session 0 every OPEN_PERIOD cycles from cycle first until one is done.
+
+    Returns (scheduled cycle, write handshake, result) of every open, read from COMMAND_STATUS.
+    """
+    opens = []
+    for index in range(limit):
+        start = first + OPEN_PERIOD * index
+        if bench.cycle >= start:
+            raise BenchError(f"cycle {bench.cycle}: the open of cycle {start} could not be written in time")
+        write = bench.raw_request("write", m.REG_COMMAND, m.CMD_OPEN << 28, start=start)
+        await write["event"].wait()
+        handshake = max(write["aw_cycle"], write["w_cycle"])
+        for _ in range(100):
+            status = (await bench.read(m.REG_COMMAND_STATUS))[1]
+            if not status & 1:
+                break
+        else:
+            raise BenchError(f"open written in cycle {handshake} still busy")
+        opens.append((start, handshake, (status >> 8) & 0xF))
+        if opens[-1][2] != m.CMD_NOT_CLOSED:
+            return opens
+    raise BenchError(f"no open done in {limit} tries from cycle {first}")
+
+
+async def give_up_round(bench, train, syn_sent=False):
+    """Reset the block, open session 0 and drive it to a retransmission give-up, then open it to the old
+    remote port + 100, by retried opens from train cycles after the reset or, without train, once the RST
+    has passed. Check the frames and the new connection against the model.
+
+    Returns (round record, faults): the record holds the handshakes and results of the opens and the first
+    beat of the RST, counted from the first cycle after the reset.
+    """
+    await bench.reset()
+    origin = bench.reset_end
+    await bench.configure()
+    for address, value in GIVE_UP_TIMERS:
+        await bench.write_checked(address, value)
+    await bench.load_template(0, 0, give_up_pattern(64))
+    old = bench.make_peer(0, window=8000)
+
+    # Open the old connection and leave an order or the SYN unacknowledged
+    if syn_sent:
+        await bench.start_open(0, GIVE_UP_OLD_ISN)
+        syn_old = bench.model.syn_frame(0)
+        await bench.expect_frame(syn_old, "SYN of the old connection")
+        outstanding = [syn_old] * GIVE_UP_TIMERS[-1][1]
+    else:
+        await bench.open_session(0, isn=GIVE_UP_OLD_ISN, peer_isn=GIVE_UP_PEER_ISN, peer_window=8000)
+        _, order = await bench.run_order(0, 0)
+        s = bench.model.sessions[0]
+        resend = m.build_frame(s.remote_mac, bench.model.local_mac, bench.model.local_ip, s.remote_ip,
+                               s.local_port, s.remote_port, order.seq, s.rcv_nxt, m.ACK | m.PSH,
+                               s.advertised_window(), order.payload())
+        outstanding = [resend] * GIVE_UP_TIMERS[-1][1]
+
+    # Write the new connection's open registers ahead
+    new = Peer(0, old.remote_mac, old.remote_ip, old.remote_port + 100, old.local_port, window=8000)
+    bench.peers[0] = new
+    for address, value in ((m.REG_OPEN_REMOTE_MAC_LO, new.remote_mac & m.MASK32),
+                           (m.REG_OPEN_REMOTE_MAC_HI, new.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, new.remote_ip),
+                           (m.REG_OPEN_PORTS, (new.remote_port << 16) | new.local_port), (m.REG_OPEN_MSS, 1460),
+                           (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0),
+                           (m.REG_OPEN_ISN, GIVE_UP_NEW_ISN)):
+        await bench.write_checked(address, value)
+    record = {"opens": [], "rst": None}
+
+    # Retry the open across the give-up, or wait for the RST and open once
+    limit_cycles = 400 * GIVE_UP_CYCLES_PER_US
+    if train is None:
+        await bench.wait_until(lambda: len(bench.tx.passed()) >= bench.frame_cursor + len(outstanding) + 1,
+                               limit_cycles, "the resends and the RST of the give-up")
+        await bench.cycles(50)
+        write = bench.raw_request("write", m.REG_COMMAND, m.CMD_OPEN << 28, start=bench.cycle)
+        await write["event"].wait()
+        status = 1
+        while status & 1:
+            status = (await bench.read(m.REG_COMMAND_STATUS))[1]
+        record["opens"] = [(None, max(write["aw_cycle"], write["w_cycle"]) - origin, (status >> 8) & 0xF)]
+    else:
+        await bench.wait_until(lambda: bench.cycle >= origin + train - 4, limit_cycles, "the first open")
+        opens = await retry_opens(bench, origin + train)
+        record["opens"] = [(start - origin, handshake - origin, result) for start, handshake, result in opens]
+
+    # Check the results with the model, which gives up before the open that is done
+    faults = []
+    results = [result for _, _, result in record["opens"]]
+    if results[:-1] != [m.CMD_NOT_CLOSED] * (len(results) - 1) or results[-1] != m.CMD_DONE:
+        faults.append(f"open results {results}, expected NOT_CLOSED until one open is done")
+    for _ in results[:-1]:
+        if bench.model.command(m.CMD_OPEN << 28) != m.CMD_NOT_CLOSED:
+            faults.append("the model has closed the session before the give-up")
+    rst = bench.model.give_up(0)
+    if bench.model.command(m.CMD_OPEN << 28) != m.CMD_DONE:
+        raise BenchError("the model refuses the open after the give-up")
+    syn = bench.model.syn_frame(0)
+
+    # Check the resends, the RST to the old port and the SYN to the new one
+    await bench.wait_until(lambda: len(bench.tx.passed()) >= bench.frame_cursor + len(outstanding) + 2, 4000,
+                           "the new connection's SYN")
+    cut = [f for f in bench.tx.frames if f.status != "ok" and f.start_cycle > origin]
+    frames = bench.new_frames()
+    record["rst"] = frames[len(outstanding)].first_valid[0] - origin
+    record["frames"] = [frame_text(f) for f in frames[len(outstanding):]]
+    if cut:
+        faults.append(f"frames cut with tuser: {[(f.start_cycle - origin, f.beats) for f in cut]}")
+    try:
+        bench.compare_frames(frames, outstanding + [rst, syn])
+    except BenchError as error:
+        faults.append(f"frames after the last order differ from the resends, the RST at the old SND.NXT and the"
+                      f" SYN: {'; '.join(record['frames'])}")
+        bench.log.info("%s", error)
+        return record, faults
+
+    # Time the SYN's retransmission with the SYN-ACK withheld
+    first = frames[-1].first_valid[0]
+    again = await bench.expect_frame(syn, "SYN again", timeout=int(120 * GIVE_UP_CYCLES_PER_US))
+    rto_us = (again.first_valid[0] - first) / GIVE_UP_CYCLES_PER_US
+    record["rto"] = rto_us
+    initial = GIVE_UP_TIMERS[4][1]
+    if not initial - 1 <= rto_us <= initial + 4:
+        faults.append(f"first RTO of the new connection {rto_us:.1f} us, expected RTO_INITIAL {initial} us")
+
+    # Complete the handshake and run an order on the new connection
+    await bench.peer_send(0, m.SYN | m.ACK, seq=GIVE_UP_NEW_PEER_ISN, ack=m.seq_add(GIVE_UP_NEW_ISN, 1),
+                          window=8000, options=m.options_syn(1460, None), note="SYN-ACK of the new connection")
+    new.seq = m.seq_add(GIVE_UP_NEW_PEER_ISN, 1)
+    await bench.expect_state(0, m.ESTABLISHED, "new connection")
+    await bench.check_session(0)
+    await bench.run_order(0, 0)
+    await bench.peer_send(0, m.ACK, note="ACK of the new connection's order")
+    await bench.check_session(0)
+    await bench.check_status((0,), "after the give-up and the new connection")
+    return record, faults
+
+
+async def give_up_meets_open(dut, syn_sent):
+    """Sweep retried opens across a give-up, one phase of the retry period per round, all from a block reset.
+
+    The rounds repeat the same inputs from a reset, so the give-up's CLOSED write falls in one cycle C of
+    every round. An open is done when its check, COMMAND_STEP cycles after its write handshake, is in C or
+    later, because control applies the give-up first in that cycle. The first open done over all phases is
+    then checked in C, and the first open done in each round gives that round's offset from C.
+    """
+    bench = CtrlBench(dut, seed=91, pacing=False)
+    await bench.start(raw_axil=True)
+    bench.rx_gap = (24, 24)
+    bench.watchdog = 2_000_000
+    name = "syn_sent" if syn_sent else "established"
+
+    # Find the RST's first beat in a round without a race
+    reference, faults = await give_up_round(bench, None, syn_sent)
+    bench.log.info("cycle %d: reference round, RST first beat %d cycles after the reset, open checked in %d,"
+                   " new connection's first RTO %s us", bench.cycle, reference["rst"],
+                   reference["opens"][0][1] + COMMAND_STEP, reference.get("rto"))
+    faults = [f"reference round: {text}" for text in faults]
+    train = reference["rst"] - 6 * OPEN_PERIOD
+
+    # Sweep the phase of the retried opens
+    rounds = []
+    for phase in range(OPEN_PERIOD):
+        record, found = await give_up_round(bench, train + phase, syn_sent)
+        done = record["opens"][-1][1] + COMMAND_STEP
+        rounds.append((phase, done, record, found))
+        bench.log.info("cycle %d: phase %d: %d opens, done one checked %d cycles after the reset (RST first beat"
+                       " %d), RTO %s us, %s", bench.cycle, phase, len(record["opens"]), done, record["rst"],
+                       record.get("rto"), "; ".join(found) or "no fault")
+
+    # Place the rounds against the CLOSED write
+    closed = min(done for _, done, _, _ in rounds)
+    offsets = sorted(done - closed for _, done, _, _ in rounds)
+    for phase, done, record, found in sorted(rounds, key=lambda item: item[1]):
+        refused = [handshake + COMMAND_STEP - closed for _, handshake, _ in record["opens"][:-1]]
+        bench.log.info("offset %+d (phase %d): refused opens at %s, RST first beat at %+d, %s", done - closed,
+                       phase, refused[-2:], record["rst"] - closed, "; ".join(found) or "passed")
+        faults += [f"open checked at C{done - closed:+d}: {text}" for text in found]
+    if offsets != list(range(OPEN_PERIOD)):
+        faults.append(f"done opens at {offsets} cycles from the earliest, expected every offset from 0 to"
+                      f" {OPEN_PERIOD - 1}, so the give-up did not fall in one cycle of every round")
+    if faults:
+        raise BenchError(f"{len(faults)} faults: " + " | ".join(faults))
+    bench.finish(f"give_up_meets_open_{name}")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def give_up_meets_open_established(dut):
+    """An ESTABLISHED session gives up on an unacknowledged order while the host retries its open."""
+    await give_up_meets_open(dut, False)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def give_up_meets_open_syn_sent(dut):
+    """A session gives up on an unanswered SYN while the host retries its open."""
+    await give_up_meets_open(dut, True)
