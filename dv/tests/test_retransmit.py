@@ -1315,8 +1315,10 @@ GIVE_UP_PEER_ISN = 0x00300000
 GIVE_UP_NEW_ISN = 0xC0000010
 GIVE_UP_NEW_PEER_ISN = 0x00500000
 
-# Cycles between retried open writes, and from a COMMAND write handshake to the step that checks the state
+# Cycles between retried open writes
 OPEN_PERIOD = 16
+
+# Cycles from a COMMAND write handshake to the command's step in control, as a close sets the closing flag
 COMMAND_STEP = 5
 
 
@@ -1325,21 +1327,25 @@ def give_up_pattern(length):
 
 
 def frame_text(frame):
-    seg = m.parse_frame(frame.data)
+    data = frame if isinstance(frame, bytes) else frame.data
+    seg = m.parse_frame(data)
     if seg is None:
-        return f"{len(frame.data)} bytes, not TCP"
+        return f"{len(data)} bytes, not TCP"
     return (f"port {seg.dport} flags 0x{seg.flags:02x} seq 0x{seg.seq:08x} ack 0x{seg.ack:08x}"
             f" len {len(seg.payload)}")
 
 
-async def retry_opens(bench, first, limit=40):
-    """Write COMMAND open of session 0 every OPEN_PERIOD cycles from cycle first until one is done.
+async def retry_opens(bench, first, last=None, limit=40):
+    """Write COMMAND open of session 0 every OPEN_PERIOD cycles from cycle first until one is done, or
+    until the next would be written after cycle last.
 
     Returns (scheduled cycle, write handshake, result) of every open, read from COMMAND_STATUS.
     """
     opens = []
     for index in range(limit):
         start = first + OPEN_PERIOD * index
+        if last is not None and start > last:
+            return opens
         if bench.cycle >= start:
             raise BenchError(f"cycle {bench.cycle}: the open of cycle {start} could not be written in time")
         write = bench.raw_request("write", m.REG_COMMAND, m.CMD_OPEN << 28, start=start)
@@ -1357,10 +1363,13 @@ async def retry_opens(bench, first, limit=40):
     raise BenchError(f"no open done in {limit} tries from cycle {first}")
 
 
-async def give_up_round(bench, train, syn_sent=False):
+async def give_up_round(bench, train, syn_sent=False, ack_start=None, train_end=None):
     """Reset the block, open session 0 and drive it to a retransmission give-up, then open it to the old
     remote port + 100, by retried opens from train cycles after the reset or, without train, once the RST
     has passed. Check the frames and the new connection against the model.
+
+    With ack_start, the old peer's ACK of the order starts in that cycle, and the opens stop after
+    train_end, for an ACK that comes in time to stop the timer before the expiry.
 
     Returns (round record, faults): the record holds the handshakes and results of the opens and the first
     beat of the RST, counted from the first cycle after the reset.
@@ -1388,6 +1397,12 @@ async def give_up_round(bench, train, syn_sent=False):
                                s.advertised_window(), order.payload())
         outstanding = [resend] * GIVE_UP_TIMERS[-1][1]
 
+    # Send the old peer's ACK of the order at a fixed cycle, padded to 60 bytes
+    ack = None
+    if ack_start is not None:
+        ack = bench.peer_frame(0, m.ACK)
+        bench.send_at(origin + ack_start, ack + bytes(60 - len(ack)))
+
     # Write the new connection's open registers ahead
     new = Peer(0, old.remote_mac, old.remote_ip, old.remote_port + 100, old.local_port, window=8000)
     bench.peers[0] = new
@@ -1413,12 +1428,33 @@ async def give_up_round(bench, train, syn_sent=False):
         record["opens"] = [(None, max(write["aw_cycle"], write["w_cycle"]) - origin, (status >> 8) & 0xF)]
     else:
         await bench.wait_until(lambda: bench.cycle >= origin + train - 4, limit_cycles, "the first open")
-        opens = await retry_opens(bench, origin + train)
+        opens = await retry_opens(bench, origin + train, None if train_end is None else origin + train_end)
         record["opens"] = [(start - origin, handshake - origin, result) for start, handshake, result in opens]
-
-    # Check the results with the model, which gives up before the open that is done
     faults = []
     results = [result for _, _, result in record["opens"]]
+    if ack is not None:
+        outcome = bench.model.receive(ack)
+        if outcome.drop or outcome.ack or outcome.rst_seq is not None:
+            raise BenchError(f"the model takes the old peer's ACK with drop {outcome.drop}, reply"
+                             f" {outcome.ack or outcome.rst_seq}")
+
+    # Check a session that the ACK kept from giving up
+    if ack is not None and m.CMD_DONE not in results:
+        await bench.settle()
+        frames = bench.new_frames()
+        record["frames"] = [frame_text(f) for f in frames]
+        record["rst"] = None
+        if results != [m.CMD_NOT_CLOSED] * len(results):
+            faults.append(f"open results {results}, expected NOT_CLOSED while the session stays ESTABLISHED")
+        if [f.data for f in frames] != outstanding:
+            faults.append(f"frames after the order {record['frames']}, expected its resends alone before the ACK"
+                          f" stopped the timer")
+        await bench.expect_state(0, m.ESTABLISHED, "ACK before the expiry")
+        await bench.check_session(0)
+        await bench.check_drop_counts("ACK before the expiry")
+        return record, faults
+
+    # Check the results with the model, which gives up before the open that is done
     if results[:-1] != [m.CMD_NOT_CLOSED] * (len(results) - 1) or results[-1] != m.CMD_DONE:
         faults.append(f"open results {results}, expected NOT_CLOSED until one open is done")
     for _ in results[:-1]:
@@ -1441,8 +1477,8 @@ async def give_up_round(bench, train, syn_sent=False):
     try:
         bench.compare_frames(frames, outstanding + [rst, syn])
     except BenchError as error:
-        faults.append(f"frames after the last order differ from the resends, the RST at the old SND.NXT and the"
-                      f" SYN: {'; '.join(record['frames'])}")
+        faults.append(f"frames after the resends {'; '.join(record['frames'])}, expected"
+                      f" {'; '.join(frame_text(data) for data in (rst, syn))}")
         bench.log.info("%s", error)
         return record, faults
 
@@ -1465,64 +1501,127 @@ async def give_up_round(bench, train, syn_sent=False):
     await bench.peer_send(0, m.ACK, note="ACK of the new connection's order")
     await bench.check_session(0)
     await bench.check_status((0,), "after the give-up and the new connection")
+    if ack is not None:
+        await bench.check_drop_counts("old peer's ACK before the give-up")
     return record, faults
 
 
-async def give_up_meets_open(dut, syn_sent):
-    """Sweep retried opens across a give-up, one phase of the retry period per round, all from a block reset.
+async def find_closed_write(bench, faults, syn_sent=False):
+    """Return (train, phase, C) for the retried opens of give_up_round: C is the cycle after the reset of
+    the give-up's CLOSED write, and the opens from train + phase find the session CLOSED first with their
+    check in C.
 
-    The rounds repeat the same inputs from a reset, so the give-up's CLOSED write falls in one cycle C of
-    every round. An open is done when its check, COMMAND_STEP cycles after its write handshake, is in C or
-    later, because control applies the give-up first in that cycle. The first open done over all phases is
-    then checked in C, and the first open done in each round gives that round's offset from C.
+    The rounds repeat the same inputs from a reset, so the CLOSED write falls in one cycle C of every round.
+    An open is done when its check, COMMAND_STEP cycles after its write handshake, is in C or later,
+    because control applies the give-up's step first in that cycle and the open's step follows it. So the
+    first open done in a round is checked from C to C + OPEN_PERIOD - 1, and the phase that gives C is
+    found by bisection on the phase at which the first open done wraps back by a period.
     """
+    reference, found = await give_up_round(bench, None, syn_sent)
+    faults += [f"reference round: {text}" for text in found]
+    train = reference["rst"] - 6 * OPEN_PERIOD
+    done = {}
+
+    async def done_at(phase):
+        if phase not in done:
+            record, found = await give_up_round(bench, train + phase, syn_sent)
+            done[phase] = record["opens"][-1][1] + COMMAND_STEP
+            faults.extend(f"calibration phase {phase}: {text}" for text in found)
+            bench.log.info("cycle %d: calibration phase %d: open done checked %d cycles after the reset",
+                           bench.cycle, phase, done[phase])
+        return done[phase]
+
+    low, high = 0, OPEN_PERIOD
+    start = await done_at(0)
+    while high - low > 1:
+        middle = (low + high) // 2
+        if await done_at(middle) < start:
+            high = middle
+        else:
+            low = middle
+    phase = high % OPEN_PERIOD
+    closed = await done_at(phase)
+    if phase and await done_at(phase - 1) != closed + OPEN_PERIOD - 1:
+        faults.append(f"phases {phase - 1} and {phase} give opens done in {done[phase - 1]} and {closed}, not a"
+                      f" period apart less one cycle")
+    bench.log.info("cycle %d: CLOSED write %d cycles after the reset, reached by the opens of phase %d",
+                   bench.cycle, closed, phase)
+    return train, phase, closed
+
+
+async def give_up_meets_open(dut, syn_sent):
+    """Retry the open across a give-up with the first open done checked from C to C + 15, where C is the
+    CLOSED write's cycle, so the refused open before it is checked from C - 16 to C - 1."""
     bench = CtrlBench(dut, seed=91, pacing=False)
     await bench.start(raw_axil=True)
     bench.rx_gap = (24, 24)
-    bench.watchdog = 2_000_000
-    name = "syn_sent" if syn_sent else "established"
+    bench.watchdog = 3_000_000
+    faults = []
+    train, phase, closed = await find_closed_write(bench, faults, syn_sent)
 
-    # Find the RST's first beat in a round without a race
-    reference, faults = await give_up_round(bench, None, syn_sent)
-    bench.log.info("cycle %d: reference round, RST first beat %d cycles after the reset, open checked in %d,"
-                   " new connection's first RTO %s us", bench.cycle, reference["rst"],
-                   reference["opens"][0][1] + COMMAND_STEP, reference.get("rto"))
-    faults = [f"reference round: {text}" for text in faults]
-    train = reference["rst"] - 6 * OPEN_PERIOD
-
-    # Sweep the phase of the retried opens
-    rounds = []
-    for phase in range(OPEN_PERIOD):
-        record, found = await give_up_round(bench, train + phase, syn_sent)
-        done = record["opens"][-1][1] + COMMAND_STEP
-        rounds.append((phase, done, record, found))
-        bench.log.info("cycle %d: phase %d: %d opens, done one checked %d cycles after the reset (RST first beat"
-                       " %d), RTO %s us, %s", bench.cycle, phase, len(record["opens"]), done, record["rst"],
-                       record.get("rto"), "; ".join(found) or "no fault")
-
-    # Place the rounds against the CLOSED write
-    closed = min(done for _, done, _, _ in rounds)
-    offsets = sorted(done - closed for _, done, _, _ in rounds)
-    for phase, done, record, found in sorted(rounds, key=lambda item: item[1]):
-        refused = [handshake + COMMAND_STEP - closed for _, handshake, _ in record["opens"][:-1]]
-        bench.log.info("offset %+d (phase %d): refused opens at %s, RST first beat at %+d, %s", done - closed,
-                       phase, refused[-2:], record["rst"] - closed, "; ".join(found) or "passed")
-        faults += [f"open checked at C{done - closed:+d}: {text}" for text in found]
-    if offsets != list(range(OPEN_PERIOD)):
-        faults.append(f"done opens at {offsets} cycles from the earliest, expected every offset from 0 to"
-                      f" {OPEN_PERIOD - 1}, so the give-up did not fall in one cycle of every round")
+    # Sweep the first open done from C
+    for offset in range(OPEN_PERIOD):
+        record, found = await give_up_round(bench, train + phase + offset, syn_sent)
+        checks = [handshake + COMMAND_STEP - closed for _, handshake, _ in record["opens"]]
+        if len(checks) < 2 or checks[-1] != offset:
+            found.append(f"opens checked at C{checks[0]:+d} to C{checks[-1]:+d}, expected one refused before one"
+                         f" done at C{offset:+d}")
+        bench.log.info("cycle %d: open done at C%+d after one refused at C%+d, RST first beat at C%+d, new"
+                       " connection's RTO %s us: %s", bench.cycle, checks[-1], checks[-2] if checks[1:] else 0,
+                       record["rst"] - closed, record.get("rto"), "; ".join(found) or "passed")
+        faults += [f"open checked at C{offset:+d}: {text}" for text in found]
     if faults:
         raise BenchError(f"{len(faults)} faults: " + " | ".join(faults))
-    bench.finish(f"give_up_meets_open_{name}")
+    bench.finish(f"give_up_meets_open_{'syn_sent' if syn_sent else 'established'}")
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test(timeout_time=30, timeout_unit="ms")
 async def give_up_meets_open_established(dut):
     """An ESTABLISHED session gives up on an unacknowledged order while the host retries its open."""
     await give_up_meets_open(dut, False)
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test(timeout_time=30, timeout_unit="ms")
 async def give_up_meets_open_syn_sent(dut):
     """A session gives up on an unanswered SYN while the host retries its open."""
     await give_up_meets_open(dut, True)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def give_up_meets_open_after_ack(dut):
+    """The old peer's ACK of the outstanding order arrives just before a give-up, and the first open that
+    finds the session CLOSED is checked in the CLOSED write's cycle C.
+
+    The ACK's last beat is swept from C - 24 to C - 5, so the old connection takes it, but it can come too
+    late to stop the give-up. Either the session stays ESTABLISHED with nothing outstanding, or it gives up
+    with its RST at the old SND.NXT, and the new connection starts with RTO_INITIAL even when the ACK's
+    effects on the old connection overlap the open.
+    """
+    bench = CtrlBench(dut, seed=92, pacing=False)
+    await bench.start(raw_axil=True)
+    bench.rx_gap = (24, 24)
+    bench.watchdog = 3_000_000
+    faults = []
+    train, phase, closed = await find_closed_write(bench, faults)
+
+    # Sweep the ACK's last beat before the CLOSED write
+    gave_up = []
+    for lead in range(24, 4, -1):
+        last_beat = closed - lead
+        record, found = await give_up_round(bench, train + phase, ack_start=last_beat - 14,
+                                            train_end=closed + 3 * OPEN_PERIOD)
+        done = [handshake + COMMAND_STEP - closed for _, handshake, result in record["opens"]
+                if result == m.CMD_DONE]
+        gave_up.append(bool(done))
+        if done and done != [0]:
+            found.append(f"open done at C{done[0]:+d}, so the round missed the CLOSED write")
+        bench.log.info("cycle %d: ACK ending at C-%d: %s, opens done at %s, RTO %s us, %s", bench.cycle, lead,
+                       "gave up" if done else "stayed ESTABLISHED", done, record.get("rto"),
+                       "; ".join(found) or "no fault")
+        faults += [f"ACK ending at C-{lead}: {text}" for text in found]
+    if gave_up != sorted(gave_up) or not gave_up[-1]:
+        faults.append(f"give-up by ACK lead from C-24 to C-5: {gave_up}, expected none up to a lead and every"
+                      f" one after it, the last included")
+    if faults:
+        raise BenchError(f"{len(faults)} faults: " + " | ".join(faults))
+    bench.finish("give_up_meets_open_after_ack")
