@@ -1587,10 +1587,10 @@ async def give_up_meets_open_syn_sent(dut):
     await give_up_meets_open(dut, True)
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=60, timeout_unit="ms")
 async def give_up_meets_open_after_ack(dut):
     """The old peer's ACK of the outstanding order arrives just before a give-up, and the first open that
-    finds the session CLOSED is checked in the CLOSED write's cycle C.
+    finds the session CLOSED is checked in the CLOSED write's cycle C, or 3 cycles later.
 
     The ACK's last beat is swept from C - 24 to C - 5, so the old connection takes it, but it can come too
     late to stop the give-up. Either the session stays ESTABLISHED with nothing outstanding, or it gives up
@@ -1604,24 +1604,24 @@ async def give_up_meets_open_after_ack(dut):
     faults = []
     train, phase, closed = await find_closed_write(bench, faults)
 
-    # Sweep the ACK's last beat before the CLOSED write
-    gave_up = []
-    for lead in range(24, 4, -1):
-        last_beat = closed - lead
-        record, found = await give_up_round(bench, train + phase, ack_start=last_beat - 14,
-                                            train_end=closed + 3 * OPEN_PERIOD)
-        done = [handshake + COMMAND_STEP - closed for _, handshake, result in record["opens"]
-                if result == m.CMD_DONE]
-        gave_up.append(bool(done))
-        if done and done != [0]:
-            found.append(f"open done at C{done[0]:+d}, so the round missed the CLOSED write")
-        bench.log.info("cycle %d: ACK ending at C-%d: %s, opens done at %s, RTO %s us, %s", bench.cycle, lead,
-                       "gave up" if done else "stayed ESTABLISHED", done, record.get("rto"),
-                       "; ".join(found) or "no fault")
-        faults += [f"ACK ending at C-{lead}: {text}" for text in found]
-    if gave_up != sorted(gave_up) or not gave_up[-1]:
-        faults.append(f"give-up by ACK lead from C-24 to C-5: {gave_up}, expected none up to a lead and every"
-                      f" one after it, the last included")
+    # Sweep the ACK's last beat before the CLOSED write, with the open done at C and at C + 3
+    for opened in (0, 3):
+        gave_up = []
+        for lead in range(24, 4, -1):
+            record, found = await give_up_round(bench, train + phase + opened, ack_start=closed - lead - 14,
+                                                train_end=closed + 3 * OPEN_PERIOD)
+            done = [handshake + COMMAND_STEP - closed for _, handshake, result in record["opens"]
+                    if result == m.CMD_DONE]
+            gave_up.append(bool(done))
+            if done and done != [opened]:
+                found.append(f"open done at C{done[0]:+d}, expected at C{opened:+d}")
+            bench.log.info("cycle %d: ACK ending at C-%d, open at C%+d: %s, RTO %s us, %s", bench.cycle, lead,
+                           opened, "gave up" if done else "stayed ESTABLISHED", record.get("rto"),
+                           "; ".join(found) or "no fault")
+            faults += [f"ACK ending at C-{lead}, open at C{opened:+d}: {text}" for text in found]
+        if gave_up != sorted(gave_up) or not gave_up[-1]:
+            faults.append(f"give-up by ACK lead from C-24 to C-5 with the open at C{opened:+d}: {gave_up},"
+                          f" expected none up to a lead and every one after it, the last included")
     if faults:
         raise BenchError(f"{len(faults)} faults: " + " | ".join(faults))
     bench.finish("give_up_meets_open_after_ack")
