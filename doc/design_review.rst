@@ -936,7 +936,9 @@ reading and N5 and N6 by probes of the window after a segment's decision.
      - serious
      - The open tests for quiet from 7 cycles after its check on, with
        control's request stage idle.
-     - ``test_open_quiet_window`` (control unit), the control checker's
+     - ``give_up_meets_open_established``,
+       ``give_up_meets_open_syn_sent``, ``give_up_meets_open_after_ack``;
+       ``test_open_quiet_window`` (control unit); the control checker's
        assertion on the open's init, and the top-level checker's assertion
        that nothing of the session is pending at the init
    * - N3
@@ -959,7 +961,8 @@ reading and N5 and N6 by probes of the window after a segment's decision.
      - minor
      - The fix of N2 puts the init at least 18 cycles after the open's
        check, so the item finds the session closed and is dropped.
-     - Not reached by a test. It needs a one-cycle coincidence.
+     - Not reached by a test. It needs a one-cycle coincidence, which the
+       give-up sweeps above did not meet on the design before the fix.
    * - N5
      - A SYN-ACK ends 5 to 10 cycles before a host abort's CLOSED write. It
        is taken by the old connection, and the ACK it asks for comes after

@@ -173,6 +173,15 @@ Top level
        it to 6 after, to a new and to the same remote port, with the line
        free or held by orders of another session. The FIN's ACK leaves with
        the old connection's numbers before the SYN),
+       ``give_up_meets_open_established`` and
+       ``give_up_meets_open_syn_sent`` (opens written every 16 cycles across
+       a retransmission give-up, the first one done swept from the cycle of
+       the CLOSED write to 15 after it, with the RST to the old port at the
+       old SND.NXT and RCV.NXT, the SYN resent after ``RTO_INITIAL`` and the
+       new connection's registers checked),
+       ``give_up_meets_open_after_ack`` (the old peer's ACK of the
+       outstanding order ending 24 to 5 cycles before the give-up's CLOSED
+       write, with the open done in its cycle or 3 later),
        ``abort_after_old_segment`` (a SYN-ACK or data ending 5 to 12 cycles
        before an abort's CLOSED write, with and without a reopen; a known
        issue on both builds); ``test_key_write_race`` and
