@@ -196,15 +196,16 @@ the session has no order in flight, no pending control frame and no
 offered retransmitted frame (one cut with ``tuser`` by the old
 connection's reset still counts until its last beat is transferred). It
 tests for these from 7 cycles after the cycle in which it finds the
-session CLOSED, because a control frame that the old connection requested
-just before its CLOSED write (a give-up's RST, or the ACK of a segment
-taken before the write) is pending only by then, and it is sent with the
-old connection's fields before the open goes on. It then initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no
-credit, RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive
-lookup key and the header template, enters SYN_SENT and requests the SYN.
-``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is
-``min(window >> scale, 65535)``. The open registers are read during the
-open, so they must not be written while busy.
+session CLOSED, because a control frame that the old connection
+requested just before its CLOSED write (a give-up's RST, or the ACK of a
+segment taken before the write) is pending only by then, and it is sent
+with the old connection's fields before the open goes on. It then
+initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no credit,
+RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive lookup key
+and the header template, enters SYN_SENT and requests the SYN.
+``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is ``min(window >>
+scale, 65535)``. The open registers are read during the open, so they
+must not be written while busy.
 
 Message templates and descriptors
 ---------------------------------
