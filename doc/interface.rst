@@ -203,9 +203,9 @@ with the old connection's fields before the open goes on. It then
 initializes the session (SND.UNA = ISN, SND.NXT = ISN + 1, no credit,
 RCV.NXT = 0, effective MSS = ``OPEN_MSS``), loads the receive lookup key
 and the header template, enters SYN_SENT and requests the SYN.
-``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is ``min(window >>
-scale, 65535)``. The open registers are read during the open, so they
-must not be written while busy.
+``SYN_WND`` is ``min(window, 65535)`` and ``RCV_WND`` is
+``min(window >> scale, 65535)``. The open registers are read during the
+open, so they must not be written while busy.
 
 Message templates and descriptors
 ---------------------------------
