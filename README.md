@@ -273,8 +273,8 @@ changed test modules were run again on both builds.
 | Background frames under refused retries | retransmissions, ACKs and probes fill idle time | triggers retried at the port rate into a full ring: the go-back leaves and the session recovers, and an accepted order waits at most 8 cycles behind a background frame against a bound of 34 (`refused_retries_during_go_back`, both builds) | `make test` |
 | Peer receives every committed byte under 1% loss, reordering and duplication | byte-exact, tshark clean | two seeds in both directions across sessions, every frame through tshark with no checksum error or data outside the window (`loss_reorder_duplicate`; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +46.7 ps in the launch alone, at its header read address, which has 0.4 of the period, and +532.5 ps with the units joined (table below) | `make synth` |
-| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC; worst setup +38.6 ps in the launch at WC, worst hold +5.5 ps in the receive parser at BC (table below) | `make pnr`, `make pnr-signoff` |
-| Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,945 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 91 s and 182 s of simulation after synthesis on a loaded machine | `make gate` |
+| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC; worst setup +38.6 ps in the launch at WC, worst hold +12.2 ps in the receive parser at BC (table below) | `make pnr`, `make pnr-signoff` |
+| Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,836 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 87 s and 132 s of simulation after synthesis on a loaded machine | `make gate` |
 | Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 817/820 (99.6%), branches 1,384/1,390 (99.6%); small: lines 818/820 (99.8%), branches 1,384/1,390 (99.6%); 75 of 75 cover points in each build; no exclusion (CI run of commit 5c81840) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules and the word order of its frames, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
@@ -325,13 +325,13 @@ budget through the buffer tree that repair builds.
 |---|---|---|---|---|---|---|---|
 | `coa_session_table` | 216,889 | 259,317 | 21,824 | 0 | +278.8 | +2,237.3 | right edge of a session (`re_reg`) |
 | `coa_rtx` | 63,679 | 74,738 | 11,112 | 67 | +1,300.3 | +1,681.6 | resend pointer (`u_sched.resend_reg`) |
-| `coa_ctrl` | 41,017 | 49,947 | 5,810 | 4 | +678.5 | +1,512.3 | pending-count visit (`u_counters.visit_session_reg`) |
+| `coa_ctrl` | 41,092 | 50,036 | 5,804 | 4 | +675.9 | +1,501.8 | pending-count visit (`u_counters.visit_session_reg`) |
 | `coa_launch` | 16,603 | 19,214 | 3,098 | 0 | +46.7 | +741.5 | header read address (`hdr_rd_addr`) |
 | `coa_template_store` | 22,286 | 27,441 | 2,369 | 69 | +464.6 | +1,514.2 | descriptor address to template valid bits (`valid_reg`) |
 | `coa_timer_wheel` | 144,150 | 163,721 | 23,124 | 0 | +458.3 | +830.3 | slot bitmap (`u_slots.bits_reg`) |
-| `coa_rx_parser` | 36,550 | 42,578 | 7,836 | 4 | +786.3 | +1,742.1 | segment RCV.NXT (`seg_rcv_nxt`) |
+| `coa_rx_parser` | 36,602 | 42,679 | 7,851 | 4 | +665.1 | +1,719.2 | segment RCV.NXT (`seg_rcv_nxt`) |
 | `coa_tx_arbiter` | 18,954 | 21,956 | 3,343 | 0 | +180.0 | +2,217.1 | order tready (`s_order_tready`) |
-| `coa_toe`, units joined | 659,199 (buffered) | | 78,516 | 144 | +532.5 | +787.7 | the arbiter's control frame kind (`u_ctrl_frame.build_kind_reg`) |
+| `coa_toe`, units joined | 659,102 (buffered) | | 78,525 | 144 | +532.5 | +787.7 | the arbiter's control frame kind (`u_ctrl_frame.build_kind_reg`) |
 
 A unit alone is timed with the port budgets of the SDC. The launch and
 the template store share the trigger's cycle (0.45 and 0.55 of the
@@ -366,33 +366,34 @@ layout runs.
 
 `make pnr` on the small build, each unit from `syn/pnr/config.mk` and
 `syn/pnr/constraint.sdc`, and `make pnr-signoff` for the timing of a
-finished layout with the current SDC. The launch was laid out from this
-version's RTL with the current SDC. The other units were laid out from
-earlier versions whose RTL for them is the same as this version's: the
-session table, the receive parser, the arbiter, the timer wheel and the
-template store from the version before, and the retransmit unit and
-control from an earlier one, with an SDC that gives their ports the same
-budgets. The session table was laid out before the header read address
-got its budget, and the template store before that and the SND.NXT
-write's, so their figures are from `make pnr-signoff` with the current
-SDC. Cells and
-area are after routing, and WNS comes from `syn/pnr/corners.tcl` on the
-routed layout with its extracted parasitics. Every unit has 0 unrouted
-nets and a TNS of 0 at both corners. The template store repairs hold with
-a margin of 60 ps (`syn/Makefile`), because its message RAM's write data
-pins are driven straight from flops and the flow repairs hold with the
-slow corner's delays. Up to three units were laid out at once, on a
-machine shared with the test runs.
+finished layout with the current SDC. The receive parser and control
+were laid out from this version's RTL with the current SDC, two at once
+on a machine shared with synthesis and tests, in 44 and 53 minutes. The
+launch was laid out from the version before, whose RTL for it is the
+same. The other units were laid out from earlier versions whose RTL for
+them is the same as this version's: the session table, the arbiter, the
+timer wheel and the template store from the version before the launch's,
+and the retransmit unit from an earlier one, with an SDC that gives their
+ports the same budgets. The session table was laid out before the header
+read address got its budget, and the template store before that and the
+SND.NXT write's, so their figures are from `make pnr-signoff` with the
+current SDC. Cells and area are after routing, and WNS comes from
+`syn/pnr/corners.tcl` on the routed layout with its extracted
+parasitics. Every unit has 0 unrouted nets and a TNS of 0 at both
+corners. The template store repairs hold with a margin of 60 ps
+(`syn/Makefile`), because its message RAM's write data pins are driven
+straight from flops and the flow repairs hold with the slow corner's
+delays.
 
 | Unit | Stage reached | Cells | Area (um2) | Setup WNS (ps) | Hold WNS (ps) | DRC |
 |---|---|---|---|---|---|---|
 | `coa_session_table` | finished | 16,287 | 1,793 | +639 WC, +1,287 BC | +104 WC, +27 BC | 0 |
-| `coa_rx_parser` | finished | 19,047 and 4 macros | 3,916 | +645 WC, +1,290 BC | +58 WC, +5.5 BC | 0 |
+| `coa_rx_parser` | finished | 18,734 and 4 macros | 3,897 | +635.2 WC, +1,262.6 BC | +50.0 WC, +12.2 BC | 0 |
 | `coa_tx_arbiter` | finished | 6,724 | 873 | +202 WC, +260 BC | +77 WC, +22 BC | 0 |
 | `coa_launch` | finished | 19,290 | 2,747 | +38.6 WC, +119.7 BC | +58.4 WC, +17.5 BC | 0 |
 | `coa_timer_wheel` | finished | 18,347 | 2,529 | +1,081 WC, +1,475 BC | +49 WC, +19 BC | 0 |
 | `coa_rtx` | finished | 24,995 and 5 macros | 10,613 | +1,283 WC, +1,696 BC | +66 WC, +13 BC | 0 |
-| `coa_ctrl` | finished | 27,003 | 3,658 | +1,221 WC, +1,735 BC | +62 WC, +22 BC | 0 |
+| `coa_ctrl` | finished | 26,723 | 3,631 | +1,287.4 WC, +1,726.6 BC | +64.1 WC, +16.0 BC | 0 |
 | `coa_template_store` | finished | 22,833 and 1 macro | 6,283 | +195 WC, +832 BC | +67 WC, +30 BC | 0 |
 
 ## Known issues
