@@ -1059,6 +1059,19 @@ async def give_up_round(bench, new, isn, rto, shift):
                                     f"give-up of port {s.remote_port}, open to port {new.remote_port}")
 
 
+async def race_rounds(bench, what, play_round):
+    """Play rounds of a close across a train of old segments, each from a moved start and followed by an
+    open to a new port, until one reaches the race; fail if none does."""
+    for index, shift in enumerate(RACE_SHIFTS):
+        isn = m.seq_add(NEW_ISN, 0x01000000 * index)
+        new = moved_peer(bench.peers[0], bench.peers[0].remote_port + 100)
+        reached = await play_round(new, isn, shift)
+        await establish_reopened(bench, new, isn, m.seq_add(NEW_PEER_ISN, 0x01000000 * index))
+        if reached:
+            return
+    raise BenchError(f"the race was not reached in {len(RACE_SHIFTS)} {what}")
+
+
 @cocotb.test()
 async def test_reopen_after_give_up_during_segment(dut):
     """Padded stale ACKs of the old connection back to back across a retransmission give-up, and an open
@@ -1070,17 +1083,7 @@ async def test_reopen_after_give_up_during_segment(dut):
         await bench.write_checked(addr, value)
     await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
     await bench.load_template(0, 0, message(64, 13))
-    reached = 0
-    for index, shift in enumerate(RACE_SHIFTS):
-        isn = m.seq_add(NEW_ISN, 0x01000000 * index)
-        new = moved_peer(bench.peers[0], bench.peers[0].remote_port + 100)
-        if await give_up_round(bench, new, isn, rto, shift):
-            reached += 1
-        await establish_reopened(bench, new, isn, m.seq_add(NEW_PEER_ISN, 0x01000000 * index))
-        if reached:
-            break
-    if not reached:
-        raise BenchError(f"the race was not reached in {len(RACE_SHIFTS)} give-ups")
+    await race_rounds(bench, "give-ups", lambda new, isn, shift: give_up_round(bench, new, isn, rto, shift))
     bench.finish("reopen_after_give_up_during_segment")
 
 
@@ -1113,15 +1116,6 @@ async def test_reopen_after_time_wait_during_segment(dut):
     await bench.write_checked(m.REG_TIME_WAIT_TIME, wait_us)
     await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
     await bench.load_template(0, 0, message(64, 14))
-    reached = 0
-    for index, shift in enumerate(RACE_SHIFTS):
-        isn = m.seq_add(NEW_ISN, 0x01000000 * index)
-        new = moved_peer(bench.peers[0], bench.peers[0].remote_port + 100)
-        if await time_wait_round(bench, new, isn, wait_us, shift):
-            reached += 1
-        await establish_reopened(bench, new, isn, m.seq_add(NEW_PEER_ISN, 0x01000000 * index))
-        if reached:
-            break
-    if not reached:
-        raise BenchError(f"the race was not reached in {len(RACE_SHIFTS)} TIME_WAIT ends")
+    await race_rounds(bench, "TIME_WAIT ends",
+                      lambda new, isn, shift: time_wait_round(bench, new, isn, wait_us, shift))
     bench.finish("reopen_after_time_wait_during_segment")

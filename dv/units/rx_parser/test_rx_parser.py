@@ -1176,6 +1176,16 @@ def opened_entry(rng):
             "wl1": 0, "wl2": 0, "rcv_nxt": 0, "dup": 0, "fin_sent": 0, "ws_ok": 0, "peer_scale": 0}
 
 
+def check_offset(h, label, failures):
+    """Compare one offset's results with the model, noting a difference and clearing both for the next."""
+    try:
+        h.check(label)
+    except AssertionError as error:
+        failures.append(str(error))
+        h.got = m.Effects()
+        h.want = m.Effects()
+
+
 def key_write_kinds(peers):
     """Return each kind of key write by name, as a function of the offset from beat 11."""
     low, own, other = peers[0], peers[1], peers[2]
@@ -1235,12 +1245,7 @@ async def test_key_write_race(dut):
                     f"{label}: results in cycles {h.result_cycles}, last beat {h.last_beat_cycle}"
                 assert not h.key_writes and not h.key_writes_at_beat_11, f"{label}: key writes left over"
                 dropped += (m.DROP_NO_SESSION, own.session) in h.want.drops
-                try:
-                    h.check(label)
-                except AssertionError as error:
-                    failures.append(str(error))
-                    h.got = m.Effects()
-                    h.want = m.Effects()
+                check_offset(h, label, failures)
             dut._log.info("%s, %s: %d segments dropped for a lost session", frame_name, kind, dropped)
     assert not failures, f"{len(failures)} key write offsets differ from the model:\n" + "\n".join(failures)
 
@@ -1300,12 +1305,7 @@ async def test_key_write_race_back_to_back(dut):
                 f"{label}: last beats in cycles {h.last_beat_cycles}, third frame from {h.first_beat_cycle}"
             assert h.result_cycles == [cycle + RESULT_AFTER_LAST for cycle in h.last_beat_cycles], \
                 f"{label}: results in cycles {h.result_cycles}, last beats {h.last_beat_cycles}"
-            try:
-                h.check(label)
-            except AssertionError as error:
-                failures.append(str(error))
-                h.got = m.Effects()
-                h.want = m.Effects()
+            check_offset(h, label, failures)
         dut._log.info("%s: %d first and %d third segments dropped for a lost session", kind, *lost)
     assert not failures, f"{len(failures)} key write offsets differ from the model:\n" + "\n".join(failures)
 
