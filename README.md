@@ -279,7 +279,7 @@ changed test modules were run again on both builds.
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules and the word order of its frames, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` in the CI run of commit 5c81840) | `make mutants` |
-| Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`), the gate system test's large-build `loss_reorder_duplicate` and both `rto_one_second` runs passed, 6 items in 7 min 12 s on an otherwise idle machine | `make test-long` |
+| Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`), the gate system test's large-build `loss_reorder_duplicate` and both `rto_one_second` runs passed, 6 items in 4 min 21 s, with a short test run beside them for 2 minutes | `make test-long` |
 | CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit 5c81840 on a clean clone with an empty HOME, on 8 cores shared with up to three other test jobs for its first 16 minutes: lint and elab of both builds of both blocks, 629 test items passed and 2 failed as expected (known issue 30) in 22 min 48 s, coverage passed, 46 formal tasks passed and 60 mutants passed (57 killed, 3 proved equivalent), 34 min 46 s in all. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
