@@ -123,6 +123,19 @@ class CtrlBench(Bench):
         self.log.info("cycle %d: session %d in %s%s (%s)", self.cycle, session, STATE_NAMES[state],
                       " closing" if value & 0x10 else "", what)
 
+    async def establish_new_connection(self, session, peer, isn, peer_isn, what="new connection"):
+        """Answer a reopened session's SYN from its new peer, check the session, run an order on it and have
+        the peer acknowledge the order."""
+        self.peers[session] = peer
+        await self.peer_send(session, m.SYN | m.ACK, seq=peer_isn, ack=m.seq_add(isn, 1), window=8000,
+                             options=m.options_syn(1460, None), note=f"SYN-ACK of the {what}")
+        peer.seq = m.seq_add(peer_isn, 1)
+        await self.expect_state(session, m.ESTABLISHED, what)
+        await self.check_session(session)
+        await self.run_order(session, 0)
+        await self.peer_send(session, m.ACK, note=f"ACK of the order on the {what}")
+        await self.check_session(session)
+
     async def wait_state(self, session, state, timeout):
         """Poll SESSION_STATE until it shows state; return the cycle of the read that saw it."""
         start = self.cycle

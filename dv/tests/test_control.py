@@ -629,13 +629,7 @@ async def write_open_registers(bench, peer, isn):
 
 async def establish_reopened(bench, new, isn, peer_isn):
     """Answer the new connection's SYN, run an order on it and check its registers and counters."""
-    await bench.peer_send(0, m.SYN | m.ACK, seq=peer_isn, ack=m.seq_add(isn, 1), window=8000,
-                          options=m.options_syn(1460, None), note="SYN-ACK of the new connection")
-    new.seq = m.seq_add(peer_isn, 1)
-    await bench.expect_state(0, m.ESTABLISHED, "new connection")
-    await bench.run_order(0, 0)
-    await bench.peer_send(0, m.ACK, note="ACK of the order")
-    await bench.check_session(0)
+    await bench.establish_new_connection(0, new, isn, peer_isn)
     await bench.check_counters(0, "new connection")
     await bench.check_drop_counts("new connection")
 

@@ -1492,14 +1492,7 @@ async def give_up_round(bench, train, syn_sent=False, ack_start=None, train_end=
         faults.append(f"first RTO of the new connection {rto_us:.1f} us, expected RTO_INITIAL {initial} us")
 
     # Complete the handshake and run an order on the new connection
-    await bench.peer_send(0, m.SYN | m.ACK, seq=GIVE_UP_NEW_PEER_ISN, ack=m.seq_add(GIVE_UP_NEW_ISN, 1),
-                          window=8000, options=m.options_syn(1460, None), note="SYN-ACK of the new connection")
-    new.seq = m.seq_add(GIVE_UP_NEW_PEER_ISN, 1)
-    await bench.expect_state(0, m.ESTABLISHED, "new connection")
-    await bench.check_session(0)
-    await bench.run_order(0, 0)
-    await bench.peer_send(0, m.ACK, note="ACK of the new connection's order")
-    await bench.check_session(0)
+    await bench.establish_new_connection(0, new, GIVE_UP_NEW_ISN, GIVE_UP_NEW_PEER_ISN)
     await bench.check_status((0,), "after the give-up and the new connection")
     if ack is not None:
         await bench.check_drop_counts("old peer's ACK before the give-up")

@@ -1369,15 +1369,7 @@ async def establish_new(probe, new, isn, peer_isn, what):
     """Answer the new connection's SYN, send an order on it and check registers, counters and status,
     and that it stays ESTABLISHED for twice the TIME_WAIT time."""
     bench = probe.bench
-    bench.peers[0] = new
-    await bench.peer_send(0, m.SYN | m.ACK, seq=peer_isn, ack=m.seq_add(isn, 1), window=8000,
-                          options=m.options_syn(1460, None), note=f"SYN-ACK of the new connection ({what})")
-    new.seq = m.seq_add(peer_isn, 1)
-    await bench.expect_state(0, m.ESTABLISHED, "new connection")
-    await bench.check_session(0)
-    await bench.run_order(0, 0)
-    await bench.peer_send(0, m.ACK, note="ACK of the order on the new connection")
-    await bench.check_session(0)
+    await bench.establish_new_connection(0, new, isn, peer_isn, f"new connection ({what})")
     settle = probe.now + 2 * int(CYCLES_PER_US) * REOPEN_TIME_WAIT_US + 1400
     await probe.wait_until_cycle(settle)
     await bench.expect_state(0, m.ESTABLISHED, f"{2 * REOPEN_TIME_WAIT_US + 4} us after the order")
