@@ -256,11 +256,11 @@ Outside CI:
 Each figure names the make target that measured it. Targets are those of
 the requirements.
 
-The test figures come from the CI run of commit 5c81840 and the runs of
+The test figures come from the CI run of commit 54b456d and the runs of
 `make test-long`, `make synth`, `make pnr` and `make gate` on this
-version's RTL, and `make model` on the version before, whose models are
+version's RTL, and `make model` on an earlier version, whose models are
 the same. After that commit only tests and documents changed, and the
-changed test modules were run again on both builds.
+changed tests were run again on both builds.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -275,12 +275,12 @@ changed test modules were run again on both builds.
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +46.7 ps in the launch alone, at its header read address, which has 0.4 of the period, and +532.5 ps with the units joined (table below) | `make synth` |
 | Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all eight units finished with every net routed, 0 DRC violations and no negative setup or hold slack at WC and BC; worst setup +38.6 ps in the launch at WC, worst hold +12.2 ps in the receive parser at BC (table below) | `make pnr`, `make pnr-signoff` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 115,836 cells: no X or Z on the 14 control outputs in 600 cycles after reset, and the two-session order test passes with its frames clean in tshark; 87 s and 132 s of simulation after synthesis on a loaded machine | `make gate` |
-| Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 817/820 (99.6%), branches 1,384/1,390 (99.6%); small: lines 818/820 (99.8%), branches 1,384/1,390 (99.6%); 75 of 75 cover points in each build; no exclusion (CI run of commit 5c81840) | `make test`, `make coverage` |
+| Coverage of the engine's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 821/824 (99.6%), branches 1,388/1,394 (99.6%); small: lines 822/824 (99.8%), branches 1,388/1,394 (99.6%); 76 of 76 cover points in each build; no exclusion (CI run of commit 54b456d) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 38 tasks proved by induction on seven units (session table invariant, FIFO order, launch's SND.NXT and abort rules and the word order of its frames, arbiter ownership and latency, no lost counter increment with the pending counts, receive FIFO framing, TIME_WAIT expiry no earlier than its deadline and at most 2 us after it, also with SND.NXT writes in TIME_WAIT); see `doc/formal.rst` | `make formal` |
 | Protocol models | no error | order pipeline: 100,524 states, message model: 5,836,240 states with the recovery bit, the window limit of resent data and delayed duplicates, no error | `make model` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` in the CI run of commit 5c81840) | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows M01 to M32 (M07 and M08 removed, see `doc/mutants.rst`): 29 killed by the small-build run of their unit testbench, 1 (M13) proved equivalent by eqy, none waived (`make mutants` in the CI run of commit 54b456d) | `make mutants` |
 | Long runs | pass | the large-build loss runs (`loss_reorder_duplicate`, `heavy_loss`, `ack_loss_only`), the gate system test's large-build `loss_reorder_duplicate` and both `rto_one_second` runs passed, 6 items in 4 min 21 s, with a short test run beside them for 2 minutes | `make test-long` |
-| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit 5c81840 on a clean clone with an empty HOME, on 8 cores shared with up to three other test jobs for its first 16 minutes: lint and elab of both builds of both blocks, 629 test items passed and 2 failed as expected (known issue 30) in 22 min 48 s, coverage passed, 46 formal tasks passed and 60 mutants passed (57 killed, 3 proved equivalent), 34 min 46 s in all. The 30-minute aim is not met (known issue 21) | `bash .ci/run` |
+| CI | lint, elab, test, coverage, formal and mutants within 30 minutes | commit 54b456d on a clean clone with an empty HOME, on 8 cores shared with up to three other test jobs: lint and elab of both builds of both blocks, 657 test items passed and 2 failed as expected (known issue 29) in 18 min 12 s, coverage passed, 46 formal tasks passed and 60 mutants passed (57 killed, 3 proved equivalent), 25 min 15 s in all | `bash .ci/run` |
 
 A go-back over a full ring on an otherwise idle line leaves its segments
 back to back behind the MAC model's pause between frames: no MAC-ready
@@ -307,10 +307,10 @@ of the engine.
 | Records | a record for every order whose final result is outstanding | three in use at line rate (`three_orders_awaiting_results`, `line_rate`), four reached (`four_records`), and the bound of four asserted in every simulation | `make test` |
 | Committed orders under 1% loss, reordering and duplication | byte-exact at the peer, tshark clean | every committed order received byte-exact and every frame clean (`loss_reorder_duplicate`, system; small build in `make test`, large build in `make test-long`) | `make test`, `make test-long` |
 | Clock, large build, slow corner | 3103 ps | every unit meets it before placement, reset included; worst slack +487.5 ps in the exposure store alone and with the units joined (table below) | `make synth-gate` |
-| Coverage of the gate's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 215/215 (100%), branches 338/340 (99.4%); small: lines 215/215 (100%), branches 338/340 (99.4%); 31 of 31 cover points in each build; no exclusion (CI run of commit 5c81840) | `make test`, `make coverage` |
+| Coverage of the gate's RTL | 90% of lines and branches, every cover point of the test plan | large: lines 215/215 (100%), branches 338/340 (99.4%); small: lines 215/215 (100%), branches 338/340 (99.4%); 31 of 31 cover points in each build; no exclusion (CI run of commit 54b456d) | `make test`, `make coverage` |
 | Formal proofs | properties proved at small sizes, bounded ones with their depth | 3 jobs proved in full at one session bit and one instrument bit: the tracker (one forwarded decision per accepted order and none for a refused one, none before cycle 4 or in a handshake cycle, a commit only after a current passing verdict and never with a touching field, at most four records, an undo exactly for a forwarded commit that did not commit; k-induction, depth 8), the exposure store (every stored value the saturating sum of the updates taken, the view two cycles behind, each update taken once and within its bound; k-induction, depth 3, and abc pdr) and the rate buckets (k-induction, depth 4); see `doc/formal.rst` | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 30 rows G01 to G30: 28 killed by the small-build run of their unit testbench, G04 and G23 proved equivalent by eqy from the reset state, none waived (`make mutants` in the CI run of commit 5c81840) | `make mutants` |
-| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run (known issue 25) | `make pnr` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows G01 to G30: 28 killed by the small-build run of their unit testbench, G04 and G23 proved equivalent by eqy from the reset state, none waived (`make mutants` in the CI run of commit 54b456d) | `make mutants` |
+| Layout, small build | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run (known issue 24) | `make pnr` |
 | Netlist started from X | every control output known after reset, one top-level test passes | small build, 72,871 cells, in front of the engine's RTL: no X or Z on the 9 control outputs in 600 cycles after reset; 4 passing orders commit with complete frames and 1 failing the price check is aborted, with decisions, verdicts, counters and exposures equal to the gate's reference model and the frames clean in tshark; 47 s and 140 s of simulation after synthesis | `make gate-risk` |
 
 
@@ -499,36 +499,28 @@ as the specification does.
     a CLOSED session without the RST reply of RFC 9293, as the
     specification states. This is checked only with a peer that sends
     nothing afterwards.
-21. `bash .ci/run` took 34 min 46 s for this version (631 test items,
-    46 formal tasks in 12 jobs and 60 mutants) on a machine shared with up
-    to three other test jobs for its first 16 minutes, against an aim of
-    30 minutes. Its time on an idle machine was not measured, and no test
-    was shortened or moved to `make test-long` for it. The slowest items
-    are the large-build go-back run (`go_back_back_to_back`), the timer
-    wheel timing run, the retransmit builder and the system line-rate
-    run.
-22. The risk gate's `SETTLED` rule is a timing assumption. It holds when
+21. The risk gate's `SETTLED` rule is a timing assumption. It holds when
     every order has its result within `SETTLE_TIME` cycles, so a MAC that
     pauses longer than that after a reset of the gate alone can bring an
     old result after `SETTLED`, where it is matched to a new order's
     record. The specification says how to set `SETTLE_TIME` for a pausing
     MAC or to check the engine's own state instead.
-23. An exposure or used-notional update that saturates at -2^63 or
+22. An exposure or used-notional update that saturates at -2^63 or
     2^63 - 1 is not restored exactly by its undo. Only adjustments can
     bring a value near those limits.
-24. The loop from the engine's trigger ready through the gate's drain abort
+23. The loop from the engine's trigger ready through the gate's drain abort
     back into the engine's decision input is timed by neither block's
     synthesis alone, and the joined blocks are not timed together.
-25. The risk gate's layout (`make pnr` of its small build) has not been
+24. The risk gate's layout (`make pnr` of its small build) has not been
     run, so the gate has no release yet. Its small build synthesizes to
     72,871 cells with every memory in flops, over the 40,000 that one
     layout run is sized for, so it would be laid out unit by unit.
-26. The risk gate holds one low word for each kind of 64-bit register (the
+25. The risk gate holds one low word for each kind of 64-bit register (the
     maximum notional and the credit), shared by all entries, so two
     writers that interleave 64-bit writes to different entries corrupt a
     value. The specification asks for the two words of one register back
     to back.
-27. The gate's top-level tests do not reach a table write met by a trigger
+26. The gate's top-level tests do not reach a table write met by a trigger
     1 or 2 cycles after its write handshake, rate and burst writes while
     the tick runs, a `TICK_MODULUS` written below the current phase, or a
     trigger-time failure met by a kill in cycle 3. The unit tests of the
@@ -537,13 +529,13 @@ as the specification does.
     tested. An AXI4-Lite transfer cut by a reset of the gate is not
     tested, because the AXI4-Lite model cannot recover from a response that
     never comes.
-28. A `TICK_MODULUS` written below the risk gate's current phase makes the
+27. A `TICK_MODULUS` written below the risk gate's current phase makes the
     gate tick in every cycle, the phase falling by the modulus less the
     increment each time, until it is below the modulus, as the specification
     states. With a modulus just above the increment that is thousands of
     ticks in a row, so the token buckets refill faster than their rates for
     that time. The engine's tick counts such a phase as one wrap instead.
-29. The layout constraints give three cross-unit paths that finish in the
+28. The layout constraints give three cross-unit paths that finish in the
     cycle they start a split of the period: the trigger through the launch
     to the template store's descriptor address, a session reset through the
     launch to the store's header read address, and the MAC's tready through
@@ -552,7 +544,7 @@ as the specification does.
     checks that every other unit output comes from a flop through little
     logic, so a path that does not is timed whole only by the joined run of
     `make synth`, before placement.
-30. A SYN-ACK that ends 5 to 10 cycles before a host abort's CLOSED write is
+29. A SYN-ACK that ends 5 to 10 cycles before a host abort's CLOSED write is
     taken by the old connection, but its effects come after the write. The
     ACK it asks for is requested after the abort has dropped the session's
     pending control frames, so it leaves after the abort's RST. The
