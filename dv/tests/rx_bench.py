@@ -28,6 +28,18 @@ LOCAL_PORT_BASE = 40000
 REMOTE_PORT = 9001
 
 
+def frame_text(frame):
+    """One line for a transmitted frame or frame bytes: its first-beat cycle where known, ports, flags,
+    sequence numbers, window and payload length."""
+    data = frame if isinstance(frame, (bytes, bytearray)) else frame.data
+    seg = m.parse_frame(data)
+    if seg is None:
+        return f"{len(data)} bytes, not TCP"
+    cycle = f"cycle {frame.start_cycle} " if hasattr(frame, "start_cycle") else ""
+    return (f"{cycle}{seg.sport}->{seg.dport} flags 0x{seg.flags:02x} seq 0x{seg.seq:08x} ack 0x{seg.ack:08x}"
+            f" win {seg.window} len {len(seg.payload)}")
+
+
 class BenchError(AssertionError):
     pass
 
@@ -546,11 +558,15 @@ class Bench:
     async def command(self, value):
         """Write COMMAND and wait until busy clears; returns the result field."""
         await self.write_checked(m.REG_COMMAND, value)
-        for _ in range(200):
-            resp, status = await self.read(m.REG_COMMAND_STATUS)
+        return await self.command_result(f"COMMAND 0x{value:08x}", 200)
+
+    async def command_result(self, what, reads=400):
+        """Read COMMAND_STATUS until busy clears and return the result field; fail after reads reads."""
+        for _ in range(reads):
+            _, status = await self.read(m.REG_COMMAND_STATUS)
             if not status & 1:
                 return (status >> 8) & 0xF
-        raise BenchError(f"COMMAND 0x{value:08x} still busy")
+        raise BenchError(f"{what} still busy after {reads} status reads")
 
     async def start_open(self, session, isn, mss=1460, window=65535, scale=0, expect=m.CMD_DONE):
         peer = self.peers.get(session) or self.make_peer(session)

@@ -8,7 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ctrl_bench import CYCLES_PER_US, STATE_NAMES, CtrlBench, message  # noqa: E402
-from rx_bench import LOCAL_PORT_BASE, REMOTE_IP_BASE, REMOTE_MAC, BenchError, Peer, m  # noqa: E402
+from rx_bench import LOCAL_PORT_BASE, REMOTE_IP_BASE, REMOTE_MAC, BenchError, Peer, frame_text, m  # noqa: E402
 
 ISN = 0x00010000
 PEER_ISN = 0x00700000
@@ -540,12 +540,6 @@ NEW_ISN = 0x40000000
 NEW_PEER_ISN = 0x00900000
 
 
-def describe_frame(frame):
-    seg = m.parse_frame(frame.data)
-    return (f"cycle {frame.end_cycle}: to port {seg.dport} flags 0x{seg.flags:02x} seq 0x{seg.seq:08x}"
-            f" ack 0x{seg.ack:08x} len {len(seg.payload)}")
-
-
 async def reopen_around_segment(bench, payload_length, race, isn):
     """Abort session 0 and open it to the old remote port + 100, with an in-order segment of the old
     connection started REOPEN_LEAD cycles before the abort (race) or sent once the open is done.
@@ -595,7 +589,7 @@ async def reopen_around_segment(bench, payload_length, race, isn):
             faults.append(f"DROP_COUNT reason {reason} reads {value}, expected {bench.model.drop_counts[reason]}")
     extra = bench.new_frames()
     if extra:
-        faults.append(f"frames after the SYN {[describe_frame(f) for f in extra]}, expected none")
+        faults.append(f"frames after the SYN {[frame_text(f) for f in extra]}, expected none")
     packets = bench.new_host_packets()
     if packets:
         faults.append(f"host packets {[(p.dest, len(p.data)) for p in packets]}, expected none")

@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import ctrl_bench  # noqa: E402
 from ctrl_bench import CtrlBench  # noqa: E402
-from rx_bench import DAMAGES, Bench, BenchError, Peer, damage_frame, m  # noqa: E402
+from rx_bench import DAMAGES, Bench, BenchError, Peer, damage_frame, frame_text, m  # noqa: E402
 from tb import sender_model as sm  # noqa: E402
 
 ISN = 1000
@@ -880,14 +880,11 @@ async def abort_around_segment(bench, payload_length, offset, lag, reopen):
     await abort["event"].wait()
     if opened is not None:
         await opened["event"].wait()
-    for _ in range(400):
-        _, status = await bench.read(m.REG_COMMAND_STATUS)
-        if not status & 1:
-            break
+    what = "open" if reopen else "abort"
+    result = await bench.command_result(f"the {what}")
     faults = []
-    result = (status >> 8) & 0xF
-    if status & 1 or result != m.CMD_DONE:
-        faults.append(f"COMMAND_STATUS 0x{status:08x} after the {'open' if reopen else 'abort'}, expected done")
+    if result != m.CMD_DONE:
+        faults.append(f"COMMAND_STATUS result {result} after the {what}, expected done")
     await bench.wait_until(lambda: len(bench.rx_beats) >= beat_count + beats, 400, "the segment's last beat")
     await bench.settle()
 
@@ -948,8 +945,8 @@ async def abort_around_segment(bench, payload_length, offset, lag, reopen):
             rst = rst_after
     expected = [rst] + ([syn] if reopen else [])
     if [(f.status, f.data) for f in frames] != [("ok", data) for data in expected]:
-        shown = [f"{f.status} {describe_frame(f)}" for f in frames]
-        want = [describe_frame_bytes(data) for data in expected]
+        shown = [f"{f.status} {frame_text(f)}" for f in frames]
+        want = [frame_text(data) for data in expected]
         faults.append(f"frames {shown}, expected {want}")
 
     # Compare the payload and counts
@@ -981,16 +978,6 @@ async def abort_around_segment(bench, payload_length, offset, lag, reopen):
     return new, [f"{payload_length} bytes, offset {offset:+d} ({case}): {fault}" for fault in faults]
 
 
-def describe_frame(frame):
-    return describe_frame_bytes(frame.data)
-
-
-def describe_frame_bytes(data):
-    seg = m.parse_frame(data)
-    if seg is None:
-        return f"{len(data)} bytes, not TCP"
-    return (f"port {seg.dport} flags 0x{seg.flags:02x} seq 0x{seg.seq:08x} ack 0x{seg.ack:08x}"
-            f" len {len(seg.payload)}")
 
 
 async def sweep_abort(dut, seed, reopen):

@@ -22,7 +22,7 @@ from tb.stimulus import Schedule, connection, inject, peer_frame  # noqa: E402
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ctrl_bench import CtrlBench  # noqa: E402
-from rx_bench import BenchError, Peer  # noqa: E402
+from rx_bench import BenchError, Peer, frame_text  # noqa: E402
 
 SEED = int(os.environ.get("COA_SEED", "31"))
 WATCHDOG_MS = 20
@@ -1326,15 +1326,6 @@ def give_up_pattern(length):
     return bytes((i * 7 + 3) & 0xFF for i in range(length))
 
 
-def frame_text(frame):
-    data = frame if isinstance(frame, bytes) else frame.data
-    seg = m.parse_frame(data)
-    if seg is None:
-        return f"{len(data)} bytes, not TCP"
-    return (f"port {seg.dport} flags 0x{seg.flags:02x} seq 0x{seg.seq:08x} ack 0x{seg.ack:08x}"
-            f" len {len(seg.payload)}")
-
-
 async def retry_opens(bench, first, last=None, limit=40):
     """Write COMMAND open of session 0 every OPEN_PERIOD cycles from cycle first until one is done, or
     until the next would be written after cycle last.
@@ -1351,13 +1342,8 @@ async def retry_opens(bench, first, last=None, limit=40):
         write = bench.raw_request("write", m.REG_COMMAND, m.CMD_OPEN << 28, start=start)
         await write["event"].wait()
         handshake = max(write["aw_cycle"], write["w_cycle"])
-        for _ in range(100):
-            status = (await bench.read(m.REG_COMMAND_STATUS))[1]
-            if not status & 1:
-                break
-        else:
-            raise BenchError(f"open written in cycle {handshake} still busy")
-        opens.append((start, handshake, (status >> 8) & 0xF))
+        result = await bench.command_result(f"open written in cycle {handshake}", 100)
+        opens.append((start, handshake, result))
         if opens[-1][2] != m.CMD_NOT_CLOSED:
             return opens
     raise BenchError(f"no open done in {limit} tries from cycle {first}")

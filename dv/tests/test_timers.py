@@ -1113,7 +1113,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ctrl_bench import CYCLES_PER_US, STATE_NAMES, CtrlBench  # noqa: E402
 from ctrl_bench import message as pattern  # noqa: E402
-from rx_bench import BenchError, Peer  # noqa: E402
+from rx_bench import BenchError, Peer, frame_text  # noqa: E402
 
 OLD_ISN = 0x20000000
 OLD_PEER_ISN = 0x00700000
@@ -1131,13 +1131,6 @@ def padded(frame):
 
 def rx_beats(frame):
     return (len(padded(frame)) + 3) // 4
-
-
-def seg_text(frame):
-    seg = m.parse_frame(frame.data if hasattr(frame, "data") else frame)
-    cycle = f"cycle {frame.start_cycle} " if hasattr(frame, "start_cycle") else ""
-    return (f"{cycle}{seg.sport}->{seg.dport} flags {seg.flags:02x} seq {seg.seq:08x} ack {seg.ack:08x}"
-            f" win {seg.window} len {len(seg.payload)}")
 
 
 class ReopenProbe:
@@ -1226,11 +1219,7 @@ class ReopenProbe:
         op = bench.raw_request("write", m.REG_COMMAND, (code << 28) | session, start=self.at(relative - 1))
         await op["event"].wait()
         handshake = op["aw_cycle"] - bench.reset_end
-        for _ in range(400):
-            _, status = await bench.read(m.REG_COMMAND_STATUS)
-            if not status & 1:
-                return handshake, (status >> 8) & 0xF
-        raise BenchError(f"COMMAND {code} on session {session} still busy")
+        return handshake, await bench.command_result(f"COMMAND {code} on session {session}")
 
     async def state_reads(self, until):
         """Read SESSION_STATE of session 0 back to back up to a cycle; return (AR, R, state) of each."""
@@ -1297,7 +1286,7 @@ class ReopenProbe:
             expected = [bench.model.ack_frame(0)] if outcome.ack else []
         got = [f.data for f in frames]
         if got != expected:
-            faults.append(f"frames {[seg_text(f) for f in frames]}, model {[seg_text(f) for f in expected]}")
+            faults.append(f"frames {[frame_text(f) for f in frames]}, model {[frame_text(f) for f in expected]}")
         if kind == "restarted":
             closed = await self.state_reads(self.now + 4 * int(CYCLES_PER_US) * REOPEN_TIME_WAIT_US + 1400)
             ends = [r for r in closed if r[2] == m.CLOSED]
@@ -1375,7 +1364,7 @@ async def establish_new(probe, new, isn, peer_isn, what):
     await bench.expect_state(0, m.ESTABLISHED, f"{2 * REOPEN_TIME_WAIT_US + 4} us after the order")
     late = bench.new_frames()
     if late:
-        raise BenchError(f"frames after the new connection settled: {[seg_text(f) for f in late]}")
+        raise BenchError(f"frames after the new connection settled: {[frame_text(f) for f in late]}")
     await bench.check_counters(0, "new connection")
     await bench.check_drop_counts("new connection")
     await bench.check_status((0,), "new connection")
@@ -1441,15 +1430,15 @@ async def time_wait_open_round(probe, write, lead, command, same_port):
         mine = [f for f in frames if m.parse_frame(f.data).sport == 40001]
         frames = [f for f in frames if f not in mine]
         if [f.data for f in mine] != [o.frame() for o in orders]:
-            faults.append(f"session 1 order frames {[seg_text(f) for f in mine]} differ from the model")
+            faults.append(f"session 1 order frames {[frame_text(f) for f in mine]} differ from the model")
         if [r.key() for r in results] != [k for o in orders for k in o.results()]:
             faults.append(f"session 1 results {[r.key() for r in results]} differ from the model")
         if frames and mine and frames[0].start_cycle < mine[-1].end_cycle:
             faults.append(f"session 0 frame in cycle {frames[0].start_cycle} before the last order ended"
                           f" ({mine[-1].end_cycle - bench.reset_end})")
     if [f.data for f in frames] != expected:
-        faults.append(f"frames of session 0 {[seg_text(f) for f in frames]}, expected the old connection's ACK"
-                      f" then the new SYN {[seg_text(f) for f in expected]}")
+        faults.append(f"frames of session 0 {[frame_text(f) for f in frames]}, expected the old connection's ACK"
+                      f" then the new SYN {[frame_text(f) for f in expected]}")
     for f in frames:
         if f.data == expected[-1] and result == m.CMD_DONE:
             syn = f.start_cycle - bench.reset_end
@@ -1524,11 +1513,7 @@ async def abort_open_round(probe, kind, lead, delay, reopen=True, same_port=Fals
     await abort_op["event"].wait()
     if open_op is not None:
         await open_op["event"].wait()
-    for _ in range(400):
-        _, status = await bench.read(m.REG_COMMAND_STATUS)
-        if not status & 1:
-            break
-    result = (status >> 8) & 0xF
+    result = await bench.command_result("abort and open" if reopen else "abort")
     await bench.settle()
     faults = []
     marks = {"abort": abort_op["aw_cycle"] - bench.reset_end, "closed": closed, "last": last,
@@ -1567,8 +1552,8 @@ async def abort_open_round(probe, kind, lead, delay, reopen=True, same_port=Fals
     # From lead 11 the segment takes effect before the abort, so its ACK can be picked first
     ack = segment_ack if lead > 10 else None
     if got != expected and not (ack is not None and outcome.ack and got == [ack] + expected):
-        faults.append(f"frames {[seg_text(f) for f in frames]}, expected the RST{' then the new SYN' if reopen else ''}"
-                      f" {[seg_text(f) for f in expected]}")
+        faults.append(f"frames {[frame_text(f) for f in frames]}, expected the RST{' then the new SYN' if reopen else ''}"
+                      f" {[frame_text(f) for f in expected]}")
     packets = bench.new_host_packets()
     want = [(0, outcome.delivered)] if outcome.delivered else []
     if [(p.dest, p.data) for p in packets] != want:
