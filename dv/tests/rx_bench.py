@@ -568,16 +568,17 @@ class Bench:
                 return (status >> 8) & 0xF
         raise BenchError(f"{what} still busy after {reads} status reads")
 
+    async def write_open_registers(self, peer, isn, mss=1460, window=65535, scale=0):
+        """Write the open registers for a connection to peer."""
+        for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, peer.remote_mac & m.MASK32),
+                            (m.REG_OPEN_REMOTE_MAC_HI, peer.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, peer.remote_ip),
+                            (m.REG_OPEN_PORTS, (peer.remote_port << 16) | peer.local_port), (m.REG_OPEN_MSS, mss),
+                            (m.REG_OPEN_RCV_WINDOW, window), (m.REG_OPEN_RCV_SCALE, scale), (m.REG_OPEN_ISN, isn)):
+            await self.write_checked(addr, value)
+
     async def start_open(self, session, isn, mss=1460, window=65535, scale=0, expect=m.CMD_DONE):
         peer = self.peers.get(session) or self.make_peer(session)
-        await self.write_checked(m.REG_OPEN_REMOTE_MAC_LO, peer.remote_mac & m.MASK32)
-        await self.write_checked(m.REG_OPEN_REMOTE_MAC_HI, peer.remote_mac >> 32)
-        await self.write_checked(m.REG_OPEN_REMOTE_IP, peer.remote_ip)
-        await self.write_checked(m.REG_OPEN_PORTS, (peer.remote_port << 16) | peer.local_port)
-        await self.write_checked(m.REG_OPEN_MSS, mss)
-        await self.write_checked(m.REG_OPEN_RCV_WINDOW, window)
-        await self.write_checked(m.REG_OPEN_RCV_SCALE, scale)
-        await self.write_checked(m.REG_OPEN_ISN, isn)
+        await self.write_open_registers(peer, isn, mss, window, scale)
         value = (m.CMD_OPEN << 28) | session
         expected = self.model.command(value)
         result = await self.command(value)

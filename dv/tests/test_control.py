@@ -549,7 +549,7 @@ async def reopen_around_segment(bench, payload_length, race, isn):
     old = bench.peers[0]
     new = Peer(0, old.remote_mac, old.remote_ip, old.remote_port + 100, old.local_port, window=8000)
     frame = bench.peer_frame(0, m.ACK | m.PSH, payload=message(payload_length, 9))
-    await write_open_registers(bench, new, isn)
+    await bench.write_open_registers(new, isn)
 
     # Abort and reopen, with the old segment already on the line in the race
     sent = None
@@ -611,14 +611,6 @@ async def check_race_counters(bench, session, counted, dropped, received=0):
         if value != expected:
             faults.append(f"session {session} {name} {value}, expected {expected}")
     return faults
-
-
-async def write_open_registers(bench, peer, isn):
-    for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, peer.remote_mac & m.MASK32),
-                        (m.REG_OPEN_REMOTE_MAC_HI, peer.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, peer.remote_ip),
-                        (m.REG_OPEN_PORTS, (peer.remote_port << 16) | peer.local_port), (m.REG_OPEN_MSS, 1460),
-                        (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0), (m.REG_OPEN_ISN, isn)):
-        await bench.write_checked(addr, value)
 
 
 async def establish_reopened(bench, new, isn, peer_isn):
@@ -758,7 +750,7 @@ async def abort_reopen_round(bench, abort_at, open_at, new, isn):
     """Abort session 0 and open it to new with COMMAND write handshakes in cycles abort_at and open_at,
     counted from the first beat of an in-order segment of 1,400 payload bytes of the old connection."""
     old = bench.peers[0]
-    await write_open_registers(bench, new, isn)
+    await bench.write_open_registers(new, isn)
     frame = bench.peer_frame(0, m.ACK | m.PSH, payload=message(1400, abort_at & 0xFF))
     lead = await write_lead(bench)
     start = bench.cycle + 8
@@ -861,7 +853,7 @@ async def test_reopen_after_peer_rst_during_segment(dut):
     await bench.open_session(0, isn=ISN, peer_isn=PEER_ISN, peer_window=8000)
     await bench.load_template(0, 0, message(64, 12))
     new = moved_peer(bench.peers[0], bench.peers[0].remote_port + 100)
-    await write_open_registers(bench, new, NEW_ISN)
+    await bench.write_open_registers(new, NEW_ISN)
 
     # Pad the RST to 16 beats, so the segment follows with no idle cycle 16 cycles after its first beat
     rst = padded(bench.peer_frame(0, m.RST | m.ACK), 64)
@@ -958,7 +950,7 @@ async def close_during_train(bench, frame, close, new, isn, what):
     close applies the closing event to the model and returns the frames it sends. Returns True when the race
     was reached: a segment with beat 11 before the CLOSED write and its last beat after the open was done.
     """
-    await write_open_registers(bench, new, isn)
+    await bench.write_open_registers(new, isn)
     counted = [bench.model.counter(0, c) for c in (m.SEGMENTS_DROPPED, m.SEGMENTS_RECEIVED)]
     train = Train(bench, frame)
     low, high = await poll_closed(bench, int(20 * CYCLES_PER_US))

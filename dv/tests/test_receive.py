@@ -851,12 +851,7 @@ async def abort_around_segment(bench, payload_length, offset, lag, reopen):
         port = old.remote_port + 100 if old.remote_port < 9100 else old.remote_port - 100
         new = Peer(0, old.remote_mac, old.remote_ip, port, old.local_port, window=8000)
         isn = m.seq_add(SWEEP_ISN, 0x01000000 * (bench.rounds + 1))
-        for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, new.remote_mac & m.MASK32),
-                            (m.REG_OPEN_REMOTE_MAC_HI, new.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, new.remote_ip),
-                            (m.REG_OPEN_PORTS, (new.remote_port << 16) | new.local_port),
-                            (m.REG_OPEN_MSS, 1460), (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0),
-                            (m.REG_OPEN_ISN, isn)):
-            await bench.write_checked(addr, value)
+        await bench.write_open_registers(new, isn)
     await bench.settle()
     bench.new_frames()
     bench.new_host_packets()

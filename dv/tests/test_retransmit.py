@@ -1392,12 +1392,7 @@ async def give_up_round(bench, train, syn_sent=False, ack_start=None, train_end=
     # Write the new connection's open registers ahead
     new = Peer(0, old.remote_mac, old.remote_ip, old.remote_port + 100, old.local_port, window=8000)
     bench.peers[0] = new
-    for address, value in ((m.REG_OPEN_REMOTE_MAC_LO, new.remote_mac & m.MASK32),
-                           (m.REG_OPEN_REMOTE_MAC_HI, new.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, new.remote_ip),
-                           (m.REG_OPEN_PORTS, (new.remote_port << 16) | new.local_port), (m.REG_OPEN_MSS, 1460),
-                           (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0),
-                           (m.REG_OPEN_ISN, GIVE_UP_NEW_ISN)):
-        await bench.write_checked(address, value)
+    await bench.write_open_registers(new, GIVE_UP_NEW_ISN)
     record = {"opens": [], "rst": None}
 
     # Retry the open across the give-up, or wait for the RST and open once

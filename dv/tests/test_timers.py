@@ -1199,14 +1199,6 @@ class ReopenProbe:
         await bench.expect_state(0, m.TIME_WAIT, "peer FIN")
         return entered
 
-    async def write_open_registers(self, peer, isn):
-        bench = self.bench
-        for addr, value in ((m.REG_OPEN_REMOTE_MAC_LO, peer.remote_mac & m.MASK32),
-                            (m.REG_OPEN_REMOTE_MAC_HI, peer.remote_mac >> 32), (m.REG_OPEN_REMOTE_IP, peer.remote_ip),
-                            (m.REG_OPEN_PORTS, (peer.remote_port << 16) | peer.local_port), (m.REG_OPEN_MSS, 1460),
-                            (m.REG_OPEN_RCV_WINDOW, 65535), (m.REG_OPEN_RCV_SCALE, 0), (m.REG_OPEN_ISN, isn)):
-            await bench.write_checked(addr, value)
-
     def new_peer(self, same_port):
         old = self.bench.peers[0]
         port = old.remote_port if same_port else old.remote_port + 100
@@ -1382,7 +1374,7 @@ async def time_wait_open_round(probe, write, lead, command, same_port):
     entered = await probe.to_time_wait()
     probe.check_repeat((entered,))
     new = probe.new_peer(same_port)
-    await probe.write_open_registers(new, NEW_ISN)
+    await probe.bench.write_open_registers(new, NEW_ISN)
     fin = probe.old_fin()
     last = write - lead
     probe.send_ending(fin, last)
@@ -1498,7 +1490,7 @@ async def abort_open_round(probe, kind, lead, delay, reopen=True, same_port=Fals
         segment = bench.peer_frame(0, m.ACK | m.PSH, payload=pattern(16, 4))
     new = probe.new_peer(same_port)
     if reopen:
-        await probe.write_open_registers(new, NEW_ISN)
+        await probe.bench.write_open_registers(new, NEW_ISN)
     probe.check_repeat((probe.now // 1000,))
 
     # Abort from a fixed cycle, its CLOSED write 5 cycles after the handshake
